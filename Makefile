@@ -4,22 +4,21 @@ BUILDS := default no_hyp no_svadu no_napot no_parity
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab model isa synth pnr mutants clean
+.PHONY: all lint test regress coverage elab model isa synth pnr mutants clean
 
 all: lint test elab
 
 # Verilator -Wall and slang on every shipped build
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint $$b: verilator"; \
-	  verilator --lint-only -Wall -f rtl/builds/$$b.f --top-module dz_top; \
-	  echo "lint $$b: slang"; \
-	  slang -q -f rtl/builds/$$b.f --top dz_top; \
-	done; echo "lint: 10 passed, 0 failed"
+	@scripts/lint.sh $(BUILDS)
 
-# Unit and top-level tests, then the mutants of every unit whose own tests pass
+# Unit and top-level tests
 test:
-	@scripts/run_tests.sh $(FILTER)
+	@scripts/run_tests.sh '$(FILTER)'
+
+# More seeds of the top-level random tests (outside CI)
+regress:
+	@RESULTS_DIR=$(CURDIR)/build/regress scripts/run_tests.sh --top-list dv/tb/regress.txt --no-unit '$(FILTER)'
 
 # Yosys elaboration: no latch, combinational loop, undriven or multiply driven net
 elab:

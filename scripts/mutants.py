@@ -173,13 +173,8 @@ def test_command(test):
     return None
 
 
-def run_one(row, timeout):
-    verdict = apply_and_test(row, timeout)
-    shutil.rmtree(WORK / row["id"] / "obj", ignore_errors=True)
-    return verdict
-
-
-def apply_and_test(row, timeout):
+def prepare(row):
+    """Copy rtl/ for a row and apply its change; return the test command or a verdict."""
     scratch = WORK / row["id"]
     shutil.rmtree(scratch, ignore_errors=True)
     scratch.mkdir(parents=True)
@@ -201,19 +196,31 @@ def apply_and_test(row, timeout):
     command = test_command(row["test"])
     if command is None:
         return "no-test"
-    top, files, gargs, plusargs = command
-    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-             "-Wno-style", "-j", "2", "-Irtl/include", "-Idv/model", "-Idv/bfm", "-Idv/tb",
-             "-Idv/checkers", "--top-module", top, "-Mdir", "obj", "-f", files] + gargs
-    with open(scratch / "build.log", "w") as out:
-        if subprocess.run(build, cwd=scratch, stdout=out, stderr=subprocess.STDOUT).returncode:
-            return "build-error"
+    return command
+
+
+def build_all(prepared):
+    """Build every prepared copy with the shared parallel build script."""
+    listing = WORK / "builds.txt"
+    with open(listing, "w") as out:
+        for row_id, (top, files, gargs, _) in prepared.items():
+            out.write(f"{WORK / row_id}|obj|{top}|{files}|{' '.join(gargs)}\n")
+    subprocess.run([str(ROOT / "scripts/build_all.sh"), str(listing)], check=False)
+
+
+def run_test(row, command, timeout):
+    scratch = WORK / row["id"]
+    top, _, _, plusargs = command
+    if not (scratch / "obj" / f"V{top}").exists():
+        return "build-error"
     try:
         with open(scratch / "run.log", "w") as out:
             code = subprocess.run([f"obj/V{top}"] + plusargs, cwd=scratch, stdout=out,
                                   stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return "timeout"
+    finally:
+        shutil.rmtree(scratch / "obj", ignore_errors=True)
     # Count a failed check, an assertion or the cycle watchdog as a kill, nothing else
     text = (scratch / "run.log").read_text(errors="replace")
     closing = re.findall(r"^\S+: \d+ passed, (\d+) failed", text, re.M)
@@ -231,12 +238,22 @@ def run(args):
             if (not args.unit or r["unit"] in args.unit) and (not args.id or r["id"] in args.id)]
     if not rows:
         sys.exit("mutants: no rows to run")
-    log(f"running {len(rows)} mutants with {args.jobs} jobs")
-    results = {}
+    results, prepared = {}, {}
+    for row in rows:
+        outcome = prepare(row)
+        if isinstance(outcome, str):
+            results[row["id"]] = outcome
+            log(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
+        else:
+            prepared[row["id"]] = outcome
+    log(f"building {len(prepared)} mutant copies")
+    build_all(prepared)
+    log(f"running {len(prepared)} mutants with {args.jobs} jobs")
+    by_id = {row["id"]: row for row in rows}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args.timeout): row for row in rows}
+        futures = {pool.submit(run_test, by_id[i], c, args.timeout): i for i, c in prepared.items()}
         for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
+            row = by_id[futures[future]]
             results[row["id"]] = future.result()
             log(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {results[row['id']]}")
     waived = read_waivers()

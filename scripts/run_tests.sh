@@ -1,41 +1,74 @@
 #!/usr/bin/env bash
-# Run every unit and top-level test listed in dv/unit/*/tests.txt and dv/tb/tests.txt.
-# A tests.txt line is: NAME PLUSARGS... (unit) or NAME CONFIG PLUSARGS... (top level).
+# Build every testbench once, then run the unit and top-level tests in parallel
+# usage: scripts/run_tests.sh [--coverage] [--top-list FILE] [--no-unit] [FILTER]
+#
+# A unit tests.txt line is NAME PLUSARGS..., a top-level list line is NAME CONFIG PLUSARGS....
+# --coverage builds with coverage into build/cov/ and keeps each run's coverage data.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 1
 jobs=${JOBS:-$(nproc)}
-filter=${1:-}
-export RESULTS_DIR=${RESULTS_DIR:-$root/build/results}
+top_list=dv/tb/tests.txt
+units=1 filter="" out=build
+while [ $# -gt 0 ]; do
+  case $1 in
+    --coverage) export COVERAGE=1 out=build/cov ;;
+    --top-list) top_list=$2 && shift ;;
+    --no-unit) units=0 ;;
+    *) filter=$1 ;;
+  esac
+  shift
+done
+export RESULTS_DIR=${RESULTS_DIR:-$root/$out/results}
 rm -rf "$RESULTS_DIR"
 mkdir -p "$RESULTS_DIR"
-list=build/test_jobs.txt
+if [ "${COVERAGE:-0}" = 1 ]; then
+  export COVERAGE_DIR=$root/$out/data
+  rm -rf "$COVERAGE_DIR"
+  mkdir -p "$COVERAGE_DIR"
+fi
+list=$out/test_jobs.txt
 : >"$list"
+
+# Collect top-level tests, the default configuration first because its tests run longest
+if [ -f "$top_list" ]; then
+  while read -r name config pargs; do
+    case "$name" in '' | '#'*) continue ;; esac
+    gargs=$(grep "^$config " dv/tb/configs.txt | cut -d' ' -f2-)
+    [ -n "$gargs" ] || { echo "run_tests: configuration $config of $name is not in dv/tb/configs.txt"; exit 1; }
+    echo "top_$name|$out/top/$config|tb_top|dv/tb/files.f|$gargs|$pargs" >>"$list"
+  done < <(grep ' default ' "$top_list"; grep -v ' default ' "$top_list")
+fi
 
 # Collect unit tests
 for dir in dv/unit/*/; do
+  [ $units = 1 ] || break
   unit=$(basename "$dir")
   [ -f "$dir/files.f" ] && [ -f "$dir/tests.txt" ] || continue
   while read -r name pargs; do
     case "$name" in '' | '#'*) continue ;; esac
-    echo "unit_${unit}_$name|build/unit/$unit|tb_$unit|$dir/files.f||$pargs" >>"$list"
+    echo "unit_${unit}_$name|$out/unit/$unit|tb_$unit|${dir}files.f||$pargs" >>"$list"
   done <"$dir/tests.txt"
 done
 
-# Collect top-level tests
-if [ -f dv/tb/tests.txt ]; then
-  while read -r name config pargs; do
-    case "$name" in '' | '#'*) continue ;; esac
-    gargs=$(grep "^$config " dv/tb/configs.txt | cut -d' ' -f2-)
-    echo "top_$name|build/top/$config|tb_top|dv/tb/files.f|$gargs|$pargs" >>"$list"
-  done <dv/tb/tests.txt
+if [ -n "$filter" ]; then
+  grep -E "^[^|]*$filter" "$list" >"$list.tmp"
+  mv "$list.tmp" "$list"
 fi
+[ -s "$list" ] || { echo "run_tests: no test matches '$filter'"; echo "test: 0 passed, 1 failed"; exit 1; }
 
-[ -n "$filter" ] && { grep -E "^[^|]*$filter" "$list" >"$list.tmp"; mv "$list.tmp" "$list"; }
-echo "running $(wc -l <"$list") tests with $jobs jobs"
+# Build each testbench the tests need, once
+cut -d'|' -f2-5 "$list" | awk '!seen[$0]++' | sed "s#^#$root|#" >"$out/builds.txt"
+scripts/build_all.sh "$out/builds.txt"
+
+# Run the tests
+start=$(date +%s)
+echo "test: running $(wc -l <"$list") tests with $jobs jobs"
 tr '\n' '\0' <"$list" | xargs -0 -P "$jobs" -I{} bash -c '
   IFS="|" read -r name bdir top flist gargs pargs <<<"{}"
-  scripts/run_sim.sh "$name" "$bdir" "$top" "$flist" "$gargs" "$pargs" >/dev/null 2>&1
-  cat "$RESULTS_DIR/$name.res" 2>/dev/null || echo "FAIL $name (no result)"
+  scripts/run_sim.sh "$name" "$bdir/V$top" "$pargs" >/dev/null 2>&1
+  [ -f "$RESULTS_DIR/$name.res" ] || echo "FAIL $name (no result)" >"$RESULTS_DIR/$name.res"
+  cat "$RESULTS_DIR/$name.res"
 '
+echo "test: ran in $(($(date +%s) - start)) s"
 scripts/summary.sh

@@ -7,18 +7,12 @@ cd "$root" || exit 1
 config=$1 tests=$2 seed=${3:-1}
 shift $(($# < 3 ? $# : 3))
 gargs=$(grep "^$config " dv/tb/configs.txt | cut -d' ' -f2-)
-bdir=build/bfm/$config
-mkdir -p "$bdir"
+[ -n "$gargs" ] || { echo "run_top: configuration $config is not in dv/tb/configs.txt"; exit 1; }
+bdir=build/top/$config
 
 # Build once per configuration, again when a source is newer
-if [ ! -x "$bdir/Vtb_top" ] || [ -n "$(find rtl dv -newer "$bdir/Vtb_top" -name '*.*v*' -print -quit)" ]; then
-  echo "build tb_top for $config"
-  # shellcheck disable=SC2086
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 -O2 \
-    -Irtl/include -Idv/model -Idv/bfm -Idv/tb -Idv/checkers --top-module tb_top -Mdir "$bdir" \
-    -f dv/tb/files.f $gargs >"$bdir/build.log" 2>&1 ||
-    { echo "build failed, see $bdir/build.log"; exit 1; }
-fi
+# shellcheck disable=SC2086
+scripts/build_sim.sh all "$bdir" tb_top dv/tb/files.f $gargs || exit 1
 
 # Run each test and keep its log
 status=0
