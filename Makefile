@@ -20,6 +20,15 @@ test:
 regress:
 	@RESULTS_DIR=$(CURDIR)/build/regress scripts/run_tests.sh --top-list dv/tb/regress.txt --no-unit '$(FILTER)'
 
+# Line, branch and cover-point coverage of rtl/ over the CI tests, against dv/cover/goals.txt
+coverage:
+	@scripts/run_tests.sh --coverage '$(FILTER)'; tests=$$?; \
+	echo "coverage: merging $$(ls build/cov/data | wc -l) coverage files"; \
+	verilator_coverage -write build/cov/merged.dat build/cov/data/*.dat || exit 1; \
+	python3 scripts/coverage.py build/cov/merged.dat build/cov/missed.txt; cover=$$?; \
+	echo "coverage: missed lines and branches are listed in build/cov/missed.txt"; \
+	[ $$tests -eq 0 ] && [ $$cover -eq 0 ]
+
 # Yosys elaboration: no latch, combinational loop, undriven or multiply driven net
 elab:
 	@set -e; mkdir -p build; for b in default; do \

@@ -19,7 +19,7 @@ while [ $# -gt 0 ]; do
   esac
   shift
 done
-export RESULTS_DIR=${RESULTS_DIR:-$root/$out/results}
+export RESULTS_DIR=${RESULTS_DIR:-$root/build/results}
 rm -rf "$RESULTS_DIR"
 mkdir -p "$RESULTS_DIR"
 if [ "${COVERAGE:-0}" = 1 ]; then
@@ -27,6 +27,7 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   rm -rf "$COVERAGE_DIR"
   mkdir -p "$COVERAGE_DIR"
 fi
+mkdir -p "$out"
 list=$out/test_jobs.txt
 : >"$list"
 

@@ -1,0 +1,178 @@
+// Walker cover points
+
+`include "dz_defs.vh"
+
+module dz_walker_cov (
+    input logic clk,
+    input logic rst,
+
+    input logic                   step_valid,
+    input logic                   step_marked,
+    input logic [            2:0] step_action,
+    input logic [            1:0] step_purpose,
+    input logic                   step_virt,
+    input logic                   step_gstage,
+    input logic [`DZ_FAULT_W-1:0] step_fault,
+    input logic [            1:0] step_s1_level,
+    input logic [            1:0] step_g_level,
+    input logic                   step_s1_present,
+    input logic [ `DZ_SIZE_W-1:0] step_s1_size,
+    input logic                   step_g_present,
+    input logic [ `DZ_SIZE_W-1:0] step_g_size,
+    input logic [  `DZ_ACC_W-1:0] step_access,
+
+    input logic s1wc_use,
+    input logic gwc_use,
+    input logic ntlb_use,
+
+    input logic       s_rdrsp_valid,
+    input logic       s_rdrsp_err,
+    input logic       rd_gstage,
+    input logic [1:0] rd_purpose,
+    input logic       rd_virt,
+    input logic       s_amorsp_valid,
+    input logic       s_amorsp_err,
+    input logic       event_ad_retry
+);
+
+  localparam logic [2:0] ACTION_DONE = 3'd2;
+  localparam logic [2:0] ACTION_TRANSLATE = 3'd3;
+  localparam logic [2:0] ACTION_S1_START = 3'd4;
+  localparam logic [1:0] PURPOSE_PTE = 2'd0;
+  localparam logic [1:0] PURPOSE_UPDATE = 2'd1;
+  localparam logic [1:0] STAGE_S = 2'd0;
+  localparam logic [1:0] STAGE_VS = 2'd1;
+  localparam logic [1:0] STAGE_G = 2'd2;
+
+  // Leaf page size by stage by access
+  covergroup cg_walk_leaf with function sample (logic [1:0] stage, logic [2:0] size, logic [1:0] access);
+    cp_stage: coverpoint stage {bins s = {STAGE_S}; bins vs = {STAGE_VS}; bins g = {STAGE_G};}
+    cp_size: coverpoint size {
+      bins size_4k = {`DZ_SIZE_4K};
+      bins size_64k = {`DZ_SIZE_64K};
+      bins size_2m = {`DZ_SIZE_2M};
+      bins size_1g = {`DZ_SIZE_1G};
+      bins size_512g = {`DZ_SIZE_512G};
+    }
+    cp_access: coverpoint access {
+      bins fetch = {`DZ_ACC_FETCH};
+      bins load = {`DZ_ACC_LOAD};
+      bins store = {`DZ_ACC_STORE, `DZ_ACC_AMO};
+    }
+    size_by_stage_by_access: cross cp_stage, cp_size, cp_access;
+  endgroup
+
+  // Fault kind by level and stage, legal pairs only
+  covergroup cg_walk_fault with function sample (logic [4:0] code);
+    kind_by_level_by_stage: coverpoint code {
+      bins page_s1_level0 = {5'b01_0_00};
+      bins page_s1_level1 = {5'b01_0_01};
+      bins page_s1_level2 = {5'b01_0_10};
+      bins page_s1_level3 = {5'b01_0_11};
+      bins access_s1_level0 = {5'b10_0_00};
+      bins access_s1_level1 = {5'b10_0_01};
+      bins access_s1_level2 = {5'b10_0_10};
+      bins access_s1_level3 = {5'b10_0_11};
+      bins access_g_level0 = {5'b10_1_00};
+      bins access_g_level1 = {5'b10_1_01};
+      bins access_g_level2 = {5'b10_1_10};
+      bins access_g_level3 = {5'b10_1_11};
+      bins guest_g_level0 = {5'b11_1_00};
+      bins guest_g_level1 = {5'b11_1_01};
+      bins guest_g_level2 = {5'b11_1_10};
+      bins guest_g_level3 = {5'b11_1_11};
+    }
+  endgroup
+
+  // Walk cache hits that a walk used
+  covergroup cg_walk_cache with function sample (logic [1:0] cache);
+    hit: coverpoint cache {bins s1_nonleaf = {0}; bins g_nonleaf = {1}; bins nested_tlb = {2};}
+  endgroup
+
+  // AXI errors by read purpose, and on the A/D update
+  covergroup cg_walk_axi_error with function sample (logic [2:0] purpose);
+    purpose: coverpoint purpose {
+      bins s_pte = {0};
+      bins vs_pte = {1};
+      bins g_pte_for_vs_pte = {2};
+      bins g_pte_for_update = {3};
+      bins g_pte_for_final = {4};
+      bins ad_update = {5};
+    }
+  endgroup
+
+  // A/D update retried after a lost compare
+  covergroup cg_walk_ad_retry with function sample ();
+    retry: coverpoint 1'b1 {bins lost_compare = {1};}
+  endgroup
+
+  cg_walk_leaf leaf_cg = new;
+  cg_walk_fault fault_cg = new;
+  cg_walk_cache cache_cg = new;
+  cg_walk_axi_error axi_error_cg = new;
+  cg_walk_ad_retry ad_retry_cg = new;
+
+  wire step_used = !rst && step_valid && !step_marked;
+  wire step_done = step_used && (step_action == ACTION_DONE);
+
+  always @(posedge clk) begin
+    // Sample leaves of completed walks
+    if (step_done && step_fault == `DZ_FAULT_NONE) begin
+      if (!step_virt && step_s1_present) leaf_cg.sample(STAGE_S, step_s1_size, step_access);
+      if (step_virt && step_s1_present) leaf_cg.sample(STAGE_VS, step_s1_size, step_access);
+      if (step_virt && step_g_present) leaf_cg.sample(STAGE_G, step_g_size, step_access);
+    end
+
+    // Sample faults with the level of the stage that raised them
+    if (step_done && step_fault != `DZ_FAULT_NONE)
+      fault_cg.sample({step_fault, step_gstage, step_gstage ? step_g_level : step_s1_level});
+
+    // Sample walk cache use
+    if (step_used && step_action == ACTION_S1_START && s1wc_use) cache_cg.sample(2'd0);
+    if (step_used && step_action == ACTION_TRANSLATE && !ntlb_use && gwc_use) cache_cg.sample(2'd1);
+    if (step_used && step_action == ACTION_TRANSLATE && ntlb_use) cache_cg.sample(2'd2);
+
+    // Sample AXI errors by purpose
+    if (!rst && s_rdrsp_valid && s_rdrsp_err) begin
+      if (!rd_gstage) axi_error_cg.sample(rd_virt ? 3'd1 : 3'd0);
+      else if (rd_purpose == PURPOSE_PTE) axi_error_cg.sample(3'd2);
+      else if (rd_purpose == PURPOSE_UPDATE) axi_error_cg.sample(3'd3);
+      else axi_error_cg.sample(3'd4);
+    end
+    if (!rst && s_amorsp_valid && s_amorsp_err) axi_error_cg.sample(3'd5);
+
+    // Sample A/D retries
+    if (!rst && event_ad_retry) ad_retry_cg.sample();
+  end
+
+endmodule
+
+bind dz_walker dz_walker_cov u_walker_cov (
+    .clk            (clk),
+    .rst            (rst),
+    .step_valid     (step_valid),
+    .step_marked    (step_marked),
+    .step_action    (step_action),
+    .step_purpose   (step_purpose),
+    .step_virt      (virt_reg[step_ctx]),
+    .step_gstage    (step_gstage),
+    .step_fault     (step_fault),
+    .step_s1_level  (step_s1_level),
+    .step_g_level   (step_g_level),
+    .step_s1_present(step_s1_present),
+    .step_s1_size   (step_s1_size),
+    .step_g_present (step_g_present),
+    .step_g_size    (step_g_size),
+    .step_access    (step_access),
+    .s1wc_use       (walk_lookup.s1wc_use),
+    .gwc_use        (walk_lookup.gwc_use),
+    .ntlb_use       (ntlb_use),
+    .s_rdrsp_valid  (s_rdrsp_valid),
+    .s_rdrsp_err    (s_rdrsp_err),
+    .rd_gstage      (gstage_reg[s_rdrsp_id[1:0]]),
+    .rd_purpose     (g_purpose_reg[s_rdrsp_id[1:0]]),
+    .rd_virt        (virt_reg[s_rdrsp_id[1:0]]),
+    .s_amorsp_valid (s_amorsp_valid),
+    .s_amorsp_err   (s_amorsp_err),
+    .event_ad_retry (event_ad_retry)
+);
