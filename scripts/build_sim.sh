@@ -6,9 +6,11 @@
 # C++ jobs of a standalone build (default 2). Under a make jobserver the compile step takes its jobs
 # from the jobserver instead. COVERAGE=1 adds line, branch and covergroup coverage and the bound
 # cover modules of dv/cover/. OPT_CXX sets the optimization of the generated C++ (default -O1).
+# Where ccache is installed, objects are cached in build/ccache of the clone.
 set -u
 step=$1 bdir=$2 top=$3 flist=$4
 shift 4
+script_root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${BUILD_JOBS:-2}
 opt=${OPT_CXX:--O1}
 exe=$bdir/V$top
@@ -44,10 +46,17 @@ verilate() {
 compile() {
   [ -x "$exe" ] && [ "$exe" -nt "$bdir/V$top.mk" ] && return 0
   echo "compile $top in $bdir"
-  local parallel=(-j "$jobs")
+  local parallel=(-j "$jobs") cache=()
   case "${MAKEFLAGS:-}" in *jobserver*) parallel=() ;; esac
-  make -C "$bdir" -f "V$top.mk" "${parallel[@]}" OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt" \
-    "V$top" >"$bdir/compile.log" 2>&1 ||
+
+  # Share identical objects, such as the Verilator runtime, between builds through ccache
+  if command -v ccache >/dev/null; then
+    cache=(OBJCACHE=ccache)
+    export CCACHE_DIR=${CCACHE_DIR:-$script_root/build/ccache}
+    export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  fi
+  make -C "$bdir" -f "V$top.mk" "${parallel[@]}" "${cache[@]}" OPT_FAST="$opt" OPT_SLOW=-O0 \
+    OPT_GLOBAL="$opt" "V$top" >"$bdir/compile.log" 2>&1 ||
     { echo "build_sim: C++ compile of $top failed (see $bdir/compile.log)"; tail -20 "$bdir/compile.log"; return 1; }
 }
 
