@@ -347,36 +347,3 @@ task automatic apb_counter(int index, output longint unsigned value);
   if (high_again != high) u_apb.read(12'(`DZ_REG_COUNTER_BASE + 8 * index), low, error);
   value = {high_again, low};
 endtask
-
-// Run one test by name
-task automatic run_test(string name);
-  case (name)
-    "basic": test_basic();
-    "bare_modes": test_bare_modes();
-    "two_stage": test_two_stage();
-    "faults": test_faults();
-    "napot": test_napot();
-    "pbmt": test_pbmt();
-    "ad": test_ad();
-    "ctx_switch": test_ctx_switch();
-    "apb": test_apb();
-    "reset": test_reset();
-    "fences": test_fences();
-    "fence_race": test_fence_race();
-    "review_a": test_review_a();
-    "review_b": test_review_b();
-    "review_c": test_review_c();
-    "review_d": test_review_d();
-    "review_e": test_review_e();
-    "random": test_random();
-    "perf_l1": test_perf_l1();
-    "perf_hit_under_miss": test_perf_hit_under_miss();
-    "merge": test_merge();
-    "sum_mxr": test_sum_mxr();
-    "perf_l2": test_perf_l2();
-    "perf_l2_load": test_perf_l2_load();
-    "perf_walk": test_perf_walk();
-    "perf_fence": test_perf_fence();
-    default: check(1'b0, {"unknown test ", name});
-  endcase
-endtask

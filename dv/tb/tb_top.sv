@@ -395,6 +395,8 @@ module tb_top
   string test_name;
   int seed;
   longint unsigned watchdog_cycles;
+  bit test_started = 1'b0;
+  bit test_matched = 1'b0;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
@@ -407,9 +409,51 @@ module tb_top
     $display("tb_top %s: seed %0d, %0d cores, %0d slices, HYP_EN %0d SVADU_EN %0d SVNAPOT_EN %0d",
              test_name, seed, NUM_CORES, NUM_SLICES, HYP_EN, SVADU_EN, SVNAPOT_EN);
     reset_block(4);
-    run_test(test_name);
-    finish_test();
+    test_started = 1'b1;
+    tick(1);
+    if (!test_matched) begin
+      check(1'b0, {"unknown test ", test_name});
+      finish_test();
+    end
   end
+
+  // One process per test, so that each compiles as its own function
+`define DZ_TEST(name) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"name`") begin \
+      test_matched = 1'b1; \
+      process::self().srandom(seed); \
+      test_``name(); \
+      finish_test(); \
+    end \
+  end
+  `DZ_TEST(basic)
+  `DZ_TEST(bare_modes)
+  `DZ_TEST(two_stage)
+  `DZ_TEST(faults)
+  `DZ_TEST(napot)
+  `DZ_TEST(pbmt)
+  `DZ_TEST(ad)
+  `DZ_TEST(ctx_switch)
+  `DZ_TEST(apb)
+  `DZ_TEST(reset)
+  `DZ_TEST(fences)
+  `DZ_TEST(fence_race)
+  `DZ_TEST(review_a)
+  `DZ_TEST(review_b)
+  `DZ_TEST(review_c)
+  `DZ_TEST(review_d)
+  `DZ_TEST(review_e)
+  `DZ_TEST(random)
+  `DZ_TEST(perf_l1)
+  `DZ_TEST(perf_hit_under_miss)
+  `DZ_TEST(merge)
+  `DZ_TEST(sum_mxr)
+  `DZ_TEST(perf_l2)
+  `DZ_TEST(perf_l2_load)
+  `DZ_TEST(perf_walk)
+  `DZ_TEST(perf_fence)
 
   // Watchdog
   always @(posedge clk) begin
