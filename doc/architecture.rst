@@ -64,6 +64,10 @@ Units
      - ``dz_shootdown``
      - 1
      - Fence ordering, phased broadcast, acknowledge counting, drain.
+   * - Fence hub
+     - ``dz_fence_hub``
+     - 1 per group of cores, 1 per group of slices
+     - Registered descriptor fan-out, counted acknowledge gather, starvation flag.
    * - Context and control
      - ``dz_ctrl``
      - 1
@@ -200,9 +204,10 @@ Shootdown sequencer
 -------------------
 
 The sequencer holds one fence per core and sends them round robin as an ordered stream of
-descriptors, at most one per cycle, over a registered broadcast. Every slice and every L1 applies the
-descriptors in order and acknowledges each one, and the sequencer counts the acknowledgements to know
-how far each phase has reached. Each fence passes three phases.
+descriptors, at most one per cycle, over a registered broadcast tree. Every slice and every L1 applies
+the descriptors in order and acknowledges each one, the hubs of the tree reduce those acknowledgements
+by counting, and the sequencer counts what the hubs pass up to know how far each phase has reached.
+Each fence passes three phases.
 
 1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills. When
    it enters, it marks every walk context and every walk completion still waiting to enter whose
@@ -233,6 +238,37 @@ slice that the page hashes to. An address-specific HFENCE.VVMA also clears every
 flag is set. ASID-wide and VMID-wide fences, ranges above 16 pages, and every HFENCE.GVMA become sweeps.
 A fence of all addresses and all address spaces clears every valid bit at once.
 
+Broadcast tree
+~~~~~~~~~~~~~~
+
+The cores and slices sit far apart on the die, so the sequencer does not drive every destination from
+one register. ``dz_fence_tree`` places one level of hubs between the sequencer and its destinations. A
+phase-2 hub serves ``FENCE_HUB_CORES`` cores (two by default, so four L1 TLBs), and a phase-1 hub
+serves ``FENCE_HUB_SLICES`` slices (two by default). Both parameters must divide the core or slice
+count, and a value above it is taken as the whole count. The default eight-core, four-slice build
+therefore has four L1 hubs and two slice hubs, and the sequencer gathers six acknowledgement lines
+instead of twenty.
+
+Each hub registers the descriptor it receives and drives it to its children, so every destination of
+one phase sees a descriptor in the same cycle, two cycles after the sequencer issued it. The
+acknowledgements are counted pulses in stream order, one per descriptor from each child. A hub keeps
+one counter per child and lane of the acknowledgements that child has sent and the hub has not yet
+passed up. In any cycle where every counter is non-zero, or its child is acknowledging in that cycle,
+the hub registers one acknowledgement for its parent and decrements every counter. A child that runs
+ahead of its siblings thus banks its pulses in the hub and is never lost or merged. The counters hold
+at most one pulse per fence in the stream, which is at most ``NUM_CORES``. Slice hubs carry two lanes,
+the phase-1 acknowledgement and the A/D settle report, and L1 hubs carry one.
+
+The starvation flags of the L1s are ORed in their hub and registered, so the sequencer sees a raised
+flag one cycle later than the L1 raises it. A fence presented in that cycle can still be accepted. The
+guard still bounds a miss, because every fence accepted by then is one of the at most ``NUM_CORES``
+fences held, and the L1 is marked at most once more by each.
+
+The order of the phases is unchanged by the tree. The sequencer sends phase 2 of a fence only after
+every slice hub has passed up its acknowledgement, which a hub does only after each of its slices has
+acknowledged. The drain and the done pulse wait in the same way for every L1 and every slice's settle
+report.
+
 .. list-table:: Single-address fence, alone
    :header-rows: 1
 
@@ -240,16 +276,22 @@ A fence of all addresses and all address spaces clears every valid bit at once.
      - Cycles
    * - Acceptance and issue
      - 1
-   * - Phase 1: broadcast, slice operation, acknowledge
-     - 8
-   * - Phase 2: broadcast, L1 invalidate, acknowledge
-     - 5
+   * - Phase 1: broadcast through the hub, slice operation, acknowledge through the hub
+     - 10
+   * - Phase 2: broadcast through the hub, L1 invalidate, acknowledge through the hub
+     - 7
    * - Drain request and acknowledge, beyond the core's drain time
      - 2
    * - Done to the issuer
      - 1
    * - Total (target 32 plus drain)
-     - 17
+     - 21
+
+Each hub adds one cycle on the way out and one on the way back in each phase, which is four cycles in
+all. An ASID-wide or VMID-wide fence differs only in its slice operation, which installs a filter
+entry and acknowledges without waiting for the sweep, so it takes the same time. The unit testbench
+``make test FILTER=unit_shootdown`` checks the total against one-cycle responders, and ``make test
+FILTER=top_perf_fence`` measures it at the top level under load.
 
 Sweep engine
 ------------

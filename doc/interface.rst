@@ -59,6 +59,9 @@ Parameters
    * - ``FILTER_ENTRIES``
      - 4
      - Pending-invalidation filter entries per slice.
+   * - ``FENCE_HUB_CORES``, ``FENCE_HUB_SLICES``
+     - 2, 2
+     - Cores and slices served by one hub of the fence broadcast tree: 1, 2, 4 or 8.
 
 Every parameter other than the build options changes only capacity and timing. It never changes what a
 port returns.
@@ -415,8 +418,12 @@ Starvation guard
 ~~~~~~~~~~~~~~~~
 
 A miss that is in flight when a covering fence arrives is walked again after the fence. If one miss has
-been restarted eight times, the block accepts no new fence until that miss has been answered. Fences
-already accepted complete normally. This bounds the time any request waits, whatever the fence rate.
+been restarted eight times, the block accepts no new fence from the second cycle after that restart
+until the cycle after that miss's response. A fence presented in the cycle right after the restart can
+still be accepted, because the guard reaches the sequencer through the broadcast tree. Fences already
+accepted complete normally. A miss is therefore restarted at most eight times plus once for each fence
+held at that point, at most ``NUM_CORES``. This bounds the time any request waits, whatever the fence
+rate.
 
 Drain handshake
 ---------------

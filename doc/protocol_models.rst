@@ -188,6 +188,29 @@ What the models leave out
 * The pipeline model has two sets of two ways, one filter entry, one walk and one tag per set. It
   leaves out the superpage array (its fills follow the same bypass rule), parity, MSHR replays, the
   permission stage and the one-in-four guarantee for sweep reads.
+* The fence broadcast tree is not modeled. In the message model a descriptor reaches each
+  destination in one atomic step, and the sequencer counts each slice's and each L1's
+  acknowledgements itself. The section below says why the results still hold for the RTL.
+
+The broadcast tree and the models
+---------------------------------
+
+The RTL places a level of hubs between the sequencer and the slices and L1s. Each hub adds one
+register to every descriptor and one to every acknowledgement, and it passes up the acknowledgement of
+the n-th descriptor only after every child has sent its n-th. The count that the sequencer holds for a
+hub is therefore the smallest count among that hub's children, one cycle late. Every rule of the
+message model that reads acknowledgement counts (phase 2 after every slice, the drain after every L1,
+done after every settle report) compares them with the stream through "every destination has reached
+n", which is the smallest count, so a later view of it only delays each phase. The delays are the same
+for every destination of a phase, and a delayed step is one the model already allows, because its
+rules may fire in any order and at any later time. The hubs' counting and ordering are checked by
+assertions of the hub checker and by the shootdown unit test, not by the models.
+
+The starvation flag also passes through a hub, so the sequencer can accept a fence in the cycle after
+an L1 raises it, where the model accepts none. The model's bound still holds. Every fence accepted in
+that cycle is one of the at most ``NUM_CORES`` fences held, one of which is the fence that caused the
+last restart, so the slot is marked at most ``NUM_CORES`` - 1 more times, within the limit plus the
+number of cores that the model checks. The models were not changed for the tree.
 
 Findings
 --------

@@ -6,6 +6,8 @@ rtl/ctrl/dz_apb_regs.v
 rtl/ctrl/dz_ctrl.v
 rtl/ctrl/dz_drain.v
 rtl/ctrl/dz_event_counter.v
+rtl/fence/dz_fence_hub.v
+rtl/fence/dz_fence_tree.v
 rtl/fence/dz_shootdown.v
 rtl/net/dz_age_matrix.v
 rtl/net/dz_req_net.v

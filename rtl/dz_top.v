@@ -18,7 +18,9 @@ module dz_top #(
     parameter integer S1WC_ENTRIES = 32,
     parameter integer GWC_ENTRIES = 32,
     parameter integer NTLB_ENTRIES = 64,
-    parameter integer FILTER_ENTRIES = 4
+    parameter integer FILTER_ENTRIES = 4,
+    parameter integer FENCE_HUB_CORES = 2,
+    parameter integer FENCE_HUB_SLICES = 2
 ) (
     input wire clk,
     input wire rst,
@@ -198,29 +200,29 @@ module dz_top #(
   wire [ S*`DZ_SIZE_W-1:0] ret_s1_size;
   wire [  NUM_PORTS*S-1:0] port_ret_valid;
 
-  // Fence phases
-  wire                         slice_fence_valid;
-  wire [`DZ_FENCE_TYPE_W-1:0]  slice_fence_type;
-  wire [       `DZ_VPN_W-1:0]  slice_fence_vpn;
-  wire                         slice_fence_addr_all;
-  wire [`DZ_FENCE_RANGE_W-1:0] slice_fence_range;
-  wire [      `DZ_ASID_W-1:0]  slice_fence_asid;
-  wire                         slice_fence_asid_all;
-  wire [      `DZ_VMID_W-1:0]  slice_fence_vmid;
-  wire                         slice_fence_vmid_all;
-  wire [                S-1:0] slice_fence_ack;
-  wire [                S-1:0] slice_fence_settle;
-  wire                         l1_fence_valid;
-  wire [`DZ_FENCE_TYPE_W-1:0]  l1_fence_type;
-  wire [       `DZ_VPN_W-1:0]  l1_fence_vpn;
-  wire                         l1_fence_addr_all;
-  wire [`DZ_FENCE_RANGE_W-1:0] l1_fence_range;
-  wire [      `DZ_ASID_W-1:0]  l1_fence_asid;
-  wire                         l1_fence_asid_all;
-  wire [      `DZ_VMID_W-1:0]  l1_fence_vmid;
-  wire                         l1_fence_vmid_all;
-  wire [        NUM_PORTS-1:0] l1_fence_ack;
-  wire [        NUM_PORTS-1:0] l1_fence_starve;
+  // Fence descriptors at the leaves of the broadcast tree
+  wire [                        S-1:0] slice_fence_valid;
+  wire [ S*`DZ_FENCE_TYPE_W-1:0]       slice_fence_type;
+  wire [        S*`DZ_VPN_W-1:0]       slice_fence_vpn;
+  wire [                        S-1:0] slice_fence_addr_all;
+  wire [S*`DZ_FENCE_RANGE_W-1:0]       slice_fence_range;
+  wire [       S*`DZ_ASID_W-1:0]       slice_fence_asid;
+  wire [                        S-1:0] slice_fence_asid_all;
+  wire [       S*`DZ_VMID_W-1:0]       slice_fence_vmid;
+  wire [                        S-1:0] slice_fence_vmid_all;
+  wire [                        S-1:0] slice_fence_ack;
+  wire [                        S-1:0] slice_fence_settle;
+  wire [                NUM_PORTS-1:0] l1_fence_valid;
+  wire [ NUM_PORTS*`DZ_FENCE_TYPE_W-1:0] l1_fence_type;
+  wire [        NUM_PORTS*`DZ_VPN_W-1:0] l1_fence_vpn;
+  wire [                NUM_PORTS-1:0] l1_fence_addr_all;
+  wire [NUM_PORTS*`DZ_FENCE_RANGE_W-1:0] l1_fence_range;
+  wire [       NUM_PORTS*`DZ_ASID_W-1:0] l1_fence_asid;
+  wire [                NUM_PORTS-1:0] l1_fence_asid_all;
+  wire [       NUM_PORTS*`DZ_VMID_W-1:0] l1_fence_vmid;
+  wire [                NUM_PORTS-1:0] l1_fence_vmid_all;
+  wire [                NUM_PORTS-1:0] l1_fence_ack;
+  wire [                NUM_PORTS-1:0] l1_fence_starve;
   wire                         drain_start;
   wire                         drain_done;
   wire                         fence_busy;
@@ -238,137 +240,126 @@ module dz_top #(
   wire                 event_fence;
   wire [        S-1:0] sweep_active;
 
-  // L1 TLBs, port 2c is core c's ITLB and port 2c+1 its DTLB
+  // L1 TLBs, port 2c+side of core c, side 0 the ITLB and side 1 the DTLB
   genvar core;
+  genvar side;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
-      dz_l1_tlb #(
-          .ENTRIES(ITLB_ENTRIES),
-          .TAG_W(TAG_W),
-          .NUM_SLICES(NUM_SLICES),
-          .HYP_EN(HYP_EN),
-          .SVNAPOT_EN(SVNAPOT_EN)
-      ) u_itlb (
-          .clk(clk),
-          .rst(rst),
-          .s_req_valid(s_ireq_valid[core]),
-          .s_req_ready(s_ireq_ready[core]),
-          .s_req_va(s_ireq_va[core*`DZ_VA_W+:`DZ_VA_W]),
-          .s_req_access(s_ireq_access[core*`DZ_ACC_W+:`DZ_ACC_W]),
-          .s_req_priv(s_ireq_priv[core*`DZ_PRIV_W+:`DZ_PRIV_W]),
-          .s_req_virt(s_ireq_virt[core]),
-          .s_req_tag(s_ireq_tag[core*TAG_W+:TAG_W]),
-          .m_rsp_valid(m_irsp_valid[core]),
-          .m_rsp_tag(m_irsp_tag[core*TAG_W+:TAG_W]),
-          .m_rsp_fault(m_irsp_fault[core*`DZ_FAULT_W+:`DZ_FAULT_W]),
-          .m_rsp_ppn(m_irsp_ppn[core*`DZ_PPN_W+:`DZ_PPN_W]),
-          .m_rsp_size(m_irsp_size[core*`DZ_SIZE_W+:`DZ_SIZE_W]),
-          .m_rsp_pbmt(m_irsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W]),
-          .m_rsp_gpa(m_irsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W]),
-          .m_rsp_implicit(m_irsp_implicit[core]),
-          .ctx(core_ctx[core*`DZ_CTX_W+:`DZ_CTX_W]),
-          .m_miss_valid(miss_valid[2*core]),
-          .m_miss_slice(miss_slice[2*core*`DZ_SLICE_W+:`DZ_SLICE_W]),
-          .m_miss_slot(miss_slot[2*core*`DZ_SLOT_W+:`DZ_SLOT_W]),
-          .m_miss_vpn(miss_vpn[2*core*`DZ_VPN_W+:`DZ_VPN_W]),
-          .m_miss_access(miss_access[2*core*`DZ_ACC_W+:`DZ_ACC_W]),
-          .m_miss_priv(miss_priv[2*core*`DZ_PRIV_W+:`DZ_PRIV_W]),
-          .m_miss_virt(miss_virt[2*core]),
-          .m_miss_ctx(miss_ctx[2*core*`DZ_CTX_W+:`DZ_CTX_W]),
-          .m_miss_nofill(miss_nofill[2*core]),
-          .m_miss_epoch(miss_epoch[2*core*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
-          .m_miss_credit(miss_credit[2*core*S+:S]),
-          .s_ret_valid(port_ret_valid[2*core*S+:S]),
-          .s_ret_slot(ret_slot),
-          .s_ret_fault(ret_fault),
-          .s_ret_ppn(ret_ppn),
-          .s_ret_size(ret_size),
-          .s_ret_pbmt(ret_pbmt),
-          .s_ret_gpa(ret_gpa),
-          .s_ret_implicit(ret_implicit),
-          .s_ret_fill(ret_fill),
-          .s_ret_global(ret_global),
-          .s_ret_perm(ret_perm),
-          .s_ret_gperm(ret_gperm),
-          .s_ret_s1_size(ret_s1_size),
-          .fence_valid(l1_fence_valid),
-          .fence_type(l1_fence_type),
-          .fence_vpn(l1_fence_vpn),
-          .fence_addr_all(l1_fence_addr_all),
-          .fence_range(l1_fence_range),
-          .fence_asid(l1_fence_asid),
-          .fence_asid_all(l1_fence_asid_all),
-          .fence_vmid(l1_fence_vmid),
-          .fence_vmid_all(l1_fence_vmid_all),
-          .fence_ack(l1_fence_ack[2*core]),
-          .fence_starve(l1_fence_starve[2*core]),
-          .event_lookup(event_lookup[2*core]),
-          .event_hit(event_hit[2*core])
-      );
+      wire [              1:0] side_req_valid;
+      wire [              1:0] side_req_ready;
+      wire [  2*`DZ_VA_W-1:0]  side_req_va;
+      wire [ 2*`DZ_ACC_W-1:0]  side_req_access;
+      wire [2*`DZ_PRIV_W-1:0]  side_req_priv;
+      wire [              1:0] side_req_virt;
+      wire [      2*TAG_W-1:0] side_req_tag;
+      wire [              1:0] side_rsp_valid;
+      wire [      2*TAG_W-1:0] side_rsp_tag;
+      wire [2*`DZ_FAULT_W-1:0] side_rsp_fault;
+      wire [  2*`DZ_PPN_W-1:0] side_rsp_ppn;
+      wire [ 2*`DZ_SIZE_W-1:0] side_rsp_size;
+      wire [ 2*`DZ_PBMT_W-1:0] side_rsp_pbmt;
+      wire [  2*`DZ_GPA_W-1:0] side_rsp_gpa;
+      wire [              1:0] side_rsp_implicit;
 
-      dz_l1_tlb #(
-          .ENTRIES(DTLB_ENTRIES),
-          .TAG_W(TAG_W),
-          .NUM_SLICES(NUM_SLICES),
-          .HYP_EN(HYP_EN),
-          .SVNAPOT_EN(SVNAPOT_EN)
-      ) u_dtlb (
-          .clk(clk),
-          .rst(rst),
-          .s_req_valid(s_dreq_valid[core]),
-          .s_req_ready(s_dreq_ready[core]),
-          .s_req_va(s_dreq_va[core*`DZ_VA_W+:`DZ_VA_W]),
-          .s_req_access(s_dreq_access[core*`DZ_ACC_W+:`DZ_ACC_W]),
-          .s_req_priv(s_dreq_priv[core*`DZ_PRIV_W+:`DZ_PRIV_W]),
-          .s_req_virt(s_dreq_virt[core]),
-          .s_req_tag(s_dreq_tag[core*TAG_W+:TAG_W]),
-          .m_rsp_valid(m_drsp_valid[core]),
-          .m_rsp_tag(m_drsp_tag[core*TAG_W+:TAG_W]),
-          .m_rsp_fault(m_drsp_fault[core*`DZ_FAULT_W+:`DZ_FAULT_W]),
-          .m_rsp_ppn(m_drsp_ppn[core*`DZ_PPN_W+:`DZ_PPN_W]),
-          .m_rsp_size(m_drsp_size[core*`DZ_SIZE_W+:`DZ_SIZE_W]),
-          .m_rsp_pbmt(m_drsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W]),
-          .m_rsp_gpa(m_drsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W]),
-          .m_rsp_implicit(m_drsp_implicit[core]),
-          .ctx(core_ctx[core*`DZ_CTX_W+:`DZ_CTX_W]),
-          .m_miss_valid(miss_valid[2*core+1]),
-          .m_miss_slice(miss_slice[(2*core+1)*`DZ_SLICE_W+:`DZ_SLICE_W]),
-          .m_miss_slot(miss_slot[(2*core+1)*`DZ_SLOT_W+:`DZ_SLOT_W]),
-          .m_miss_vpn(miss_vpn[(2*core+1)*`DZ_VPN_W+:`DZ_VPN_W]),
-          .m_miss_access(miss_access[(2*core+1)*`DZ_ACC_W+:`DZ_ACC_W]),
-          .m_miss_priv(miss_priv[(2*core+1)*`DZ_PRIV_W+:`DZ_PRIV_W]),
-          .m_miss_virt(miss_virt[2*core+1]),
-          .m_miss_ctx(miss_ctx[(2*core+1)*`DZ_CTX_W+:`DZ_CTX_W]),
-          .m_miss_nofill(miss_nofill[2*core+1]),
-          .m_miss_epoch(miss_epoch[(2*core+1)*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
-          .m_miss_credit(miss_credit[(2*core+1)*S+:S]),
-          .s_ret_valid(port_ret_valid[(2*core+1)*S+:S]),
-          .s_ret_slot(ret_slot),
-          .s_ret_fault(ret_fault),
-          .s_ret_ppn(ret_ppn),
-          .s_ret_size(ret_size),
-          .s_ret_pbmt(ret_pbmt),
-          .s_ret_gpa(ret_gpa),
-          .s_ret_implicit(ret_implicit),
-          .s_ret_fill(ret_fill),
-          .s_ret_global(ret_global),
-          .s_ret_perm(ret_perm),
-          .s_ret_gperm(ret_gperm),
-          .s_ret_s1_size(ret_s1_size),
-          .fence_valid(l1_fence_valid),
-          .fence_type(l1_fence_type),
-          .fence_vpn(l1_fence_vpn),
-          .fence_addr_all(l1_fence_addr_all),
-          .fence_range(l1_fence_range),
-          .fence_asid(l1_fence_asid),
-          .fence_asid_all(l1_fence_asid_all),
-          .fence_vmid(l1_fence_vmid),
-          .fence_vmid_all(l1_fence_vmid_all),
-          .fence_ack(l1_fence_ack[2*core+1]),
-          .fence_starve(l1_fence_starve[2*core+1]),
-          .event_lookup(event_lookup[2*core+1]),
-          .event_hit(event_hit[2*core+1])
-      );
+      // Gather the I and D requests
+      assign side_req_valid = {s_dreq_valid[core], s_ireq_valid[core]};
+      assign side_req_va = {s_dreq_va[core*`DZ_VA_W+:`DZ_VA_W], s_ireq_va[core*`DZ_VA_W+:`DZ_VA_W]};
+      assign side_req_access = {
+        s_dreq_access[core*`DZ_ACC_W+:`DZ_ACC_W], s_ireq_access[core*`DZ_ACC_W+:`DZ_ACC_W]
+      };
+      assign side_req_priv = {
+        s_dreq_priv[core*`DZ_PRIV_W+:`DZ_PRIV_W], s_ireq_priv[core*`DZ_PRIV_W+:`DZ_PRIV_W]
+      };
+      assign side_req_virt = {s_dreq_virt[core], s_ireq_virt[core]};
+      assign side_req_tag = {s_dreq_tag[core*TAG_W+:TAG_W], s_ireq_tag[core*TAG_W+:TAG_W]};
+
+      // Split the ready and response signals
+      assign s_ireq_ready[core] = side_req_ready[0];
+      assign s_dreq_ready[core] = side_req_ready[1];
+      assign m_irsp_valid[core] = side_rsp_valid[0];
+      assign m_drsp_valid[core] = side_rsp_valid[1];
+      assign m_irsp_tag[core*TAG_W+:TAG_W] = side_rsp_tag[0+:TAG_W];
+      assign m_drsp_tag[core*TAG_W+:TAG_W] = side_rsp_tag[TAG_W+:TAG_W];
+      assign m_irsp_fault[core*`DZ_FAULT_W+:`DZ_FAULT_W] = side_rsp_fault[0+:`DZ_FAULT_W];
+      assign m_drsp_fault[core*`DZ_FAULT_W+:`DZ_FAULT_W] = side_rsp_fault[`DZ_FAULT_W+:`DZ_FAULT_W];
+      assign m_irsp_ppn[core*`DZ_PPN_W+:`DZ_PPN_W] = side_rsp_ppn[0+:`DZ_PPN_W];
+      assign m_drsp_ppn[core*`DZ_PPN_W+:`DZ_PPN_W] = side_rsp_ppn[`DZ_PPN_W+:`DZ_PPN_W];
+      assign m_irsp_size[core*`DZ_SIZE_W+:`DZ_SIZE_W] = side_rsp_size[0+:`DZ_SIZE_W];
+      assign m_drsp_size[core*`DZ_SIZE_W+:`DZ_SIZE_W] = side_rsp_size[`DZ_SIZE_W+:`DZ_SIZE_W];
+      assign m_irsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W] = side_rsp_pbmt[0+:`DZ_PBMT_W];
+      assign m_drsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W] = side_rsp_pbmt[`DZ_PBMT_W+:`DZ_PBMT_W];
+      assign m_irsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W] = side_rsp_gpa[0+:`DZ_GPA_W];
+      assign m_drsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W] = side_rsp_gpa[`DZ_GPA_W+:`DZ_GPA_W];
+      assign m_irsp_implicit[core] = side_rsp_implicit[0];
+      assign m_drsp_implicit[core] = side_rsp_implicit[1];
+
+      for (side = 0; side < 2; side = side + 1) begin : g_side
+        localparam integer PORT = 2 * core + side;
+
+        dz_l1_tlb #(
+            .ENTRIES((side == 0) ? ITLB_ENTRIES : DTLB_ENTRIES),
+            .TAG_W(TAG_W),
+            .NUM_SLICES(NUM_SLICES),
+            .HYP_EN(HYP_EN),
+            .SVNAPOT_EN(SVNAPOT_EN)
+        ) u_tlb (
+            .clk(clk),
+            .rst(rst),
+            .s_req_valid(side_req_valid[side]),
+            .s_req_ready(side_req_ready[side]),
+            .s_req_va(side_req_va[side*`DZ_VA_W+:`DZ_VA_W]),
+            .s_req_access(side_req_access[side*`DZ_ACC_W+:`DZ_ACC_W]),
+            .s_req_priv(side_req_priv[side*`DZ_PRIV_W+:`DZ_PRIV_W]),
+            .s_req_virt(side_req_virt[side]),
+            .s_req_tag(side_req_tag[side*TAG_W+:TAG_W]),
+            .m_rsp_valid(side_rsp_valid[side]),
+            .m_rsp_tag(side_rsp_tag[side*TAG_W+:TAG_W]),
+            .m_rsp_fault(side_rsp_fault[side*`DZ_FAULT_W+:`DZ_FAULT_W]),
+            .m_rsp_ppn(side_rsp_ppn[side*`DZ_PPN_W+:`DZ_PPN_W]),
+            .m_rsp_size(side_rsp_size[side*`DZ_SIZE_W+:`DZ_SIZE_W]),
+            .m_rsp_pbmt(side_rsp_pbmt[side*`DZ_PBMT_W+:`DZ_PBMT_W]),
+            .m_rsp_gpa(side_rsp_gpa[side*`DZ_GPA_W+:`DZ_GPA_W]),
+            .m_rsp_implicit(side_rsp_implicit[side]),
+            .ctx(core_ctx[core*`DZ_CTX_W+:`DZ_CTX_W]),
+            .m_miss_valid(miss_valid[PORT]),
+            .m_miss_slice(miss_slice[PORT*`DZ_SLICE_W+:`DZ_SLICE_W]),
+            .m_miss_slot(miss_slot[PORT*`DZ_SLOT_W+:`DZ_SLOT_W]),
+            .m_miss_vpn(miss_vpn[PORT*`DZ_VPN_W+:`DZ_VPN_W]),
+            .m_miss_access(miss_access[PORT*`DZ_ACC_W+:`DZ_ACC_W]),
+            .m_miss_priv(miss_priv[PORT*`DZ_PRIV_W+:`DZ_PRIV_W]),
+            .m_miss_virt(miss_virt[PORT]),
+            .m_miss_ctx(miss_ctx[PORT*`DZ_CTX_W+:`DZ_CTX_W]),
+            .m_miss_nofill(miss_nofill[PORT]),
+            .m_miss_epoch(miss_epoch[PORT*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
+            .m_miss_credit(miss_credit[PORT*S+:S]),
+            .s_ret_valid(port_ret_valid[PORT*S+:S]),
+            .s_ret_slot(ret_slot),
+            .s_ret_fault(ret_fault),
+            .s_ret_ppn(ret_ppn),
+            .s_ret_size(ret_size),
+            .s_ret_pbmt(ret_pbmt),
+            .s_ret_gpa(ret_gpa),
+            .s_ret_implicit(ret_implicit),
+            .s_ret_fill(ret_fill),
+            .s_ret_global(ret_global),
+            .s_ret_perm(ret_perm),
+            .s_ret_gperm(ret_gperm),
+            .s_ret_s1_size(ret_s1_size),
+            .fence_valid(l1_fence_valid[PORT]),
+            .fence_type(l1_fence_type[PORT*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
+            .fence_vpn(l1_fence_vpn[PORT*`DZ_VPN_W+:`DZ_VPN_W]),
+            .fence_addr_all(l1_fence_addr_all[PORT]),
+            .fence_range(l1_fence_range[PORT*`DZ_FENCE_RANGE_W+:`DZ_FENCE_RANGE_W]),
+            .fence_asid(l1_fence_asid[PORT*`DZ_ASID_W+:`DZ_ASID_W]),
+            .fence_asid_all(l1_fence_asid_all[PORT]),
+            .fence_vmid(l1_fence_vmid[PORT*`DZ_VMID_W+:`DZ_VMID_W]),
+            .fence_vmid_all(l1_fence_vmid_all[PORT]),
+            .fence_ack(l1_fence_ack[PORT]),
+            .fence_starve(l1_fence_starve[PORT]),
+            .event_lookup(event_lookup[PORT]),
+            .event_hit(event_hit[PORT])
+        );
+      end
     end
   endgenerate
 
@@ -464,15 +455,15 @@ module dz_top #(
           .m_ret_perm(ret_perm[slice*`DZ_PERM_W+:`DZ_PERM_W]),
           .m_ret_gperm(ret_gperm[slice*`DZ_GPERM_W+:`DZ_GPERM_W]),
           .m_ret_s1_size(ret_s1_size[slice*`DZ_SIZE_W+:`DZ_SIZE_W]),
-          .s_fence_valid(slice_fence_valid),
-          .s_fence_type(slice_fence_type),
-          .s_fence_vpn(slice_fence_vpn),
-          .s_fence_addr_all(slice_fence_addr_all),
-          .s_fence_range(slice_fence_range),
-          .s_fence_asid(slice_fence_asid),
-          .s_fence_asid_all(slice_fence_asid_all),
-          .s_fence_vmid(slice_fence_vmid),
-          .s_fence_vmid_all(slice_fence_vmid_all),
+          .s_fence_valid(slice_fence_valid[slice]),
+          .s_fence_type(slice_fence_type[slice*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
+          .s_fence_vpn(slice_fence_vpn[slice*`DZ_VPN_W+:`DZ_VPN_W]),
+          .s_fence_addr_all(slice_fence_addr_all[slice]),
+          .s_fence_range(slice_fence_range[slice*`DZ_FENCE_RANGE_W+:`DZ_FENCE_RANGE_W]),
+          .s_fence_asid(slice_fence_asid[slice*`DZ_ASID_W+:`DZ_ASID_W]),
+          .s_fence_asid_all(slice_fence_asid_all[slice]),
+          .s_fence_vmid(slice_fence_vmid[slice*`DZ_VMID_W+:`DZ_VMID_W]),
+          .s_fence_vmid_all(slice_fence_vmid_all[slice]),
           .s_fence_ack(slice_fence_ack[slice]),
           .s_fence_settle(slice_fence_settle[slice]),
           .m_axi_awvalid(m_axi_awvalid[slice]),
@@ -521,13 +512,14 @@ module dz_top #(
     end
   endgenerate
 
-  // Shootdown sequencer
-  dz_shootdown #(
+  // Shootdown sequencer and broadcast tree
+  dz_fence_tree #(
       .NUM_CORES (NUM_CORES),
       .NUM_SLICES(NUM_SLICES),
-      .NUM_PORTS (NUM_PORTS),
-      .HYP_EN    (HYP_EN)
-  ) u_shootdown (
+      .HYP_EN    (HYP_EN),
+      .HUB_CORES (FENCE_HUB_CORES),
+      .HUB_SLICES(FENCE_HUB_SLICES)
+  ) u_fence_tree (
       .clk(clk),
       .rst(rst),
       .s_fence_valid(s_fence_valid),

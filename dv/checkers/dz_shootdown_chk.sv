@@ -4,8 +4,8 @@
 
 module dz_shootdown_chk #(
     parameter integer NUM_CORES  = 8,
-    parameter integer NUM_SLICES = 4,
-    parameter integer NUM_PORTS  = 16
+    parameter integer NUM_SLICE_HUBS = 4,
+    parameter integer NUM_L1_HUBS  = 16
 ) (
     input wire clk,
     input wire rst,
@@ -24,8 +24,8 @@ module dz_shootdown_chk #(
     input wire                         m_slice_asid_all,
     input wire [       `DZ_VMID_W-1:0] m_slice_vmid,
     input wire                         m_slice_vmid_all,
-    input wire [       NUM_SLICES-1:0] m_slice_ack,
-    input wire [       NUM_SLICES-1:0] m_slice_settle,
+    input wire [       NUM_SLICE_HUBS-1:0] m_slice_ack,
+    input wire [       NUM_SLICE_HUBS-1:0] m_slice_settle,
 
     input wire                         m_l1_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] m_l1_type,
@@ -36,8 +36,8 @@ module dz_shootdown_chk #(
     input wire                         m_l1_asid_all,
     input wire [       `DZ_VMID_W-1:0] m_l1_vmid,
     input wire                         m_l1_vmid_all,
-    input wire [        NUM_PORTS-1:0] m_l1_ack,
-    input wire [        NUM_PORTS-1:0] m_l1_starve,
+    input wire [        NUM_L1_HUBS-1:0] m_l1_ack,
+    input wire [        NUM_L1_HUBS-1:0] m_l1_starve,
 
     input wire m_drain_start,
     input wire m_drain_done,
@@ -57,9 +57,9 @@ module dz_shootdown_chk #(
   logic [  COUNT_W-1:0] done_count;
   logic [  COUNT_W-1:0] accept_count;
   logic [  COUNT_W-1:0] event_count;
-  logic [  COUNT_W-1:0] slice_acks     [NUM_SLICES];
-  logic [  COUNT_W-1:0] slice_settles  [NUM_SLICES];
-  logic [  COUNT_W-1:0] l1_acks        [ NUM_PORTS];
+  logic [  COUNT_W-1:0] slice_acks     [NUM_SLICE_HUBS];
+  logic [  COUNT_W-1:0] slice_settles  [NUM_SLICE_HUBS];
+  logic [  COUNT_W-1:0] l1_acks        [ NUM_L1_HUBS];
   logic [NUM_CORES-1:0] pending;
   logic [   DESC_W-1:0] descriptors    [ NUM_CORES];
 
@@ -104,14 +104,14 @@ module dz_shootdown_chk #(
     slices_acked   = 1'b1;
     slices_settled = 1'b1;
     acks_in_range  = 1'b1;
-    for (int s = 0; s < NUM_SLICES; s++) begin
+    for (int s = 0; s < NUM_SLICE_HUBS; s++) begin
       if (slice_acks[s] <= l1_sent) slices_acked = 1'b0;
       if (slice_settles[s] <= done_count) slices_settled = 1'b0;
       if (m_slice_ack[s] && slice_acks[s] >= slice_sent) acks_in_range = 1'b0;
       if (m_slice_settle[s] && slice_settles[s] >= slice_sent) acks_in_range = 1'b0;
     end
     l1s_acked = 1'b1;
-    for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int p = 0; p < NUM_L1_HUBS; p++) begin
       if (l1_acks[p] <= drain_sent) l1s_acked = 1'b0;
       if (m_l1_ack[p] && l1_acks[p] >= l1_sent) acks_in_range = 1'b0;
     end
@@ -128,11 +128,11 @@ module dz_shootdown_chk #(
       accept_count <= '0;
       event_count <= '0;
       pending <= '0;
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < NUM_SLICE_HUBS; s++) begin
         slice_acks[s] <= '0;
         slice_settles[s] <= '0;
       end
-      for (int p = 0; p < NUM_PORTS; p++) l1_acks[p] <= '0;
+      for (int p = 0; p < NUM_L1_HUBS; p++) l1_acks[p] <= '0;
     end else begin
       if (m_slice_valid) begin
         descriptors[32'(slice_sent)%NUM_CORES] <= slice_desc;
@@ -145,11 +145,11 @@ module dz_shootdown_chk #(
       accept_count <= accept_count + COUNT_W'($countones(accept));
       if (event_fence) event_count <= event_count + 1'b1;
       pending <= (pending | accept) & ~s_fence_done;
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < NUM_SLICE_HUBS; s++) begin
         if (m_slice_ack[s]) slice_acks[s] <= slice_acks[s] + 1'b1;
         if (m_slice_settle[s]) slice_settles[s] <= slice_settles[s] + 1'b1;
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < NUM_L1_HUBS; p++) begin
         if (m_l1_ack[p]) l1_acks[p] <= l1_acks[p] + 1'b1;
       end
     end
@@ -207,8 +207,8 @@ endmodule
 
 bind dz_shootdown dz_shootdown_chk #(
     .NUM_CORES (NUM_CORES),
-    .NUM_SLICES(NUM_SLICES),
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_SLICE_HUBS(NUM_SLICE_HUBS),
+    .NUM_L1_HUBS (NUM_L1_HUBS)
 ) checker_inst (
     .clk             (clk),
     .rst             (rst),

@@ -16,6 +16,7 @@ dv/bfm/dz_apb_bfm.sv
 dv/model/dz_scoreboard.sv
 dv/tb/tb_top.sv
 dv/checkers/dz_ctrl_chk.sv
+dv/checkers/dz_fence_hub_chk.sv
 dv/checkers/dz_l1_tlb_chk.sv
 dv/checkers/dz_l2_fence_queue_chk.sv
 dv/checkers/dz_l2_pipe_chk.sv

@@ -4,8 +4,9 @@
 
 module dz_shootdown #(
     parameter integer NUM_CORES = 8,
-    parameter integer NUM_SLICES = 4,
-    parameter integer NUM_PORTS = 16,
+    // Acknowledgement inputs, one per hub of the broadcast tree
+    parameter integer NUM_SLICE_HUBS = 2,
+    parameter integer NUM_L1_HUBS = 4,
     // Hypervisor fences pass unchanged: without two-stage translation no V=1 entry exists to match
     /* verilator lint_off UNUSEDPARAM */
     parameter integer HYP_EN = 1
@@ -37,8 +38,8 @@ module dz_shootdown #(
     output wire                         m_slice_asid_all,
     output wire [       `DZ_VMID_W-1:0] m_slice_vmid,
     output wire                         m_slice_vmid_all,
-    input  wire [       NUM_SLICES-1:0] m_slice_ack,
-    input  wire [       NUM_SLICES-1:0] m_slice_settle,
+    input  wire [       NUM_SLICE_HUBS-1:0] m_slice_ack,
+    input  wire [       NUM_SLICE_HUBS-1:0] m_slice_settle,
 
     // Phase 2: L1s
     output wire                         m_l1_valid,
@@ -50,8 +51,8 @@ module dz_shootdown #(
     output wire                         m_l1_asid_all,
     output wire [       `DZ_VMID_W-1:0] m_l1_vmid,
     output wire                         m_l1_vmid_all,
-    input  wire [        NUM_PORTS-1:0] m_l1_ack,
-    input  wire [        NUM_PORTS-1:0] m_l1_starve,
+    input  wire [        NUM_L1_HUBS-1:0] m_l1_ack,
+    input  wire [        NUM_L1_HUBS-1:0] m_l1_starve,
 
     // Phase 3: drain
     output wire m_drain_start,
@@ -104,12 +105,12 @@ module dz_shootdown #(
   reg     [            PTR_W-1:0] drain_sent_next;
   reg     [            PTR_W-1:0] drain_done_reg;
   reg     [            PTR_W-1:0] drain_done_next;
-  reg     [ NUM_SLICES*PTR_W-1:0] slice_ack_reg;
-  reg     [ NUM_SLICES*PTR_W-1:0] slice_ack_next;
-  reg     [ NUM_SLICES*PTR_W-1:0] slice_settle_reg;
-  reg     [ NUM_SLICES*PTR_W-1:0] slice_settle_next;
-  reg     [  NUM_PORTS*PTR_W-1:0] l1_ack_reg;
-  reg     [  NUM_PORTS*PTR_W-1:0] l1_ack_next;
+  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_ack_reg;
+  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_ack_next;
+  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_settle_reg;
+  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_settle_next;
+  reg     [  NUM_L1_HUBS*PTR_W-1:0] l1_ack_reg;
+  reg     [  NUM_L1_HUBS*PTR_W-1:0] l1_ack_next;
   reg     [          INDEX_W-1:0] round_robin_reg;
   reg     [          INDEX_W-1:0] round_robin_next;
 
@@ -153,13 +154,15 @@ module dz_shootdown #(
   integer                         core;
   integer                         event_core;
   integer                         step;
-  integer                         ack_slice;
-  integer                         ack_port;
-  integer                         settle_slice;
-  integer                         count_slice;
-  integer                         count_port;
+  integer                         ack_slice_hub;
+  integer                         ack_hub;
+  integer                         settle_hub;
+  integer                         count_slice_hub;
+  integer                         count_hub;
 
   // Accept a fence while none is held and no L1 starves
+  // The starvation flag reaches this point through one hub register, so the guard takes hold one
+  // cycle later than at the L1. The fences accepted in that cycle are among the at most NUM_CORES held.
   // Ready stays low in the cycle of the done pulse too, so the issuer's next fence is taken only
   // after its previous one has been answered.
   assign starve = |m_l1_starve;
@@ -183,8 +186,8 @@ module dz_shootdown #(
   // Phase 2 once every slice has acknowledged
   always @(*) begin
     l1_fire = l1_sent_reg != issue_reg;
-    for (ack_slice = 0; ack_slice < NUM_SLICES; ack_slice = ack_slice + 1) begin
-      if (slice_ack_reg[ack_slice*PTR_W+:PTR_W] == l1_sent_reg) l1_fire = 1'b0;
+    for (ack_slice_hub = 0; ack_slice_hub < NUM_SLICE_HUBS; ack_slice_hub = ack_slice_hub + 1) begin
+      if (slice_ack_reg[ack_slice_hub*PTR_W+:PTR_W] == l1_sent_reg) l1_fire = 1'b0;
     end
     l1_core = stream_core_reg[l1_sent_reg[INDEX_W-1:0]*INDEX_W+:INDEX_W];
   end
@@ -192,16 +195,16 @@ module dz_shootdown #(
   // Drain once every L1 has acknowledged
   always @(*) begin
     drain_fire = drain_sent_reg != l1_sent_reg;
-    for (ack_port = 0; ack_port < NUM_PORTS; ack_port = ack_port + 1) begin
-      if (l1_ack_reg[ack_port*PTR_W+:PTR_W] == drain_sent_reg) drain_fire = 1'b0;
+    for (ack_hub = 0; ack_hub < NUM_L1_HUBS; ack_hub = ack_hub + 1) begin
+      if (l1_ack_reg[ack_hub*PTR_W+:PTR_W] == drain_sent_reg) drain_fire = 1'b0;
     end
   end
 
   // Done once drained and settled by every slice
   always @(*) begin
     done_fire = drain_done_reg != head_reg;
-    for (settle_slice = 0; settle_slice < NUM_SLICES; settle_slice = settle_slice + 1) begin
-      if (slice_settle_reg[settle_slice*PTR_W+:PTR_W] == head_reg) done_fire = 1'b0;
+    for (settle_hub = 0; settle_hub < NUM_SLICE_HUBS; settle_hub = settle_hub + 1) begin
+      if (slice_settle_reg[settle_hub*PTR_W+:PTR_W] == head_reg) done_fire = 1'b0;
     end
     head_core = stream_core_reg[head_reg[INDEX_W-1:0]*INDEX_W+:INDEX_W];
   end
@@ -227,15 +230,15 @@ module dz_shootdown #(
     l1_sent_next = l1_sent_reg + {{(PTR_W - 1) {1'b0}}, l1_fire};
     drain_sent_next = drain_sent_reg + {{(PTR_W - 1) {1'b0}}, drain_fire};
     drain_done_next = drain_done_reg + {{(PTR_W - 1) {1'b0}}, m_drain_done};
-    for (count_slice = 0; count_slice < NUM_SLICES; count_slice = count_slice + 1) begin
-      slice_ack_next[count_slice*PTR_W+:PTR_W] = slice_ack_reg[count_slice*PTR_W+:PTR_W] +
-          (m_slice_ack[count_slice] ? PTR_ONE : {PTR_W{1'b0}});
-      slice_settle_next[count_slice*PTR_W+:PTR_W] = slice_settle_reg[count_slice*PTR_W+:PTR_W] +
-          (m_slice_settle[count_slice] ? PTR_ONE : {PTR_W{1'b0}});
+    for (count_slice_hub = 0; count_slice_hub < NUM_SLICE_HUBS; count_slice_hub = count_slice_hub + 1) begin
+      slice_ack_next[count_slice_hub*PTR_W+:PTR_W] = slice_ack_reg[count_slice_hub*PTR_W+:PTR_W] +
+          (m_slice_ack[count_slice_hub] ? PTR_ONE : {PTR_W{1'b0}});
+      slice_settle_next[count_slice_hub*PTR_W+:PTR_W] = slice_settle_reg[count_slice_hub*PTR_W+:PTR_W] +
+          (m_slice_settle[count_slice_hub] ? PTR_ONE : {PTR_W{1'b0}});
     end
-    for (count_port = 0; count_port < NUM_PORTS; count_port = count_port + 1) begin
-      l1_ack_next[count_port*PTR_W+:PTR_W] = l1_ack_reg[count_port*PTR_W+:PTR_W] +
-          (m_l1_ack[count_port] ? PTR_ONE : {PTR_W{1'b0}});
+    for (count_hub = 0; count_hub < NUM_L1_HUBS; count_hub = count_hub + 1) begin
+      l1_ack_next[count_hub*PTR_W+:PTR_W] = l1_ack_reg[count_hub*PTR_W+:PTR_W] +
+          (m_l1_ack[count_hub] ? PTR_ONE : {PTR_W{1'b0}});
     end
   end
 
@@ -258,9 +261,9 @@ module dz_shootdown #(
       l1_sent_reg <= {PTR_W{1'b0}};
       drain_sent_reg <= {PTR_W{1'b0}};
       drain_done_reg <= {PTR_W{1'b0}};
-      slice_ack_reg <= {(NUM_SLICES * PTR_W) {1'b0}};
-      slice_settle_reg <= {(NUM_SLICES * PTR_W) {1'b0}};
-      l1_ack_reg <= {(NUM_PORTS * PTR_W) {1'b0}};
+      slice_ack_reg <= {(NUM_SLICE_HUBS * PTR_W) {1'b0}};
+      slice_settle_reg <= {(NUM_SLICE_HUBS * PTR_W) {1'b0}};
+      l1_ack_reg <= {(NUM_L1_HUBS * PTR_W) {1'b0}};
       slice_valid_reg <= 1'b0;
       l1_valid_reg <= 1'b0;
       drain_start_reg <= 1'b0;

@@ -4,7 +4,9 @@
 
 module tb_shootdown #(
     parameter integer NUM_CORES  = 8,
-    parameter integer NUM_SLICES = 4
+    parameter integer NUM_SLICES = 4,
+    parameter integer HUB_CORES  = 2,
+    parameter integer HUB_SLICES = 2
 );
 
   localparam integer NUM_PORTS = 2 * NUM_CORES;
@@ -16,7 +18,7 @@ module tb_shootdown #(
   localparam integer FENCE_TIMEOUT = 4000;
 
   // Latency budgets of the plan, measured with one-cycle responders
-  localparam integer SINGLE_BUDGET = 17;
+  localparam integer SINGLE_BUDGET = 21;
   localparam integer WIDE_BUDGET = 300;
   localparam integer QUEUE_WAIT = NUM_CORES - 1;
   localparam integer MIN_FENCES = 20 * NUM_CORES;
@@ -36,27 +38,29 @@ module tb_shootdown #(
   logic [                  NUM_CORES-1:0] s_fence_vmid_all;
   wire  [                  NUM_CORES-1:0] s_fence_done;
 
-  wire                                    m_slice_valid;
-  wire  [                     TYPE_W-1:0] m_slice_type;
-  wire  [                  `DZ_VPN_W-1:0] m_slice_vpn;
-  wire                                    m_slice_addr_all;
-  wire  [          `DZ_FENCE_RANGE_W-1:0] m_slice_range;
-  wire  [                 `DZ_ASID_W-1:0] m_slice_asid;
-  wire                                    m_slice_asid_all;
-  wire  [                 `DZ_VMID_W-1:0] m_slice_vmid;
-  wire                                    m_slice_vmid_all;
+  localparam integer RANGE_W = `DZ_FENCE_RANGE_W;
+
+  wire  [                 NUM_SLICES-1:0] m_slice_valid;
+  wire  [          NUM_SLICES*TYPE_W-1:0] m_slice_type;
+  wire  [       NUM_SLICES*`DZ_VPN_W-1:0] m_slice_vpn;
+  wire  [                 NUM_SLICES-1:0] m_slice_addr_all;
+  wire  [         NUM_SLICES*RANGE_W-1:0] m_slice_range;
+  wire  [      NUM_SLICES*`DZ_ASID_W-1:0] m_slice_asid;
+  wire  [                 NUM_SLICES-1:0] m_slice_asid_all;
+  wire  [      NUM_SLICES*`DZ_VMID_W-1:0] m_slice_vmid;
+  wire  [                 NUM_SLICES-1:0] m_slice_vmid_all;
   logic [                 NUM_SLICES-1:0] m_slice_ack;
   logic [                 NUM_SLICES-1:0] m_slice_settle;
 
-  wire                                    m_l1_valid;
-  wire  [                     TYPE_W-1:0] m_l1_type;
-  wire  [                  `DZ_VPN_W-1:0] m_l1_vpn;
-  wire                                    m_l1_addr_all;
-  wire  [          `DZ_FENCE_RANGE_W-1:0] m_l1_range;
-  wire  [                 `DZ_ASID_W-1:0] m_l1_asid;
-  wire                                    m_l1_asid_all;
-  wire  [                 `DZ_VMID_W-1:0] m_l1_vmid;
-  wire                                    m_l1_vmid_all;
+  wire  [                  NUM_PORTS-1:0] m_l1_valid;
+  wire  [           NUM_PORTS*TYPE_W-1:0] m_l1_type;
+  wire  [        NUM_PORTS*`DZ_VPN_W-1:0] m_l1_vpn;
+  wire  [                  NUM_PORTS-1:0] m_l1_addr_all;
+  wire  [          NUM_PORTS*RANGE_W-1:0] m_l1_range;
+  wire  [       NUM_PORTS*`DZ_ASID_W-1:0] m_l1_asid;
+  wire  [                  NUM_PORTS-1:0] m_l1_asid_all;
+  wire  [       NUM_PORTS*`DZ_VMID_W-1:0] m_l1_vmid;
+  wire  [                  NUM_PORTS-1:0] m_l1_vmid_all;
   logic [                  NUM_PORTS-1:0] m_l1_ack;
   logic [                  NUM_PORTS-1:0] m_l1_starve;
 
@@ -65,11 +69,12 @@ module tb_shootdown #(
   wire                                    busy;
   wire                                    event_fence;
 
-  dz_shootdown #(
+  dz_fence_tree #(
       .NUM_CORES (NUM_CORES),
       .NUM_SLICES(NUM_SLICES),
-      .NUM_PORTS (NUM_PORTS),
-      .HYP_EN    (1)
+      .HYP_EN    (1),
+      .HUB_CORES (HUB_CORES),
+      .HUB_SLICES(HUB_SLICES)
   ) dut (
       .clk             (clk),
       .rst             (rst),
@@ -163,14 +168,18 @@ module tb_shootdown #(
   int                  drain_sent;
   int                  drain_done;
   int                  done_count;
+  int                  slice_recv     [NUM_SLICES];
   int                  slice_acks     [NUM_SLICES];
   int                  slice_settles  [NUM_SLICES];
+  int                  l1_recv        [ NUM_PORTS];
   int                  l1_acks        [ NUM_PORTS];
+  bit                  starve_before;
 
   // Responder behaviour
   int                  ack_percent;
   int                  drain_percent;
   int                  issue_percent;
+  int                  lag_percent;
   bit                  random_traffic;
   bit                  starve_traffic;
   bit                  starve_hold;
@@ -188,11 +197,43 @@ module tb_shootdown #(
     drain_done = 0;
     done_count = 0;
     for (int s = 0; s < NUM_SLICES; s++) begin
+      slice_recv[s] = 0;
       slice_acks[s] = 0;
       slice_settles[s] = 0;
     end
-    for (int p = 0; p < NUM_PORTS; p++) l1_acks[p] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      l1_recv[p] = 0;
+      l1_acks[p] = 0;
+    end
+    starve_before = 0;
   endtask
+
+  // Descriptor as one destination sees it
+  function automatic logic [DESC_W-1:0] slice_desc(input int s);
+    return {
+      m_slice_type[s*TYPE_W+:TYPE_W],
+      m_slice_vpn[s*`DZ_VPN_W+:`DZ_VPN_W],
+      m_slice_addr_all[s],
+      m_slice_range[s*RANGE_W+:RANGE_W],
+      m_slice_asid[s*`DZ_ASID_W+:`DZ_ASID_W],
+      m_slice_asid_all[s],
+      m_slice_vmid[s*`DZ_VMID_W+:`DZ_VMID_W],
+      m_slice_vmid_all[s]
+    };
+  endfunction
+
+  function automatic logic [DESC_W-1:0] l1_desc(input int p);
+    return {
+      m_l1_type[p*TYPE_W+:TYPE_W],
+      m_l1_vpn[p*`DZ_VPN_W+:`DZ_VPN_W],
+      m_l1_addr_all[p],
+      m_l1_range[p*RANGE_W+:RANGE_W],
+      m_l1_asid[p*`DZ_ASID_W+:`DZ_ASID_W],
+      m_l1_asid_all[p],
+      m_l1_vmid[p*`DZ_VMID_W+:`DZ_VMID_W],
+      m_l1_vmid_all[p]
+    };
+  endfunction
 
   // Present one fence on a core's channel
   task automatic drive_fence(input int c, input logic [TYPE_W-1:0] kind,
@@ -243,7 +284,13 @@ module tb_shootdown #(
     drive_fence(c, `DZ_FENCE_SFENCE, addr, 1'b1, 16'd0, 16'h0042, 1'b0, 14'd0, 1'b1);
   endtask
 
-  // Behavioural slices, L1s and cores: acknowledge in order after random delays
+  // Acknowledge rate of one child, even-numbered children lag when asked
+  function automatic int child_percent(input int index);
+    return (index % 2 == 0) ? lag_percent : ack_percent;
+  endfunction
+
+  // Behavioural slices, L1s and cores: acknowledge what each has received, in order, after random
+  // delays of their own, so that siblings under one hub run ahead of each other
   task automatic respond();
     if (rst) begin
       m_slice_ack <= '0;
@@ -254,18 +301,18 @@ module tb_shootdown #(
       for (int s = 0; s < NUM_SLICES; s++) begin
         m_slice_ack[s] <= 1'b0;
         m_slice_settle[s] <= 1'b0;
-        if (slice_acks[s] < slice_sent && $urandom_range(1, 100) <= ack_percent) begin
+        if (slice_acks[s] < slice_recv[s] && $urandom_range(1, 100) <= child_percent(s)) begin
           m_slice_ack[s] <= 1'b1;
           slice_acks[s]++;
         end
-        if (slice_settles[s] < slice_sent && $urandom_range(1, 100) <= ack_percent) begin
+        if (slice_settles[s] < slice_recv[s] && $urandom_range(1, 100) <= child_percent(s)) begin
           m_slice_settle[s] <= 1'b1;
           slice_settles[s]++;
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         m_l1_ack[p] <= 1'b0;
-        if (l1_acks[p] < l1_sent && $urandom_range(1, 100) <= ack_percent) begin
+        if (l1_acks[p] < l1_recv[p] && $urandom_range(1, 100) <= child_percent(p)) begin
           m_l1_ack[p] <= 1'b1;
           l1_acks[p]++;
         end
@@ -310,7 +357,7 @@ module tb_shootdown #(
         if (pending[c] && !s_fence_done[c]) check(!s_fence_ready[c], "ready while a fence is held");
         if (s_fence_valid[c] && s_fence_ready[c]) begin
           check(!pending[c], $sformatf("core %0d accepted a second fence", c));
-          check(m_l1_starve == '0, "fence accepted while an L1 starves");
+          check(!starve_before, "fence accepted the cycle after an L1 starved");
           expected[c] = normalize(
             s_fence_type[c*TYPE_W+:TYPE_W],
             s_fence_addr[c*`DZ_VA_W+:`DZ_VA_W],
@@ -332,52 +379,43 @@ module tb_shootdown #(
 
       if (event_fence) events++;
 
-      // Phase 1 descriptor belongs to a held fence not yet streamed
-      if (m_slice_valid) begin
-        int owner;
-        owner = -1;
-        for (int c = 0; c < NUM_CORES; c++) begin
-          if (owner < 0 && pending[c] && !streamed[c] && expected[c] == {
-                m_slice_type,
-                m_slice_vpn,
-                m_slice_addr_all,
-                m_slice_range,
-                m_slice_asid,
-                m_slice_asid_all,
-                m_slice_vmid,
-                m_slice_vmid_all
-              })
-            owner = c;
+      // Phase 1 reaches every slice, each in stream order
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (m_slice_valid[s]) begin
+          if (slice_recv[s] == slice_sent) begin
+            int owner;
+            owner = -1;
+            for (int c = 0; c < NUM_CORES; c++) begin
+              if (owner < 0 && pending[c] && !streamed[c] && expected[c] == slice_desc(s)) owner = c;
+            end
+            check(owner >= 0, $sformatf("phase 1 descriptor at slice %0d matches no held fence", s));
+            if (owner >= 0) begin
+              streamed[owner] = 1;
+              order[slice_sent%MAX_STREAM] = owner;
+            end
+            slice_sent++;
+          end else begin
+            check(expected[order[slice_recv[s]%MAX_STREAM]] == slice_desc(s), $sformatf(
+                  "phase 1 descriptor out of order at slice %0d", s));
+          end
+          slice_recv[s]++;
         end
-        check(owner >= 0, "phase 1 descriptor matches no held fence");
-        if (owner >= 0) begin
-          streamed[owner] = 1;
-          order[slice_sent%MAX_STREAM] = owner;
-        end
-        slice_sent++;
       end
 
-      // Phase 2 descriptor in stream order, after every slice acknowledged it
-      if (m_l1_valid) begin
-        bit all_acked;
-        all_acked = 1;
-        for (int s = 0; s < NUM_SLICES; s++) if (slice_acks[s] <= l1_sent) all_acked = 0;
-        check(all_acked, "phase 2 before every slice acknowledged");
-        check(l1_sent < slice_sent, "phase 2 ahead of phase 1");
-        if (l1_sent < slice_sent)
-          check(
-              expected[order[l1_sent%MAX_STREAM]] == {
-                m_l1_type,
-                m_l1_vpn,
-                m_l1_addr_all,
-                m_l1_range,
-                m_l1_asid,
-                m_l1_asid_all,
-                m_l1_vmid,
-                m_l1_vmid_all
-              },
-              "phase 2 descriptor out of order");
-        l1_sent++;
+      // Phase 2 reaches every L1 in stream order, after every slice acknowledged it
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (m_l1_valid[p]) begin
+          bit all_acked;
+          all_acked = 1;
+          for (int s = 0; s < NUM_SLICES; s++) if (slice_acks[s] <= l1_recv[p]) all_acked = 0;
+          check(all_acked, $sformatf("phase 2 at L1 %0d before every slice acknowledged", p));
+          check(l1_recv[p] < slice_sent, $sformatf("phase 2 at L1 %0d ahead of phase 1", p));
+          if (l1_recv[p] < slice_sent)
+            check(expected[order[l1_recv[p]%MAX_STREAM]] == l1_desc(p), $sformatf(
+                  "phase 2 descriptor out of order at L1 %0d", p));
+          if (l1_recv[p] == l1_sent) l1_sent++;
+          l1_recv[p]++;
+        end
       end
 
       // Drain after every L1 acknowledged
@@ -411,6 +449,7 @@ module tb_shootdown #(
                 ));
       end
     end
+    starve_before = !rst && m_l1_starve != '0;
     respond();
     generate_traffic();
   end
@@ -429,6 +468,10 @@ module tb_shootdown #(
       for (int c = 0; c < NUM_CORES; c++) if (pending[c]) idle = 0;
     end
     check(idle, "fences did not finish");
+    for (int s = 0; s < NUM_SLICES; s++)
+      check(slice_recv[s] == slice_sent, $sformatf("slice %0d missed a descriptor", s));
+    for (int p = 0; p < NUM_PORTS; p++)
+      check(l1_recv[p] == l1_sent, $sformatf("L1 %0d missed a descriptor", p));
     repeat (3) @(posedge clk);
   endtask
 
@@ -443,6 +486,7 @@ module tb_shootdown #(
   // Measure one fence alone with one-cycle responders
   task automatic measure_alone(input bit wide, input int budget, input string name);
     ack_percent   = 100;
+    lag_percent   = 100;
     drain_percent = 100;
     @(posedge clk);
     if (wide) drive_asid_fence(NUM_CORES - 1, 64'h0000_1234_5678_9000);
@@ -475,6 +519,7 @@ module tb_shootdown #(
     starve_hold = 0;
     issue_percent = 0;
     ack_percent = 100;
+    lag_percent = 100;
     drain_percent = 100;
     fences_done = 0;
     accepts = 0;
@@ -500,12 +545,26 @@ module tb_shootdown #(
     // Random delays
     $display("tb_shootdown: random traffic with random acknowledge delays");
     ack_percent = 30;
+    lag_percent = 30;
     drain_percent = 20;
     issue_percent = 20;
     random_traffic = 1;
     repeat (4000) @(posedge clk);
     random_traffic = 0;
     wait_idle(FENCE_TIMEOUT);
+
+    // Siblings far apart, so hubs bank acknowledgements
+    $display("tb_shootdown: random traffic with lagging children under every hub");
+    ack_percent = 100;
+    lag_percent = 4;
+    issue_percent = 40;
+    random_traffic = 1;
+    repeat (4000) @(posedge clk);
+    random_traffic = 0;
+    wait_idle(FENCE_TIMEOUT);
+    ack_percent = 30;
+    lag_percent = 30;
+    issue_percent = 20;
 
     // Starvation guard
     $display("tb_shootdown: random traffic with starving L1s");
