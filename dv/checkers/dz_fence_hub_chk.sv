@@ -9,12 +9,12 @@ module dz_fence_hub_chk #(
     input wire clk,
     input wire rst,
 
-    input wire                            s_desc_valid,
-    input wire [              DESC_W-1:0] s_desc,
-    input wire [           NUM_LANES-1:0] s_ack,
-    input wire                            s_starve,
-    input wire                            m_desc_valid,
-    input wire [              DESC_W-1:0] m_desc,
+    input wire                              s_desc_valid,
+    input wire [                DESC_W-1:0] s_desc,
+    input wire [             NUM_LANES-1:0] s_ack,
+    input wire                              s_starve,
+    input wire                              m_desc_valid,
+    input wire [                DESC_W-1:0] m_desc,
     input wire [NUM_LANES*NUM_CHILDREN-1:0] m_ack,
     input wire [          NUM_CHILDREN-1:0] m_starve,
 
@@ -27,15 +27,15 @@ module dz_fence_hub_chk #(
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   // Totals seen at the ports
-  logic [TOTAL_W-1:0] forwarded;
-  logic [TOTAL_W-1:0] child_acks[NUM_COUNTERS];
-  logic [TOTAL_W-1:0] parent_acks[NUM_LANES];
+  logic [  TOTAL_W-1:0] forwarded;
+  logic [  TOTAL_W-1:0] child_acks             [NUM_COUNTERS];
+  logic [  TOTAL_W-1:0] parent_acks            [   NUM_LANES];
 
-  logic               acks_within_stream;
-  logic               parent_behind_children;
-  logic               no_overflow;
-  logic               no_underflow;
-  logic               counts_match;
+  logic                 acks_within_stream;
+  logic                 parent_behind_children;
+  logic                 no_overflow;
+  logic                 no_underflow;
+  logic                 counts_match;
   logic [NUM_LANES-1:0] lane_ready;
 
   // Summaries over every child
@@ -96,7 +96,9 @@ module dz_fence_hub_chk #(
   // Descriptors pass in order through one register
   descriptor_one_stage :
   assert property (@(posedge clk) disable iff (rst) s_desc_valid |=> m_desc_valid &&
-      m_desc == $past(s_desc));
+      m_desc == $past(
+      s_desc
+  ));
   no_descriptor_from_nothing :
   assert property (@(posedge clk) disable iff (rst) !s_desc_valid |=> !m_desc_valid);
 

@@ -3,9 +3,9 @@
 `include "dz_defs.vh"
 
 module dz_shootdown_chk #(
-    parameter integer NUM_CORES  = 8,
+    parameter integer NUM_CORES = 8,
     parameter integer NUM_SLICE_HUBS = 4,
-    parameter integer NUM_L1_HUBS  = 16
+    parameter integer NUM_L1_HUBS = 16
 ) (
     input wire clk,
     input wire rst,
@@ -24,8 +24,8 @@ module dz_shootdown_chk #(
     input wire                         m_slice_asid_all,
     input wire [       `DZ_VMID_W-1:0] m_slice_vmid,
     input wire                         m_slice_vmid_all,
-    input wire [       NUM_SLICE_HUBS-1:0] m_slice_ack,
-    input wire [       NUM_SLICE_HUBS-1:0] m_slice_settle,
+    input wire [   NUM_SLICE_HUBS-1:0] m_slice_ack,
+    input wire [   NUM_SLICE_HUBS-1:0] m_slice_settle,
 
     input wire                         m_l1_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] m_l1_type,
@@ -36,8 +36,8 @@ module dz_shootdown_chk #(
     input wire                         m_l1_asid_all,
     input wire [       `DZ_VMID_W-1:0] m_l1_vmid,
     input wire                         m_l1_vmid_all,
-    input wire [        NUM_L1_HUBS-1:0] m_l1_ack,
-    input wire [        NUM_L1_HUBS-1:0] m_l1_starve,
+    input wire [      NUM_L1_HUBS-1:0] m_l1_ack,
+    input wire [      NUM_L1_HUBS-1:0] m_l1_starve,
 
     input wire m_drain_start,
     input wire m_drain_done,
@@ -59,9 +59,9 @@ module dz_shootdown_chk #(
   logic [  COUNT_W-1:0] event_count;
   logic [  COUNT_W-1:0] slice_acks     [NUM_SLICE_HUBS];
   logic [  COUNT_W-1:0] slice_settles  [NUM_SLICE_HUBS];
-  logic [  COUNT_W-1:0] l1_acks        [ NUM_L1_HUBS];
+  logic [  COUNT_W-1:0] l1_acks        [   NUM_L1_HUBS];
   logic [NUM_CORES-1:0] pending;
-  logic [   DESC_W-1:0] descriptors    [ NUM_CORES];
+  logic [   DESC_W-1:0] descriptors    [     NUM_CORES];
 
   wire  [   DESC_W-1:0] slice_desc;
   wire  [   DESC_W-1:0] l1_desc;
@@ -206,9 +206,9 @@ module dz_shootdown_chk #(
 endmodule
 
 bind dz_shootdown dz_shootdown_chk #(
-    .NUM_CORES (NUM_CORES),
+    .NUM_CORES(NUM_CORES),
     .NUM_SLICE_HUBS(NUM_SLICE_HUBS),
-    .NUM_L1_HUBS (NUM_L1_HUBS)
+    .NUM_L1_HUBS(NUM_L1_HUBS)
 ) checker_inst (
     .clk             (clk),
     .rst             (rst),

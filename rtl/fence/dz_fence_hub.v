@@ -31,8 +31,8 @@ module dz_fence_hub #(
   localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
 
   // Descriptor stage
-  reg                             desc_valid_reg;
-  reg     [           DESC_W-1:0] desc_reg;
+  reg                                desc_valid_reg;
+  reg     [              DESC_W-1:0] desc_reg;
 
   // Acknowledgements held per child and lane, not yet passed up
   reg     [NUM_COUNTERS*COUNT_W-1:0] count_reg;
@@ -41,10 +41,10 @@ module dz_fence_hub #(
   reg     [           NUM_LANES-1:0] ack_fire;
   reg                                starve_reg;
 
-  integer                         fire_lane;
-  integer                         fire_child;
-  integer                         count_lane;
-  integer                         count_child;
+  integer                            fire_lane;
+  integer                            fire_child;
+  integer                            count_lane;
+  integer                            count_child;
 
   // Pass one acknowledgement up once every child has acknowledged
   // The acknowledgements are counted pulses, one per descriptor in stream order, so a child that

@@ -38,8 +38,8 @@ module dz_shootdown #(
     output wire                         m_slice_asid_all,
     output wire [       `DZ_VMID_W-1:0] m_slice_vmid,
     output wire                         m_slice_vmid_all,
-    input  wire [       NUM_SLICE_HUBS-1:0] m_slice_ack,
-    input  wire [       NUM_SLICE_HUBS-1:0] m_slice_settle,
+    input  wire [   NUM_SLICE_HUBS-1:0] m_slice_ack,
+    input  wire [   NUM_SLICE_HUBS-1:0] m_slice_settle,
 
     // Phase 2: L1s
     output wire                         m_l1_valid,
@@ -51,8 +51,8 @@ module dz_shootdown #(
     output wire                         m_l1_asid_all,
     output wire [       `DZ_VMID_W-1:0] m_l1_vmid,
     output wire                         m_l1_vmid_all,
-    input  wire [        NUM_L1_HUBS-1:0] m_l1_ack,
-    input  wire [        NUM_L1_HUBS-1:0] m_l1_starve,
+    input  wire [      NUM_L1_HUBS-1:0] m_l1_ack,
+    input  wire [      NUM_L1_HUBS-1:0] m_l1_starve,
 
     // Phase 3: drain
     output wire m_drain_start,
@@ -80,85 +80,85 @@ module dz_shootdown #(
   localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
 
   // Held fences
-  reg     [        NUM_CORES-1:0] held_reg;
-  reg     [        NUM_CORES-1:0] held_next;
-  reg     [        NUM_CORES-1:0] streamed_reg;
-  reg     [        NUM_CORES-1:0] streamed_next;
-  reg     [ NUM_CORES*TYPE_W-1:0] type_reg;
-  reg     [  NUM_CORES*VPN_W-1:0] vpn_reg;
-  reg     [        NUM_CORES-1:0] addr_all_reg;
-  reg     [NUM_CORES*RANGE_W-1:0] range_reg;
-  reg     [ NUM_CORES*ASID_W-1:0] asid_reg;
-  reg     [        NUM_CORES-1:0] asid_all_reg;
-  reg     [ NUM_CORES*VMID_W-1:0] vmid_reg;
-  reg     [        NUM_CORES-1:0] vmid_all_reg;
+  reg     [           NUM_CORES-1:0] held_reg;
+  reg     [           NUM_CORES-1:0] held_next;
+  reg     [           NUM_CORES-1:0] streamed_reg;
+  reg     [           NUM_CORES-1:0] streamed_next;
+  reg     [    NUM_CORES*TYPE_W-1:0] type_reg;
+  reg     [     NUM_CORES*VPN_W-1:0] vpn_reg;
+  reg     [           NUM_CORES-1:0] addr_all_reg;
+  reg     [   NUM_CORES*RANGE_W-1:0] range_reg;
+  reg     [    NUM_CORES*ASID_W-1:0] asid_reg;
+  reg     [           NUM_CORES-1:0] asid_all_reg;
+  reg     [    NUM_CORES*VMID_W-1:0] vmid_reg;
+  reg     [           NUM_CORES-1:0] vmid_all_reg;
 
   // Stream and its in-order counters
-  reg     [    DEPTH*INDEX_W-1:0] stream_core_reg;
-  reg     [            PTR_W-1:0] head_reg;
-  reg     [            PTR_W-1:0] head_next;
-  reg     [            PTR_W-1:0] issue_reg;
-  reg     [            PTR_W-1:0] issue_next;
-  reg     [            PTR_W-1:0] l1_sent_reg;
-  reg     [            PTR_W-1:0] l1_sent_next;
-  reg     [            PTR_W-1:0] drain_sent_reg;
-  reg     [            PTR_W-1:0] drain_sent_next;
-  reg     [            PTR_W-1:0] drain_done_reg;
-  reg     [            PTR_W-1:0] drain_done_next;
-  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_ack_reg;
-  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_ack_next;
-  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_settle_reg;
-  reg     [ NUM_SLICE_HUBS*PTR_W-1:0] slice_settle_next;
-  reg     [  NUM_L1_HUBS*PTR_W-1:0] l1_ack_reg;
-  reg     [  NUM_L1_HUBS*PTR_W-1:0] l1_ack_next;
-  reg     [          INDEX_W-1:0] round_robin_reg;
-  reg     [          INDEX_W-1:0] round_robin_next;
+  reg     [       DEPTH*INDEX_W-1:0] stream_core_reg;
+  reg     [               PTR_W-1:0] head_reg;
+  reg     [               PTR_W-1:0] head_next;
+  reg     [               PTR_W-1:0] issue_reg;
+  reg     [               PTR_W-1:0] issue_next;
+  reg     [               PTR_W-1:0] l1_sent_reg;
+  reg     [               PTR_W-1:0] l1_sent_next;
+  reg     [               PTR_W-1:0] drain_sent_reg;
+  reg     [               PTR_W-1:0] drain_sent_next;
+  reg     [               PTR_W-1:0] drain_done_reg;
+  reg     [               PTR_W-1:0] drain_done_next;
+  reg     [NUM_SLICE_HUBS*PTR_W-1:0] slice_ack_reg;
+  reg     [NUM_SLICE_HUBS*PTR_W-1:0] slice_ack_next;
+  reg     [NUM_SLICE_HUBS*PTR_W-1:0] slice_settle_reg;
+  reg     [NUM_SLICE_HUBS*PTR_W-1:0] slice_settle_next;
+  reg     [   NUM_L1_HUBS*PTR_W-1:0] l1_ack_reg;
+  reg     [   NUM_L1_HUBS*PTR_W-1:0] l1_ack_next;
+  reg     [             INDEX_W-1:0] round_robin_reg;
+  reg     [             INDEX_W-1:0] round_robin_next;
 
   // Output registers
-  reg                             slice_valid_reg;
-  reg     [           TYPE_W-1:0] slice_type_reg;
-  reg     [            VPN_W-1:0] slice_vpn_reg;
-  reg                             slice_addr_all_reg;
-  reg     [          RANGE_W-1:0] slice_range_reg;
-  reg     [           ASID_W-1:0] slice_asid_reg;
-  reg                             slice_asid_all_reg;
-  reg     [           VMID_W-1:0] slice_vmid_reg;
-  reg                             slice_vmid_all_reg;
-  reg                             l1_valid_reg;
-  reg     [           TYPE_W-1:0] l1_type_reg;
-  reg     [            VPN_W-1:0] l1_vpn_reg;
-  reg                             l1_addr_all_reg;
-  reg     [          RANGE_W-1:0] l1_range_reg;
-  reg     [           ASID_W-1:0] l1_asid_reg;
-  reg                             l1_asid_all_reg;
-  reg     [           VMID_W-1:0] l1_vmid_reg;
-  reg                             l1_vmid_all_reg;
-  reg                             drain_start_reg;
-  reg     [        NUM_CORES-1:0] done_reg;
-  reg     [        NUM_CORES-1:0] done_next;
-  reg                             event_reg;
-  reg     [          EVENT_W-1:0] event_count_reg;
-  reg     [          EVENT_W-1:0] event_count_next;
+  reg                                slice_valid_reg;
+  reg     [              TYPE_W-1:0] slice_type_reg;
+  reg     [               VPN_W-1:0] slice_vpn_reg;
+  reg                                slice_addr_all_reg;
+  reg     [             RANGE_W-1:0] slice_range_reg;
+  reg     [              ASID_W-1:0] slice_asid_reg;
+  reg                                slice_asid_all_reg;
+  reg     [              VMID_W-1:0] slice_vmid_reg;
+  reg                                slice_vmid_all_reg;
+  reg                                l1_valid_reg;
+  reg     [              TYPE_W-1:0] l1_type_reg;
+  reg     [               VPN_W-1:0] l1_vpn_reg;
+  reg                                l1_addr_all_reg;
+  reg     [             RANGE_W-1:0] l1_range_reg;
+  reg     [              ASID_W-1:0] l1_asid_reg;
+  reg                                l1_asid_all_reg;
+  reg     [              VMID_W-1:0] l1_vmid_reg;
+  reg                                l1_vmid_all_reg;
+  reg                                drain_start_reg;
+  reg     [           NUM_CORES-1:0] done_reg;
+  reg     [           NUM_CORES-1:0] done_next;
+  reg                                event_reg;
+  reg     [             EVENT_W-1:0] event_count_reg;
+  reg     [             EVENT_W-1:0] event_count_next;
 
-  wire    [        NUM_CORES-1:0] accept;
-  wire                            starve;
+  wire    [           NUM_CORES-1:0] accept;
+  wire                               starve;
 
-  reg                             issue_fire;
-  reg     [          INDEX_W-1:0] issue_core;
-  reg                             l1_fire;
-  reg                             drain_fire;
-  reg                             done_fire;
-  reg     [          INDEX_W-1:0] l1_core;
-  reg     [          INDEX_W-1:0] head_core;
-  reg     [          INDEX_W-1:0] candidate;
-  integer                         core;
-  integer                         event_core;
-  integer                         step;
-  integer                         ack_slice_hub;
-  integer                         ack_hub;
-  integer                         settle_hub;
-  integer                         count_slice_hub;
-  integer                         count_hub;
+  reg                                issue_fire;
+  reg     [             INDEX_W-1:0] issue_core;
+  reg                                l1_fire;
+  reg                                drain_fire;
+  reg                                done_fire;
+  reg     [             INDEX_W-1:0] l1_core;
+  reg     [             INDEX_W-1:0] head_core;
+  reg     [             INDEX_W-1:0] candidate;
+  integer                            core;
+  integer                            event_core;
+  integer                            step;
+  integer                            ack_slice_hub;
+  integer                            ack_hub;
+  integer                            settle_hub;
+  integer                            count_slice_hub;
+  integer                            count_hub;
 
   // Accept a fence while none is held and no L1 starves
   // The starvation flag reaches this point through one hub register, so the guard takes hold one
@@ -230,7 +230,9 @@ module dz_shootdown #(
     l1_sent_next = l1_sent_reg + {{(PTR_W - 1) {1'b0}}, l1_fire};
     drain_sent_next = drain_sent_reg + {{(PTR_W - 1) {1'b0}}, drain_fire};
     drain_done_next = drain_done_reg + {{(PTR_W - 1) {1'b0}}, m_drain_done};
-    for (count_slice_hub = 0; count_slice_hub < NUM_SLICE_HUBS; count_slice_hub = count_slice_hub + 1) begin
+    for (
+        count_slice_hub = 0; count_slice_hub < NUM_SLICE_HUBS; count_slice_hub = count_slice_hub + 1
+    ) begin
       slice_ack_next[count_slice_hub*PTR_W+:PTR_W] = slice_ack_reg[count_slice_hub*PTR_W+:PTR_W] +
           (m_slice_ack[count_slice_hub] ? PTR_ONE : {PTR_W{1'b0}});
       slice_settle_next[count_slice_hub*PTR_W+:PTR_W] = slice_settle_reg[count_slice_hub*PTR_W+:PTR_W] +

@@ -40,34 +40,34 @@ module tb_shootdown #(
 
   localparam integer RANGE_W = `DZ_FENCE_RANGE_W;
 
-  wire  [                 NUM_SLICES-1:0] m_slice_valid;
-  wire  [          NUM_SLICES*TYPE_W-1:0] m_slice_type;
-  wire  [       NUM_SLICES*`DZ_VPN_W-1:0] m_slice_vpn;
-  wire  [                 NUM_SLICES-1:0] m_slice_addr_all;
-  wire  [         NUM_SLICES*RANGE_W-1:0] m_slice_range;
-  wire  [      NUM_SLICES*`DZ_ASID_W-1:0] m_slice_asid;
-  wire  [                 NUM_SLICES-1:0] m_slice_asid_all;
-  wire  [      NUM_SLICES*`DZ_VMID_W-1:0] m_slice_vmid;
-  wire  [                 NUM_SLICES-1:0] m_slice_vmid_all;
-  logic [                 NUM_SLICES-1:0] m_slice_ack;
-  logic [                 NUM_SLICES-1:0] m_slice_settle;
+  wire  [           NUM_SLICES-1:0] m_slice_valid;
+  wire  [    NUM_SLICES*TYPE_W-1:0] m_slice_type;
+  wire  [ NUM_SLICES*`DZ_VPN_W-1:0] m_slice_vpn;
+  wire  [           NUM_SLICES-1:0] m_slice_addr_all;
+  wire  [   NUM_SLICES*RANGE_W-1:0] m_slice_range;
+  wire  [NUM_SLICES*`DZ_ASID_W-1:0] m_slice_asid;
+  wire  [           NUM_SLICES-1:0] m_slice_asid_all;
+  wire  [NUM_SLICES*`DZ_VMID_W-1:0] m_slice_vmid;
+  wire  [           NUM_SLICES-1:0] m_slice_vmid_all;
+  logic [           NUM_SLICES-1:0] m_slice_ack;
+  logic [           NUM_SLICES-1:0] m_slice_settle;
 
-  wire  [                  NUM_PORTS-1:0] m_l1_valid;
-  wire  [           NUM_PORTS*TYPE_W-1:0] m_l1_type;
-  wire  [        NUM_PORTS*`DZ_VPN_W-1:0] m_l1_vpn;
-  wire  [                  NUM_PORTS-1:0] m_l1_addr_all;
-  wire  [          NUM_PORTS*RANGE_W-1:0] m_l1_range;
-  wire  [       NUM_PORTS*`DZ_ASID_W-1:0] m_l1_asid;
-  wire  [                  NUM_PORTS-1:0] m_l1_asid_all;
-  wire  [       NUM_PORTS*`DZ_VMID_W-1:0] m_l1_vmid;
-  wire  [                  NUM_PORTS-1:0] m_l1_vmid_all;
-  logic [                  NUM_PORTS-1:0] m_l1_ack;
-  logic [                  NUM_PORTS-1:0] m_l1_starve;
+  wire  [            NUM_PORTS-1:0] m_l1_valid;
+  wire  [     NUM_PORTS*TYPE_W-1:0] m_l1_type;
+  wire  [  NUM_PORTS*`DZ_VPN_W-1:0] m_l1_vpn;
+  wire  [            NUM_PORTS-1:0] m_l1_addr_all;
+  wire  [    NUM_PORTS*RANGE_W-1:0] m_l1_range;
+  wire  [ NUM_PORTS*`DZ_ASID_W-1:0] m_l1_asid;
+  wire  [            NUM_PORTS-1:0] m_l1_asid_all;
+  wire  [ NUM_PORTS*`DZ_VMID_W-1:0] m_l1_vmid;
+  wire  [            NUM_PORTS-1:0] m_l1_vmid_all;
+  logic [            NUM_PORTS-1:0] m_l1_ack;
+  logic [            NUM_PORTS-1:0] m_l1_starve;
 
-  wire                                    m_drain_start;
-  logic                                   m_drain_done;
-  wire                                    busy;
-  wire                                    event_fence;
+  wire                              m_drain_start;
+  logic                             m_drain_done;
+  wire                              busy;
+  wire                              event_fence;
 
   dz_fence_tree #(
       .NUM_CORES (NUM_CORES),
@@ -386,9 +386,11 @@ module tb_shootdown #(
             int owner;
             owner = -1;
             for (int c = 0; c < NUM_CORES; c++) begin
-              if (owner < 0 && pending[c] && !streamed[c] && expected[c] == slice_desc(s)) owner = c;
+              if (owner < 0 && pending[c] && !streamed[c] && expected[c] == slice_desc(s))
+                owner = c;
             end
-            check(owner >= 0, $sformatf("phase 1 descriptor at slice %0d matches no held fence", s));
+            check(owner >= 0, $sformatf("phase 1 descriptor at slice %0d matches no held fence", s
+                  ));
             if (owner >= 0) begin
               streamed[owner] = 1;
               order[slice_sent%MAX_STREAM] = owner;
@@ -562,8 +564,8 @@ module tb_shootdown #(
     repeat (4000) @(posedge clk);
     random_traffic = 0;
     wait_idle(FENCE_TIMEOUT);
-    ack_percent = 30;
-    lag_percent = 30;
+    ack_percent   = 30;
+    lag_percent   = 30;
     issue_percent = 20;
 
     // Starvation guard
