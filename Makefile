@@ -54,3 +54,11 @@ mutants:
 	done; echo "mutants: units with passing tests:$$units"; \
 	if [ -z "$$units" ]; then echo "mutants: no unit has passing tests"; exit 1; fi; \
 	python3 scripts/mutants.py run --jobs $$(nproc) --unit $$units
+
+# SymbiYosys proofs at small sizes with their covers, and the deliberate bugs they must catch
+.PHONY: formal formal-mutants
+formal:
+	@dv/formal/run.sh
+
+formal-mutants:
+	@dv/formal/run.sh --mutants
