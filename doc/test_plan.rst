@@ -28,3 +28,128 @@ Cover points
 
 Formal properties
 -----------------
+
+``make formal`` runs the SymbiYosys proofs of the L1 TLB (``dz_l1_tlb``) and their reachability
+covers. It prints one line per run and closes with ``formal: N passed, M failed``. A failed,
+undecided or timed-out run counts as failed. ``make formal-mutants`` applies each deliberate bug of
+``dv/formal/mutants.txt`` to a copy of ``rtl/`` and passes only when the proof named in its row fails.
+
+Each proof takes the L1 TLB at two entries, a two-bit tag, one slice and its four miss slots, in the
+harness ``dv/formal/l1_tlb/dz_l1_tlb_fv.sv``. The harness drives every input of the unit freely
+within the assumptions below. The slice side is an unconstrained responder that obeys the
+return-bus rules, and the fence side sends any legal phase-2 descriptor in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and sizes
+     - Engine
+     - Depth
+     - Result
+   * - ``a_no_stale_after_fence``: no response after the cycle in which a fence is acknowledged
+       carries a translation that the fence covers and that the slice returned for a miss sent
+       before the fence, whether the L1 answers it from its array or from a miss slot
+     - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
+     - abc bmc3
+     - @STALE_DEPTH@ cycles, bounded
+     - @STALE_RESULT@
+   * - ``a_response_has_request``: every response answers an accepted request that has no answer
+       yet, so no request is answered twice
+     - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
+     - abc bmc3
+     - @ONE_DEPTH@ cycles, bounded
+     - @ONE_RESULT@
+   * - ``a_response_in_bound``: with no fence in its life, a request is answered within
+       ``2 * (CREDIT_BOUND + RET_BOUND + 4 + 2) + 4`` cycles of its acceptance, which is 18 cycles
+       with the slice answering the cycle after each miss and a credit always available
+     - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
+     - abc bmc3
+     - @BOUND_DEPTH@ cycles, bounded
+     - @BOUND_RESULT@
+
+Every proof is bounded. Unbounded proofs by abc pdr were run for ten minutes each on a loaded
+machine and did not close, so ``make formal`` runs none of them.
+
+The fence property is checked with a marked value. The harness picks a fence descriptor and a
+marker, a value of PPN bits 43 to 27 with a non-zero PBMT. The responder may put the marker only on
+a translation that the chosen fence covers, returned for a miss sent before that fence. The fence
+coverage rules of the interface specification (section Fences) are written out once in
+``dv/checkers/dz_fence_cover.svh``. Because PPN bits 43 to 27 never come from the virtual address, a
+response that carries the marker two cycles or more after the chosen fence is a stale translation.
+The bound property watches one request chosen by the harness and counts the cycles until its tag is
+answered.
+
+The proofs rest on these assumptions, stated in the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Applies to
+   * - Reset is high in the first cycle only.
+     - all
+   * - A request held while ready is low keeps its payload, and no tag is reused while it is open.
+     - all
+   * - A return names a slot whose miss was sent to that slice and not yet answered, one return per
+       send. Its page sizes are legal, a fill carries no fault, and a translation has no reserved
+       PBMT.
+     - all
+   * - A fence descriptor has a type other than 3 and a range of at most 16 pages.
+     - all
+   * - Only the data bits that decide page, range and address space are free: VPN bits 5 to 0, 9,
+       18 and 27, VA bit 63, the mode, ASID bit 0 and PPN bit 0 of satp, vsatp and hgatp (VMID bit
+       0), the SUM, MXR, ADUE and PBMTE bits, one domain bit, PPN bits 43, 27 and 0 and GPA bit 12
+       of a return, and ASID and VMID bit 0 of a fence. The other bits are zero, and registers
+       without reset start at zero in those bits only.
+     - all
+   * - The slice returns every miss within ``RET_BOUND`` (1) cycles of its send, a credit is never
+       low for ``CREDIT_BOUND`` (0) cycles in a row, and no fence arrives.
+     - ``a_response_in_bound``
+
+The covers below run with the assumptions of their proof and show that the interesting traces are
+reachable. Each must be reached for its run to pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Proof
+     - Trace shown
+   * - ``c_marked_hit_before``
+     - fence
+     - a marked translation is filled and hit before the chosen fence
+   * - ``c_marked_return_late``
+     - fence
+     - a marked translation returns after the chosen fence was acknowledged (a walk in flight)
+   * - ``c_fence_then_hit``, ``c_fence_then_answer``
+     - fence
+     - hits and miss answers continue after the chosen fence
+   * - ``c_four_misses``
+     - all
+     - all four miss slots are outstanding
+   * - ``c_answer_from_slot``, ``c_hold_full``
+     - response
+     - a miss is answered, and a fifth miss waits with ready low
+   * - ``c_watch_waited``
+     - bound
+     - the watched request is answered after eight cycles or more
+
+.. list-table:: Deliberate bugs, ``make formal-mutants``
+   :header-rows: 1
+
+   * - Bug
+     - Proof
+     - Result
+@MUTANTS@
+
+Each property also runs as concurrent SVA in simulation, in the checker
+``dv/checkers/dz_l1_tlb_prop_chk.sv``, which is bound into every L1 TLB of the unit testbench and
+of the top-level testbench. There the fence property keeps every translation returned by a slice
+with the cycle of the first covering fence after its miss was sent, and fails a response whose every
+candidate translation was removed by a fence acknowledged before it. The bound property uses
+``RET_BOUND`` 16 and ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer
+credit wait or a fence in its life.
+
+The L2 slice pipeline with the marking of walks in flight, the starvation guard's bound on a request
+that fences keep restarting, and a bound at the top level are not proven formally.

@@ -8,7 +8,7 @@ prove: mode prove
 bmc: mode bmc
 cover: mode cover
 cover: depth 16
-bmc: depth 24
+bmc: depth 32
 
 [engines]
 prove: abc pdr
