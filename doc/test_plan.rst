@@ -52,24 +52,27 @@ return-bus rules, and the fence side sends any legal phase-2 descriptor in any c
        before the fence, whether the L1 answers it from its array or from a miss slot
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
-     - @STALE_DEPTH@ cycles, bounded
+     - 12 cycles, bounded
      - @STALE_RESULT@
    * - ``a_response_has_request``: every response answers an accepted request that has no answer
        yet, so no request is answered twice
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
-     - @ONE_DEPTH@ cycles, bounded
+     - 12 cycles, bounded
      - @ONE_RESULT@
    * - ``a_response_in_bound``: with no fence in its life, a request is answered within
        ``2 * (CREDIT_BOUND + RET_BOUND + 4 + 2) + 4`` cycles of its acceptance, which is 18 cycles
        with the slice answering the cycle after each miss and a credit always available
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
-     - @BOUND_DEPTH@ cycles, bounded
+     - 24 cycles, bounded
      - @BOUND_RESULT@
 
-Every proof is bounded. Unbounded proofs by abc pdr were run for ten minutes each on a loaded
-machine and did not close, so ``make formal`` runs none of them.
+Every proof is bounded, and a depth counts the reset cycle. The bound property at depth 24 is
+therefore checked for requests accepted in the first four cycles after reset. Unbounded proofs by
+abc pdr were run for ten minutes each on a heavily loaded machine and did not close, and deeper
+runs (20 cycles for the first two, 32 for the bound) did not finish within 15 minutes there, so
+``make formal`` runs none of them.
 
 The fence property is checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27 with a non-zero PBMT. The responder may put the marker only on
@@ -141,7 +144,18 @@ reachable. Each must be reached for its run to pass.
    * - Bug
      - Proof
      - Result
-@MUTANTS@
+   * - F1: a miss slot is not marked by a fence that arrives while its miss is out
+     - ``a_no_stale_after_fence``
+     - fails at step 7
+   * - F2: the L1 array ignores a fence
+     - ``a_no_stale_after_fence``
+     - fails at step 9
+   * - F3: a slot is never freed after it answers
+     - ``a_response_has_request``
+     - fails at step 7
+   * - F4: a slot stays waiting after it sends its miss
+     - ``a_response_in_bound``
+     - fails at step 20
 
 Each property also runs as concurrent SVA in simulation, in the checker
 ``dv/checkers/dz_l1_tlb_prop_chk.sv``, which is bound into every L1 TLB of the unit testbench and

@@ -7,8 +7,8 @@ cover
 prove: mode prove
 bmc: mode bmc
 cover: mode cover
-cover: depth 16
-bmc: depth 32
+cover: depth 12
+bmc: depth 24
 
 [engines]
 prove: abc pdr

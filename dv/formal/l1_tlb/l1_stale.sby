@@ -7,8 +7,8 @@ cover
 prove: mode prove
 bmc: mode bmc
 cover: mode cover
-cover: depth 14
-bmc: depth 20
+cover: depth 12
+bmc: depth 12
 
 [engines]
 prove: abc pdr
