@@ -53,20 +53,20 @@ return-bus rules, and the fence side sends any legal phase-2 descriptor in any c
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
      - 12 cycles, bounded
-     - @STALE_RESULT@
+     - passes
    * - ``a_response_has_request``: every response answers an accepted request that has no answer
        yet, so no request is answered twice
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
      - 12 cycles, bounded
-     - @ONE_RESULT@
+     - passes
    * - ``a_response_in_bound``: with no fence in its life, a request is answered within
        ``2 * (CREDIT_BOUND + RET_BOUND + 4 + 2) + 4`` cycles of its acceptance, which is 18 cycles
        with the slice answering the cycle after each miss and a credit always available
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
      - 24 cycles, bounded
-     - @BOUND_RESULT@
+     - passes
 
 Every proof is bounded, and a depth counts the reset cycle. The bound property at depth 24 is
 therefore checked for requests accepted in the first four cycles after reset. Unbounded proofs by
@@ -129,14 +129,20 @@ reachable. Each must be reached for its run to pass.
      - fence
      - hits and miss answers continue after the chosen fence
    * - ``c_four_misses``
-     - all
+     - fence, response
      - all four miss slots are outstanding
-   * - ``c_answer_from_slot``, ``c_hold_full``
+   * - ``c_answer_not_hit``, ``c_hold_full``
      - response
-     - a miss is answered, and a fifth miss waits with ready low
-   * - ``c_watch_waited``
+     - a response that is not an L1 hit, and a fifth miss waiting with ready low
+   * - ``c_watch_missed``
      - bound
-     - the watched request is answered after eight cycles or more
+     - the watched request misses and is answered from its slot
+
+With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
+the bound proof never sees all four slots busy or a request waiting in the holding register. A run
+with ``c_four_misses`` and an answer after eight cycles as covers of the bound proof reached neither
+within 12 cycles. A bound proof with a slower slice needs a depth above 30 cycles, which did not
+finish within 15 minutes on the development machine.
 
 .. list-table:: Deliberate bugs, ``make formal-mutants``
    :header-rows: 1

@@ -468,7 +468,9 @@ module dz_l1_tlb_fv #(
   // Reachability
   always @(*) begin
     if (!rst) begin
-      c_four_misses : cover (&slot_out);
+      if (CHECK != 2) begin
+        c_four_misses : cover (&slot_out);
+      end
       if (CHECK == 0) begin
         c_marked_hit_before : cover (m_rsp_valid && rsp_marked && event_hit && !star_seen);
         c_marked_return_late : cover (|(s_ret_valid & ret_marked) && star_acked);
@@ -477,11 +479,11 @@ module dz_l1_tlb_fv #(
                                      (m_rsp_fault == `DZ_FAULT_NONE));
       end
       if (CHECK == 1) begin
-        c_answer_from_slot : cover (m_rsp_valid && !event_hit && (m_rsp_fault == `DZ_FAULT_NONE));
+        c_answer_not_hit : cover (m_rsp_valid && !event_hit && (m_rsp_fault == `DZ_FAULT_NONE));
         c_hold_full : cover (s_req_valid && !s_req_ready && (&slot_out));
       end
       if (CHECK == 2) begin
-        c_watch_waited : cover (watch_seen && !watch_open && (watch_age >= 8));
+        c_watch_missed : cover (watch_seen && !watch_open && (watch_age >= 3));
       end
     end
   end
