@@ -7,6 +7,7 @@ cover
 prove: mode prove
 bmc: mode bmc
 cover: mode cover
+cover: vcd off
 cover: depth 12
 bmc: depth 12
 
