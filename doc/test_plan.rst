@@ -138,6 +138,10 @@ reachable. Each must be reached for its run to pass.
      - bound
      - the watched request misses and is answered from its slot
 
+``c_hold_full`` was not reached within the cover depth of 12 cycles, so the cover run of the
+response proof fails until that depth is raised. Every other cover was reached, at step 10 or
+earlier.
+
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
 the bound proof never sees all four slots busy or a request waiting in the holding register. A run
 with ``c_four_misses`` and an answer after eight cycles as covers of the bound proof reached neither
