@@ -116,3 +116,152 @@ merged coverage file.
 
 Formal properties
 -----------------
+
+``make formal`` runs the SymbiYosys proofs of the L1 TLB (``dz_l1_tlb``) and their reachability
+covers. It prints one line per run and closes with ``formal: N passed, M failed``. A failed,
+undecided or timed-out run counts as failed. ``make formal-mutants`` applies each deliberate bug of
+``dv/formal/mutants.txt`` to a copy of ``rtl/`` and passes only when the proof named in its row fails.
+
+Each proof takes the L1 TLB at two entries, a two-bit tag, one slice and its four miss slots, in the
+harness ``dv/formal/l1_tlb/dz_l1_tlb_fv.sv``. The harness drives every input of the unit freely
+within the assumptions below. The slice side is an unconstrained responder that obeys the
+return-bus rules, and the fence side sends any legal phase-2 descriptor in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and sizes
+     - Engine
+     - Depth
+     - Result
+   * - ``a_no_stale_after_fence``: no response after the cycle in which a fence is acknowledged
+       carries a translation that the fence covers and that the slice returned for a miss sent
+       before the fence, whether the L1 answers it from its array or from a miss slot
+     - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
+     - abc bmc3
+     - 12 cycles, bounded
+     - passes
+   * - ``a_response_has_request``: every response answers an accepted request that has no answer
+       yet, so no request is answered twice
+     - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
+     - abc bmc3
+     - 12 cycles, bounded
+     - passes
+   * - ``a_response_in_bound``: with no fence in its life, a request is answered within
+       ``2 * (CREDIT_BOUND + RET_BOUND + 4 + 2) + 4`` cycles of its acceptance, which is 18 cycles
+       with the slice answering the cycle after each miss and a credit always available
+     - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
+     - abc bmc3
+     - 24 cycles, bounded
+     - passes
+
+Every proof is bounded, and a depth counts the reset cycle. The bound property at depth 24 is
+therefore checked for requests accepted in the first four cycles after reset. Unbounded proofs by
+abc pdr were run for ten minutes each on a heavily loaded machine and did not close, and deeper
+runs (20 cycles for the first two, 32 for the bound) did not finish within 15 minutes there, so
+``make formal`` runs none of them.
+
+The fence property is checked with a marked value. The harness picks a fence descriptor and a
+marker, a value of PPN bits 43 to 27 with a non-zero PBMT. The responder may put the marker only on
+a translation that the chosen fence covers, returned for a miss sent before that fence. The fence
+coverage rules of the interface specification (section Fences) are written out once in
+``dv/checkers/dz_fence_cover.svh``. Because PPN bits 43 to 27 never come from the virtual address, a
+response that carries the marker two cycles or more after the chosen fence is a stale translation.
+The bound property watches one request chosen by the harness and counts the cycles until its tag is
+answered.
+
+The proofs rest on these assumptions, stated in the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Applies to
+   * - Reset is high in the first cycle only.
+     - all
+   * - A request held while ready is low keeps its payload, and no tag is reused while it is open.
+     - all
+   * - A return names a slot whose miss was sent to that slice and not yet answered, one return per
+       send. Its page sizes are legal, a fill carries no fault, and a translation has no reserved
+       PBMT.
+     - all
+   * - A fence descriptor has a type other than 3 and a range of at most 16 pages.
+     - all
+   * - Only the data bits that decide page, range and address space are free: VPN bits 5 to 0, 9,
+       18 and 27, VA bit 63, the mode, ASID bit 0 and PPN bit 0 of satp, vsatp and hgatp (VMID bit
+       0), the SUM, MXR, ADUE and PBMTE bits, one domain bit, PPN bits 43, 27 and 0 and GPA bit 12
+       of a return, and ASID and VMID bit 0 of a fence. The other bits are zero, and registers
+       without reset start at zero in those bits only.
+     - all
+   * - The slice returns every miss within ``RET_BOUND`` (1) cycles of its send, a credit is never
+       low for ``CREDIT_BOUND`` (0) cycles in a row, and no fence arrives.
+     - ``a_response_in_bound``
+
+The covers below run with the assumptions of their proof and show that the interesting traces are
+reachable. Each must be reached for its run to pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Proof
+     - Trace shown
+   * - ``c_marked_hit_before``
+     - fence
+     - a marked translation is filled and hit before the chosen fence
+   * - ``c_marked_return_late``
+     - fence
+     - a marked translation returns after the chosen fence was acknowledged (a walk in flight)
+   * - ``c_fence_then_hit``, ``c_fence_then_answer``
+     - fence
+     - hits and miss answers continue after the chosen fence
+   * - ``c_four_misses``
+     - fence, response
+     - all four miss slots are outstanding
+   * - ``c_answer_not_hit``, ``c_hold_full``
+     - response
+     - a response that is not an L1 hit, and a fifth miss waiting with ready low
+   * - ``c_watch_missed``
+     - bound
+     - the watched request misses and is answered from its slot
+
+``c_hold_full`` was not reached within the cover depth of 12 cycles, so the cover run of the
+response proof fails until that depth is raised. Every other cover was reached, at step 10 or
+earlier.
+
+With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
+the bound proof never sees all four slots busy or a request waiting in the holding register. A run
+with ``c_four_misses`` and an answer after eight cycles as covers of the bound proof reached neither
+within 12 cycles. A bound proof with a slower slice needs a depth above 30 cycles, which did not
+finish within 15 minutes on the development machine.
+
+.. list-table:: Deliberate bugs, ``make formal-mutants``
+   :header-rows: 1
+
+   * - Bug
+     - Proof
+     - Result
+   * - F1: a miss slot is not marked by a fence that arrives while its miss is out
+     - ``a_no_stale_after_fence``
+     - fails at step 7
+   * - F2: the L1 array ignores a fence
+     - ``a_no_stale_after_fence``
+     - fails at step 9
+   * - F3: a slot is never freed after it answers
+     - ``a_response_has_request``
+     - fails at step 7
+   * - F4: a slot stays waiting after it sends its miss
+     - ``a_response_in_bound``
+     - fails at step 20
+
+Each property also runs as concurrent SVA in simulation, in the checker
+``dv/checkers/dz_l1_tlb_prop_chk.sv``, which is bound into every L1 TLB of the unit testbench and
+of the top-level testbench. There the fence property keeps every translation returned by a slice
+with the cycle of the first covering fence after its miss was sent, and fails a response whose every
+candidate translation was removed by a fence acknowledged before it. The bound property uses
+``RET_BOUND`` 16 and ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer
+credit wait or a fence in its life.
+
+The L2 slice pipeline with the marking of walks in flight, the starvation guard's bound on a request
+that fences keep restarting, and a bound at the top level are not proven formally.
