@@ -18,7 +18,15 @@ export SDC_FILE = $(DZ_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE =
-export SYNTH_HIERARCHICAL ?= 0
+
+# Keep the unit hierarchy and merge identical copies of a unit before mapping,
+# because mapping the flattened block maps every core's and slice's logic again.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_CANONICALIZE_TCL = $(DZ_ROOT)/syn/dedupe.tcl
+
+# Keep every module rather than only those above a size, because the size
+# estimate has no cost for the RAM macros and stops.
+export SYNTH_MINIMUM_KEEP_SIZE =
 
 # Slow corner for setup, both corners signed off
 export CORNER = WC
