@@ -4,7 +4,7 @@ BUILDS := default no_hyp no_svadu no_napot no_parity
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab model isa synth pnr mutants clean
+.PHONY: all lint test elab model isa synth pnr gate mutants clean
 
 all: lint test elab
 
@@ -45,6 +45,11 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# Gate-level runs of the synthesized reduced build (outside CI)
+gate:
+	@test -f build/syn/pnr/results/asap7/pnr/base/1_2_yosys.v || $(MAKE) -C syn synth-pnr
+	@dv/gate/run_gate.sh
 
 # Mutants of every unit whose own tests passed in the last `make test`
 mutants:

@@ -36,20 +36,20 @@ def synth_figures(run, design):
         text = read(run / f"timing_{corner}.txt")
         figures[f"setup {corner}"] = figure(text, rf"^worst slack max {NUMBER}", f"setup slack {corner}")
         figures[f"hold {corner}"] = figure(text, rf"^worst slack min {NUMBER}", f"hold slack {corner}")
-    stat = read(run / f"reports/asap7/{design}/base/synth_stat.txt")
-    figures["cells"] = figure(stat, rf"^\s*{NUMBER}\s+[\d.E+]+\s+cells$|Number of cells:?\s+{NUMBER}".replace(
-        rf"{NUMBER}\s+[\d.E+]+\s+cells$|", ""), "cell count")
+    stat = read(run / f"reports/asap7/{run.name}/base/synth_stat.txt")
+    # The last cell count of the statistics is the whole design
+    figures["cells"] = figure(stat, r"^\s*(\d+)\s+[\d.E+-]+\s+cells\s*$", "cell count")
     return figures
 
 
 def port_delays(run, design):
     """Ports of the routed netlist that lack a separate min or max delay."""
-    netlist = read(run / f"results/asap7/{design}/base/6_final.v")
+    netlist = read(run / f"results/asap7/{run.name}/base/6_final.v")
     header = re.search(rf"module\s+{design}\s*\((.*?)\);", netlist, re.DOTALL)
     if not header:
         raise CheckError("no port list in the routed netlist")
     ports = {re.sub(r"[\\\s]", "", name) for name in header.group(1).split(",")}
-    sdc = read(run / f"results/asap7/{design}/base/6_final.sdc")
+    sdc = read(run / f"results/asap7/{run.name}/base/6_final.sdc")
     seen = {}
     for line in sdc.splitlines():
         kind = re.match(r"set_(input|output)_delay\b", line)
@@ -77,7 +77,7 @@ def pnr_figures(run, design):
                 text, rf"^signoff slack {kind} {corner} {NUMBER}", f"{kind} slack {corner}")
     for name in ("cells", "macros", "unrouted"):
         figures[name] = figure(text, rf"^signoff {name} {NUMBER}", name)
-    route_logs = glob.glob(str(run / f"logs/asap7/{design}/base/5_2_route.log"))
+    route_logs = glob.glob(str(run / f"logs/asap7/{run.name}/base/5_2_route.log"))
     if not route_logs:
         raise CheckError("missing detailed route log")
     figures["drc"] = figure(read(route_logs[0]), rf"Number of violations = {NUMBER}", "router violations")

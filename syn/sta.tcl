@@ -26,3 +26,10 @@ report_checks -path_delay min -group_path_count 1 -digits 1
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
+
+# List every endpoint below the setup margin, for grouping by unit
+set margin [expr {[info exists ::env(DZ_MARGIN)] ? $::env(DZ_MARGIN) : 300}]
+puts "endpoints below $margin ps"
+report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+  -slack_max $margin -format summary
+puts "end of endpoints"
