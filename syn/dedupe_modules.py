@@ -65,11 +65,13 @@ def main():
         if not merged:
             break
 
-    # Point every cell at the kept module, then drop the copies
-    for old, new in sorted(rename.items()):
-        print(f"chtype -map {old} {new}")
+    # Point every cell at the kept module; the copies are then unused and the
+    # hierarchy pass that follows removes them
     for old in sorted(rename):
-        print(f"delete {old}")
+        new = rename[old]
+        while new in rename:
+            new = rename[new]
+        print(f"chtype -map {old} {new}")
     sys.stderr.write(f"dedupe_modules: {len(modules)} modules, {len(rename)} copies merged\n")
 
 
