@@ -174,9 +174,15 @@ module tb_gate_reset;
       $display("tb_gate_reset: data inputs left unknown");
     end
 
-    // Hold reset from an unknown state
-    rst = 1'b1;
-    $display("tb_gate_reset: reset for %0d cycles", RESET_CYCLES);
+    // Hold reset from an unknown state. With +skip_reset the design is never reset, which
+    // must leave outputs unknown and shows that the check can fail.
+    if ($test$plusargs("skip_reset")) begin
+      rst = 1'b0;
+      $display("tb_gate_reset: reset skipped");
+    end else begin
+      rst = 1'b1;
+      $display("tb_gate_reset: reset for %0d cycles", RESET_CYCLES);
+    end
     for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) @(posedge clk);
 
     // Release reset and watch the idle design
