@@ -41,8 +41,21 @@ for mode in unknown_data known_data; do
   fi
 done
 
+# Without reset the same check must fail
+log=$results/gate_reset_skipped.log
+timeout 1200 vvp -n "$bdir/reset.vvp" +skip_reset >"$log" 2>&1
+closing=$(grep -E '^tb_gate_reset: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+if [ -n "$closing" ] && ! echo "$closing" | grep -q ' 0 failed'; then
+  echo "PASS gate_reset_skipped (unknown outputs found without reset: $closing)" |
+    tee "$results/gate_reset_skipped.res"
+else
+  echo "FAIL gate_reset_skipped (the check found nothing unknown without reset: ${closing:-no closing line})" |
+    tee "$results/gate_reset_skipped.res"
+  status=1
+fi
+
 # Cell models for Verilator: the platform's combinational cells without their
-# sequential primitive tables, which Verilator does not read, and its flip-flop rewrite
+# sequential primitive tables, which Verilator does not read, and a model of the flip-flop
 vcells=${TMPDIR:-/tmp}/dz_gate_cells
 mkdir -p "$vcells"
 for file in "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v; do
@@ -57,7 +70,7 @@ if [ ! -x "$bdir/top/Vtb_top" ] || [ "$netlist" -nt "$bdir/top/Vtb_top" ]; then
   nice -n 10 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j 2 -O1 \
     --x-assign unique --x-initial unique -Irtl/include -Idv/model -Idv/bfm -Idv/tb \
     --top-module tb_top -Mdir "$bdir/top" $gargs -f "$bdir/files.f" \
-    "$netlist" syn/fakeram_256x128.v "$vcells"/*.v "$cells/dff.v" "$cells/empty.v" \
+    "$netlist" syn/fakeram_256x128.v dv/gate/asap7_dff.v "$vcells"/*.v "$cells/empty.v" \
     >"$bdir/top_build.log" 2>&1 ||
     { echo "FAIL gate_basic (build, see $bdir/top_build.log)"; tail -5 "$bdir/top_build.log"; exit 1; }
 fi
