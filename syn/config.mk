@@ -34,6 +34,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Allow the request network's ingress entries in flip-flops. Each slice's ingress
+# holds one payload per port and queue position, all visible to the age matrix in
+# the same cycle, so they are registers by design. Yosys infers them as one
+# memory of 8,128 bits at eight cores, above the flow's default guard of 4,096
+# bits that keeps RAMs out of flip-flops.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # L2 way macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
