@@ -38,7 +38,8 @@ def synth_figures(run, design):
         figures[f"hold {corner}"] = figure(text, rf"^worst slack min {NUMBER}", f"hold slack {corner}")
     stat = read(run / f"reports/asap7/{run.name}/base/synth_stat.txt")
     # The last cell count of the statistics is the whole design
-    figures["cells"] = figure(stat, r"^\s*(\d+)\s+[\d.E+-]+\s+cells\s*$", "cell count")
+    figures["cells"] = figure(
+        stat, r"^(?:\[[\d.]+\])?\s*(\d+)\s+[\d.E+-]+\s+cells\s*$", "cell count")
     return figures
 
 
@@ -115,7 +116,8 @@ def main():
         least = args.setup_margin if corner == "WC" else 0.0
         if figures[f"setup {corner}"] < least:
             failures.append(f"setup slack at {corner} below {least:g} ps")
-        if figures[f"hold {corner}"] < 0.0:
+        # Hold is repaired during layout, so only a routed run must hold it
+        if args.mode == "pnr" and figures[f"hold {corner}"] < 0.0:
             failures.append(f"negative hold slack at {corner}")
     if args.mode == "pnr":
         for name in ("unrouted", "drc", "ports without min and max delay"):
