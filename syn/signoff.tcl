@@ -1,11 +1,13 @@
 # Routed design sign-off figures
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+set design_file [expr {[info exists ::env(DZ_SIGNOFF_ODB)] ? $::env(DZ_SIGNOFF_ODB) : "6_final.odb"}]
+set sdc_file [expr {[info exists ::env(DZ_SIGNOFF_SDC)] ? $::env(DZ_SIGNOFF_SDC) : "6_final.sdc"}]
+load_design $design_file $sdc_file
 set_propagated_clock [all_clocks]
 
-# Annotate extracted parasitics, or global route estimates where none exist
-set spef $::env(RESULTS_DIR)/6_final.spef
+# Annotate extracted parasitics, or placement estimates where none exist
+set spef $::env(RESULTS_DIR)/[file rootname $design_file].spef
 if { [file exists $spef] } {
   read_spef $spef
   puts "signoff parasitics spef"
