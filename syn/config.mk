@@ -18,13 +18,28 @@ export SDC_FILE = $(DZ_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE =
-export SYNTH_HIERARCHICAL ?= 0
+
+# Keep the unit hierarchy and merge identical copies of a unit before mapping,
+# because mapping the flattened block maps every core's and slice's logic again.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_CANONICALIZE_TCL = $(DZ_ROOT)/syn/dedupe.tcl
+
+# Keep every module rather than only those above a size, because the size
+# estimate has no cost for the RAM macros and stops.
+export SYNTH_MINIMUM_KEEP_SIZE =
 
 # Slow corner for setup, both corners signed off
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Allow the request network's ingress entries in flip-flops. Each slice's ingress
+# holds one payload per port and queue position, all visible to the age matrix in
+# the same cycle, so they are registers by design. Yosys infers them as one
+# memory of 8,128 bits at eight cores, above the flow's default guard of 4,096
+# bits that keeps RAMs out of flip-flops.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # L2 way macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
