@@ -71,6 +71,7 @@ package dz_bfm_pkg;
   typedef struct {
     int core;
     fence_t fence;
+    longint unsigned present_cycle;
     longint unsigned accept_cycle;
     longint unsigned done_cycle;
     bit accepted;
@@ -260,6 +261,7 @@ package dz_bfm_pkg;
     int id = next_fence_id++;
     rec.core = core;
     rec.fence = fence;
+    rec.present_cycle = 0;
     rec.accepted = 1'b0;
     rec.done = 1'b0;
     fences[id] = rec;

@@ -188,6 +188,7 @@ module dz_core_bfm
     fence_t fence;
     if (cur_fence >= 0 || fence_q[CORE].size() == 0) return;
     cur_fence = fence_q[CORE].pop_front();
+    fences[cur_fence].present_cycle = cycle + 1;
     fence = fences[cur_fence].fence;
     fence_valid    <= 1'b1;
     fence_type     <= fence.ftype[`DZ_FENCE_TYPE_W-1:0];

@@ -377,6 +377,11 @@ task automatic run_test(string name);
     "perf_l2_load": test_perf_l2_load();
     "perf_walk": test_perf_walk();
     "perf_fence": test_perf_fence();
+    "perf_fence_burst": test_perf_fence_burst();
+    "perf_fence_serial": test_perf_fence_serial();
+    "perf_fence_b2b": test_perf_fence_b2b();
+    "fence_splinter": test_fence_splinter();
+    "fence_leaf_race": test_fence_leaf_race();
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask

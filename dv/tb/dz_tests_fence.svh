@@ -180,3 +180,243 @@ task automatic test_fence_race();
   end
   bfm_defaults();
 endtask
+
+// A 2 MiB guest page on 4 KiB G-stage pages, cached in parts, remapped and fenced by its base
+task automatic splinter_case(string what, guest_t g, longint unsigned va, longint unsigned gpa_old,
+                             longint unsigned gpa_new, bit asid_all);
+  longint unsigned pa_old = 64'h0000_0009_0000_0000 + (va & 64'h3fe0_0000);
+  longint unsigned pa_new = pa_old + 64'h0000_0000_4000_0000;
+  longint unsigned parts[$];
+  int per_slice[MAX_SLICES];
+  int id;
+  int fid;
+  $display("[%0d] fence_splinter: %s", cycle, what);
+
+  // Back every 4 KiB part of both guest pages at the G stage
+  for (int k = 0; k < 512; k++) begin
+    void'(pt_map(g.gmode, g.groot, gpa_old + 64'h1000 * k, pa_old + 64'h1000 * k, 0, PTE_GSTAGE,
+                 cycle));
+    void'(pt_map(g.gmode, g.groot, gpa_new + 64'h1000 * k, pa_new + 64'h1000 * k, 0, PTE_GSTAGE,
+                 cycle));
+  end
+  void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va, gpa_old, 1, PTE_LEAF_URWX, cycle));
+
+  // Pick two parts per slice, away from the base, so they sit in sets of every slice
+  for (int s = 0; s < MAX_SLICES; s++) per_slice[s] = 0;
+  for (int k = 3; k < 512 && parts.size() < 2 * NUM_SLICES; k += 7) begin
+    int s = slice_of(va + 64'h1000 * k);
+    if (per_slice[s] < 2) begin
+      per_slice[s]++;
+      parts.push_back(64'h1000 * k + ((64'h18 * k) & 64'hff8));
+    end
+  end
+  check(parts.size() == 2 * NUM_SLICES, $sformatf(
+        "%s: %0d parts picked over %0d slices", what, parts.size(), NUM_SLICES));
+
+  // Cache the parts in every core's DTLB and in the L2
+  for (int c = 0; c < NUM_CORES; c++) set_ctx(c, guest_ctx(g));
+  for (int c = 0; c < NUM_CORES; c++)
+    foreach (parts[i]) begin
+      translate(c, SIDE_D, va + parts[i], ACC_LOAD, PRIV_U, 1, id);
+      expect_ok(id, pa_old + parts[i], `DZ_SIZE_4K, 0, $sformatf(
+                "%s: core %0d part %h old mapping", what, c, parts[i]));
+    end
+
+  // Remap the VS leaf and fence by the superpage base, not by a touched address
+  void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va, gpa_new, 1, PTE_LEAF_URWX, cycle));
+  do_fence(NUM_CORES - 1, fence_make(`DZ_FENCE_HVVMA, va, 0, 1, asid_all ? 0 : g.asid, asid_all,
+                                     g.vmid, 0), fid);
+
+  // The ITLBs never held the parts, so the I side reads the L2; the D side reads its L1
+  for (int c = 0; c < NUM_CORES; c++) begin
+    foreach (parts[i]) begin
+      translate(c, SIDE_I, va + parts[i], ACC_FETCH, PRIV_U, 1, id);
+      expect_ok(id, pa_new + parts[i], `DZ_SIZE_4K, 0, $sformatf(
+                "%s: core %0d part %h from the L2 after the fence", what, c, parts[i]));
+    end
+    foreach (parts[i]) begin
+      translate(c, SIDE_D, va + parts[i], ACC_LOAD, PRIV_U, 1, id);
+      expect_ok(id, pa_new + parts[i], `DZ_SIZE_4K, 0, $sformatf(
+                "%s: core %0d part %h from the L1 after the fence", what, c, parts[i]));
+    end
+  end
+
+  // Untouched parts and the base itself
+  for (int k = 0; k < 512; k += 85) begin
+    translate(0, SIDE_D, va + 64'h1000 * k, ACC_LOAD, PRIV_U, 1, id);
+    expect_ok(id, pa_new + 64'h1000 * k, `DZ_SIZE_4K, 0, $sformatf(
+              "%s: untouched part %0d after the fence", what, k));
+  end
+endtask
+
+task automatic test_fence_splinter();
+  guest_t g;
+  if (HYP_EN == 0) begin
+    check(1'b0, "fence_splinter needs a build with two-stage translation");
+    return;
+  end
+  g = guest_new(PT_SV48, PT_SV48X4, 4, 9);
+  splinter_case("HFENCE.VVMA address of the superpage base, one ASID", g,
+                64'h0000_0000_7000_0000, 64'h0000_0001_2000_0000, 64'h0000_0001_2400_0000, 0);
+  splinter_case("HFENCE.VVMA address of the superpage base, all ASIDs", g,
+                64'h0000_0000_7020_0000, 64'h0000_0001_2800_0000, 64'h0000_0001_2c00_0000, 1);
+endtask
+
+// Fence accepted at a chosen cycle offset from the R beat of a walk's last PTE read.
+// Variants: 0 SFENCE.VMA address, 1 SFENCE.VMA ASID, 2 HFENCE.VVMA address after a VS leaf
+// remap, 3 HFENCE.GVMA address after a G-stage leaf remap.
+task automatic leaf_race(string what, int variant, int latency_read, int span_before,
+                         int span_after);
+  bit guest = variant >= 2;
+  int fence_core = NUM_CORES > 1 ? 1 : 0;
+  longint unsigned root = 0;
+  guest_t g;
+  longint unsigned base = 64'h0000_0000_6800_0000 + 64'h0020_0000 * variant;
+  longint unsigned gpa_base = 64'h0000_0001_4000_0000 + 64'h0040_0000 * variant;
+  longint unsigned pa_base = 64'h0000_000a_0000_0000 + 64'h0100_0000 * variant;
+  int delta = -1;
+  int attempts = 0;
+  bit covered[int];
+  int missing = 0;
+  $display("[%0d] fence_leaf_race: %s, read latency %0d", cycle, what, latency_read);
+  for (int s = 0; s < NUM_SLICES; s++) begin
+    axi_cfg[s].r_latency_min = latency_read;
+    axi_cfg[s].r_latency_max = latency_read;
+  end
+  if (guest) begin
+    g = guest_new(PT_SV48, PT_SV48X4, 6, 11);
+    set_ctx(0, guest_ctx(g));
+    if (fence_core != 0) set_ctx(fence_core, guest_ctx(g));
+  end else begin
+    root = pt_new_root(PT_SV48);
+    set_ctx(0, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
+    if (fence_core != 0) set_ctx(fence_core, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
+  end
+
+  // Step -1 calibrates the cycles from acceptance to the last read's R beat
+  for (int step = -1; step <= span_before + span_after && attempts < 4 * (span_before + span_after);
+       step++) begin
+    int offset = step - span_before;
+    longint unsigned va = base + 64'h2000 * (attempts + 1);
+    longint unsigned neighbour = va + 64'h1000;
+    longint unsigned gpa = gpa_base + 64'h2000 * (attempts + 1);
+    longint unsigned gpa_new = gpa + 64'h0020_0000;
+    longint unsigned pa_old = pa_base + 64'h2000 * (attempts + 1);
+    longint unsigned pa_new = pa_old + 64'h0080_0000;
+    longint unsigned watch;
+    longint unsigned r_cycle = 0;
+    int id;
+    int fid = -1;
+    int late;
+    fence_t fence;
+    attempts++;
+
+    // Map the page and its neighbour; the neighbour's walk refills the walk caches
+    if (guest) begin
+      void'(guest_map(g, va, gpa, 0, PTE_LEAF_URWX, pa_old, 0, PTE_GSTAGE));
+      void'(guest_map(g, neighbour, gpa + 64'h1000, 0, PTE_LEAF_URWX, pa_old + 64'h1000, 0,
+                      PTE_GSTAGE));
+      void'(pt_map(g.gmode, g.groot, gpa_new, pa_new, 0, PTE_GSTAGE, cycle));
+      watch = pt_find(g.gmode, g.groot, gpa, 0);
+      check_map(0, SIDE_D, neighbour, ACC_LOAD, PRIV_U, 1, pa_old + 64'h1000, `DZ_SIZE_4K, 0,
+                {what, ": neighbour"});
+    end else begin
+      watch = pt_map(PT_SV48, root, va, pa_old, 0, PTE_LEAF_RWX, cycle);
+      void'(pt_map(PT_SV48, root, neighbour, pa_old + 64'h1000, 0, PTE_LEAF_RWX, cycle));
+      check_map(0, SIDE_D, neighbour, ACC_LOAD, PRIV_S, 0, pa_old + 64'h1000, `DZ_SIZE_4K, 0,
+                {what, ": neighbour"});
+    end
+    for (int s = 0; s < NUM_SLICES; s++) axi_log[s].delete();
+    axi_log_on = 1'b1;
+    issue(0, SIDE_D, va, ACC_LOAD, guest ? PRIV_U : PRIV_S, guest, id);
+    while (!reqs[id].accepted) tick();
+
+    // Remap the PTE, then present the fence so that it is accepted at the target cycle
+    if (step >= 0) begin
+      longint unsigned target = reqs[id].accept_cycle + delta + offset;
+      while (cycle + 1 < target) tick();
+      case (variant)
+        0: begin
+          void'(pt_map(PT_SV48, root, va, pa_new, 0, PTE_LEAF_RWX, cycle));
+          fence = fence_make(`DZ_FENCE_SFENCE, va, 0, 1, 1, 0, 0, 0);
+        end
+        1: begin
+          void'(pt_map(PT_SV48, root, va, pa_new, 0, PTE_LEAF_RWX, cycle));
+          fence = fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 1, 0, 0, 0);
+        end
+        2: begin
+          void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va, gpa_new, 0, PTE_LEAF_URWX,
+                             cycle));
+          fence = fence_make(`DZ_FENCE_HVVMA, va, 0, 1, g.asid, 0, g.vmid, 0);
+        end
+        default: begin
+          void'(pt_map(g.gmode, g.groot, gpa, pa_new, 0, PTE_GSTAGE, cycle));
+          fence = fence_make(`DZ_FENCE_HGVMA, gpa, 0, 1, 0, 0, g.vmid, 0);
+        end
+      endcase
+      fid = fence_push(fence_core, fence);
+    end
+    wait_req(id);
+    if (fid >= 0) wait_fence(fid);
+    axi_log_on = 1'b0;
+
+    // Find the first read of the watched PTE after acceptance
+    for (int s = 0; s < NUM_SLICES && r_cycle == 0; s++)
+      foreach (axi_log[s][i])
+        if (!axi_log[s][i].atomic && axi_log[s][i].addr == watch &&
+            axi_log[s][i].start_cycle >= reqs[id].accept_cycle && axi_log[s][i].end_cycle != 0) begin
+          r_cycle = axi_log[s][i].end_cycle;
+          break;
+        end
+    if (step < 0) begin
+      check(r_cycle != 0, {what, ": calibration walk read its last PTE"});
+      delta = int'(r_cycle - reqs[id].accept_cycle);
+      expect_ok(id, pa_old, `DZ_SIZE_4K, 0, {what, ": calibration walk"});
+      $display("[%0d] fence_leaf_race: last PTE read answered %0d cycles after acceptance", cycle,
+               delta);
+      continue;
+    end
+
+    // The in-flight answer is either mapping; a later request sees only the new one
+    if (reqs[id].ppn != pa_old >> 12)
+      expect_ok(id, pa_new, `DZ_SIZE_4K, 0, $sformatf(
+                "%s offset %0d: in-flight answer is one of the mappings", what, offset));
+    if (r_cycle != 0 && fences[fid].done) begin
+      int actual = int'(fences[fid].accept_cycle) - int'(r_cycle);
+      covered[actual] = 1'b1;
+      if (actual != offset) begin
+        delta += offset - actual;
+        step--;
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      translate(0, side, va, side == SIDE_I ? ACC_FETCH : ACC_LOAD, guest ? PRIV_U : PRIV_S,
+                guest, late);
+      expect_ok(late, pa_new, `DZ_SIZE_4K, 0, $sformatf(
+                "%s offset %0d: %s side after done sees the new mapping", what, offset,
+                side == SIDE_I ? "I" : "D"));
+    end
+    if (fence_core != 0) begin
+      translate(fence_core, SIDE_D, va, ACC_LOAD, guest ? PRIV_U : PRIV_S, guest, late);
+      expect_ok(late, pa_new, `DZ_SIZE_4K, 0, $sformatf(
+                "%s offset %0d: issuing core after done sees the new mapping", what, offset));
+    end
+  end
+  for (int offset = -span_before; offset <= span_after; offset++)
+    if (!covered.exists(offset)) missing++;
+  check(missing == 0, $sformatf(
+        "%s: fence accepted at every offset from %0d to %0d of the last read's R beat, %0d missing",
+        what, -span_before, span_after, missing));
+  $display("[%0d] fence_leaf_race: %s, %0d offsets in %0d walks", cycle, what, covered.num(),
+           attempts);
+  bfm_defaults();
+endtask
+
+task automatic test_fence_leaf_race();
+  leaf_race("SFENCE.VMA address", 0, 20, 24, 24);
+  leaf_race("SFENCE.VMA ASID", 1, 20, 24, 24);
+  if (HYP_EN != 0) begin
+    leaf_race("HFENCE.VVMA address after a VS leaf remap", 2, 20, 24, 24);
+    leaf_race("HFENCE.GVMA address after a G-stage leaf remap", 3, 20, 24, 24);
+  end
+endtask

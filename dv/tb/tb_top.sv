@@ -390,6 +390,7 @@ module tb_top
   `include "dz_tests_review.svh"
   `include "dz_tests_random.svh"
   `include "dz_tests_perf.svh"
+  `include "dz_tests_fence_live.svh"
 
   // Test selection
   string test_name;
