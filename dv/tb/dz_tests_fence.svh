@@ -361,13 +361,13 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     axi_log_on = 1'b0;
 
     // Find the first read of the watched PTE after acceptance
-    for (int s = 0; s < NUM_SLICES && r_cycle == 0; s++)
-      foreach (axi_log[s][i])
-        if (!axi_log[s][i].atomic && axi_log[s][i].addr == watch &&
-            axi_log[s][i].start_cycle >= reqs[id].accept_cycle && axi_log[s][i].end_cycle != 0) begin
-          r_cycle = axi_log[s][i].end_cycle;
-          break;
-        end
+    for (int s = 0; s < NUM_SLICES && r_cycle == 0; s++) begin
+      axi_rec_t log[$] = axi_log[s];
+      foreach (log[i])
+        if (!log[i].atomic && log[i].addr == watch && log[i].start_cycle >= reqs[id].accept_cycle &&
+            log[i].end_cycle != 0 && r_cycle == 0)
+          r_cycle = log[i].end_cycle;
+    end
     if (step < 0) begin
       check(r_cycle != 0, {what, ": calibration walk read its last PTE"});
       delta = int'(r_cycle - reqs[id].accept_cycle);

@@ -262,10 +262,11 @@ task automatic live_back_to_back(int depth);
   int reads = live_reads_out;
   for (int n = 0; n < depth; n++)
     for (int c = 0; c < NUM_CORES; c++) ids[c].push_back(fence_push(c, live_fence(LK_ASID_B2B, c)));
-  for (int c = 0; c < NUM_CORES; c++) foreach (ids[c][n]) wait_fence(ids[c][n]);
+  for (int c = 0; c < NUM_CORES; c++)
+    for (int n = 0; n < depth; n++) wait_fence(ids[c][n]);
   for (int c = 0; c < NUM_CORES; c++) begin
     longint unsigned previous_done = 0;
-    foreach (ids[c][n]) begin
+    for (int n = 0; n < depth; n++) begin
       longint unsigned issue_cycle = fences[ids[c][n]].present_cycle;
       if (previous_done > issue_cycle) issue_cycle = previous_done;
       live_record(LK_ASID_B2B, ids[c][n], issue_cycle, reads);
@@ -279,8 +280,9 @@ endtask
 function automatic void live_report(int kind, string mode);
   string name = {live_kind_name(kind), mode};
   int count = live_figure[kind].size();
+  int reads[$] = live_reads_at_issue[kind];
   int walking = 0;
-  foreach (live_reads_at_issue[kind][i]) if (live_reads_at_issue[kind][i] > 0) walking++;
+  foreach (reads[i]) if (reads[i] > 0) walking++;
   if (count == 0) return;
   $display(
       "[%0d] %s: %0d fences, beyond drain median %0d p99 %0d max %0d, acceptance wait max %0d, PTE reads in flight at issue in %0d of them",
