@@ -390,6 +390,7 @@ module tb_top
   `include "dz_tests_review.svh"
   `include "dz_tests_random.svh"
   `include "dz_tests_perf.svh"
+  `include "dz_tests_fence_live.svh"
 
   // Test selection
   string test_name;
@@ -454,6 +455,11 @@ module tb_top
   `DZ_TEST(perf_l2_load)
   `DZ_TEST(perf_walk)
   `DZ_TEST(perf_fence)
+  `DZ_TEST(perf_fence_burst)
+  `DZ_TEST(perf_fence_serial)
+  `DZ_TEST(perf_fence_b2b)
+  `DZ_TEST(fence_splinter)
+  `DZ_TEST(fence_leaf_race)
 
   // Watchdog
   always @(posedge clk) begin
