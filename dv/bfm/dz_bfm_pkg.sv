@@ -124,6 +124,11 @@ package dz_bfm_pkg;
   longint unsigned drain_req_log[MAX_CORES][$];
   longint unsigned drain_ack_log[MAX_CORES][$];
 
+  // Context updates: acceptance cycles, and whether requests queued behind an update are
+  // presented in the same cycle as it
+  longint unsigned ctx_accept_log[MAX_CORES][$];
+  bit ctx_with_req[MAX_CORES];
+
   // Settings
   int drain_delay[MAX_CORES];
   int req_gap_pct[MAX_CORES];
@@ -156,6 +161,7 @@ package dz_bfm_pkg;
       drain_delay[c] = 4;
       req_gap_pct[c] = 0;
       req_gap_max[c] = 0;
+      ctx_with_req[c] = 1'b0;
     end
     for (int s = 0; s < MAX_SLICES; s++) begin
       axi_cfg[s].ar_ready_pct = 100;
@@ -182,6 +188,7 @@ package dz_bfm_pkg;
       fence_q[c].delete();
       drain_req_log[c].delete();
       drain_ack_log[c].delete();
+      ctx_accept_log[c].delete();
       for (int s = 0; s < 2; s++) begin
         tag_next[c][s] = 0;
         for (int t = 0; t < MAX_TAGS; t++) tag_owner[c][s][t] = -1;

@@ -157,6 +157,7 @@ module dz_core_bfm
         ctx_mpbmte <= cur_ctx_value.mpbmte;
         ctx_hadue  <= cur_ctx_value.hadue;
         ctx_hpbmte <= cur_ctx_value.hpbmte;
+        if (ctx_with_req[CORE]) present_with_ctx();
       end
       return;
     end
@@ -180,6 +181,32 @@ module dz_core_bfm
           if (side == SIDE_D && found[SIDE_I] > index) found[SIDE_I]--;
         end
       end
+    end
+  endtask
+
+  // Present the first request of each side queued behind a context update, in its cycle
+  task automatic present_with_ctx();
+    int found[2];
+    found[0] = -1;
+    found[1] = -1;
+    for (int i = 0; i < core_q[CORE].size(); i++) begin
+      if (core_q[CORE][i].is_ctx) break;
+      if (found[core_q[CORE][i].side] < 0) found[core_q[CORE][i].side] = i;
+    end
+    for (int side = 1; side >= 0; side--) begin
+      if (found[side] >= 0) begin
+        cur_req[side] = core_q[CORE][found[side]].id;
+        drive_req(side, cur_req[side]);
+      end
+    end
+
+    // Remove the later entry first so the earlier index stays valid
+    if (found[0] > found[1]) begin
+      core_q[CORE].delete(found[0]);
+      if (found[1] >= 0) core_q[CORE].delete(found[1]);
+    end else begin
+      if (found[1] >= 0) core_q[CORE].delete(found[1]);
+      if (found[0] >= 0) core_q[CORE].delete(found[0]);
     end
   endtask
 
@@ -249,6 +276,7 @@ module dz_core_bfm
       // Complete the context handshake
       if (ctx_valid && ctx_ready) begin
         ctx_now[CORE] = cur_ctx_value;
+        ctx_accept_log[CORE].push_back(cycle);
         cur_ctx = 1'b0;
         ctx_valid <= 1'b0;
       end

@@ -377,6 +377,15 @@ task automatic run_test(string name);
     "perf_l2_load": test_perf_l2_load();
     "perf_walk": test_perf_walk();
     "perf_fence": test_perf_fence();
+    "corner_gfault": test_corner_gfault();
+    "corner_misaligned": test_corner_misaligned();
+    "corner_ad_race": test_corner_ad_race();
+    "corner_ctx_inflight": test_corner_ctx_inflight();
+    "model_abandoned": test_model_abandoned();
+    "model_held_refill": test_model_held_refill();
+    "model_released_ctx": test_model_released_ctx();
+    "model_sweep_race": test_model_sweep_race();
+    "model_starve": test_model_starve();
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask

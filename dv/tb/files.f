@@ -14,6 +14,7 @@ dv/bfm/dz_axi_mem_bfm.sv
 dv/bfm/dz_pte_agent.sv
 dv/bfm/dz_apb_bfm.sv
 dv/model/dz_scoreboard.sv
+dv/tb/dz_sweep_probe.sv
 dv/tb/tb_top.sv
 dv/checkers/dz_ctrl_chk.sv
 dv/checkers/dz_l1_tlb_chk.sv

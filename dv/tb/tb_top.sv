@@ -390,6 +390,8 @@ module tb_top
   `include "dz_tests_review.svh"
   `include "dz_tests_random.svh"
   `include "dz_tests_perf.svh"
+  `include "dz_tests_corner.svh"
+  `include "dz_tests_model.svh"
 
   // Test selection
   string test_name;
