@@ -62,7 +62,7 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
      - High
      - A VS-stage A/D update is an implicit G-stage store. It needs G-stage W and D, or it is a guest
        page fault with the PTE's guest-physical address and the implicit flag.
-     - ``top_ad``, ``unit_walker_updates``
+     - ``top_ad``, ``top_corner_ad_race``, ``unit_walker_updates``
    * - With requests admitted only while an MSHR is free, long walks hold all 16 MSHRs and requests
        that would hit wait behind them, past the 14-cycle 99th percentile.
      - High
@@ -121,26 +121,29 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
        its core before phase 2 of the fence reaches it.
      - High
      - A marked walk answers nobody. Its primary replays as a nofill request and is answered once.
-     - ``unit_l2_slice_seed1`` (``marked_replay``), ``make model`` ``abandoned_answer``
+     - ``top_model_abandoned``, ``unit_l2_slice_seed1`` (``marked_replay``), ``make model``
+       ``abandoned_answer``
    * - Protocol model: a request waiting in the slice without a walk when a fence recycles its ASID
        later walks unmarked and refills the recycled ASID from the old page tables.
      - High
      - Every miss carries the fence epoch of its L1. A completion whose epoch is older than the
        slice's count of phase-1 operations fills nothing, and its walk bypasses the walk caches.
-     - ``unit_l2_slice_seed1`` (``epoch_refill``), ``make model`` ``held_request_fill``
+     - ``top_model_held_refill``, ``unit_l2_slice_seed1`` (``epoch_refill``), ``make model``
+       ``held_request_fill``
    * - Protocol model: a walk frees its context on the AtomicCompare read data, so a later fence
        cannot mark it and is done before the write response.
      - High
      - A walk context stays allocated, and can be marked, until both read data and write response
        have returned.
-     - ``unit_mem_port_seed1`` (atomic answered after both R and B), ``unit_walker_marks``,
-       ``make model`` ``released_context``
+     - ``top_model_released_ctx``, ``unit_mem_port_seed1`` (atomic answered after both R and B),
+       ``unit_walker_marks``, ``make model`` ``released_context``
    * - Pipeline model: a sweep read compares with the filter one stage before the pointer advances
        and misses an entry installed in between, so its set counts as swept for that entry.
      - High
      - Sweep reads compare and clear in the stage where the pointer advances and the filter is
        installed.
-     - ``unit_l2_slice_seed1`` (``sweep_race``), ``make model`` ``sweep_compare_at_b``
+     - ``top_model_sweep_race``, ``unit_l2_slice_seed1`` (``sweep_race``), ``make model``
+       ``sweep_compare_at_b``
    * - Pipeline model: two fills of one translation one cycle apart both take a way when the younger
        does not see the older.
      - High
@@ -149,4 +152,4 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
    * - Protocol model: without the starvation guard one slot is marked without bound.
      - Medium
      - None needed: the guard bounds the marks. The run confirms it.
-     - ``make model`` ``no_starvation_guard``, ``top_review_e``
+     - ``make model`` ``no_starvation_guard``, ``top_review_e``, ``top_model_starve``

@@ -207,7 +207,8 @@ Abandoned walk answers its core
   latency of about 50 cycles. Core 1 loads from the page. Once its walk has issued the leaf read,
   core 0 issues SFENCE.VMA for that address and ASID. Keep a second slice busy (for example with
   ASID-wide sweeps from other fences) so that its phase-1 acknowledgement comes late. Core 1 must get
-  exactly one response, which is the valid translation, and memory must show A set before it.
+  exactly one response, which is the valid translation, and memory must show A set before it. The
+  top-level test ``top_model_abandoned`` applies this stimulus at five fence offsets.
 
 Request held in the slice refills a recycled ASID
   A miss is sent with nofill=0 before its core leaves the address space. It waits in the slice (for
@@ -222,7 +223,8 @@ Request held in the slice refills a recycled ASID
   hashes to slice S, so the miss waits in its ingress entry. Core 0 then switches to another ASID.
   Core 1 builds new tables R1 that map P elsewhere, issues SFENCE.VMA for ASID 5 and waits for done.
   Core 1 then switches to ASID 5 with root R1 and loads from P. The response must carry the PPN from
-  R1.
+  R1. The top-level test ``top_model_held_refill`` applies this stimulus with cores 0 and 1 in one
+  ASID domain, and checks P again from both cores once the held request is answered.
 
 Walk context released before the A/D write completes
   A walk receives the read data of its AtomicCompare, completes and frees its context while the
@@ -233,7 +235,9 @@ Walk context released before the A/D write completes
 
   Stimulus: make the memory model return the AtomicCompare read data at once and the write response
   100 cycles later. Core 1 stores to a page whose leaf has D clear. As soon as core 1 is answered,
-  core 0 issues SFENCE.VMA for that page. The fence's done must come after the write response.
+  core 0 issues SFENCE.VMA for that page. The fence's done must come after the write response. The
+  top-level test ``top_model_released_ctx`` applies this stimulus to A and D updates of single-stage
+  and VS-stage leaves.
 
 Sweep read compared with the filter too early (pipeline model)
   A sweep read compares its ways with the filter in stage B, but the sweep pointer advances in stage
@@ -245,7 +249,11 @@ Sweep read compared with the filter too early (pipeline model)
   Stimulus: fill a translation of ASID 2 in set X. Start an ASID-wide fence for ASID 1 so that a
   sweep is running. Issue an ASID-wide fence for ASID 2 at each cycle offset from 0 to 7 after a
   sweep read of set X enters the pipeline, and after each fence is done load from the ASID 2 page.
-  Every load must miss in the L2 and return a fresh walk.
+  Every load must miss in the L2 and return a fresh walk. The top-level test ``top_model_sweep_race``
+  applies this stimulus. It sees the sweep reads through a probe bound to the sweep engine's ports,
+  and it fences at 16 cycle offsets after the read of set X-4, since the fence's own entry into the
+  pipeline cannot be seen at the ports. It moves the page before each fence, so a stale hit returns
+  the old page.
 
 Fill without bypass holds a translation twice (pipeline model)
   Two fills of one translation one cycle apart both miss each other in stage B and take two ways.
@@ -254,7 +262,8 @@ Fill without bypass holds a translation twice (pipeline model)
   fill's write. It is the same case as the design review's superpage finding.
 
   Stimulus: from two cores, load from two 4 KiB pages of one fresh 2 MiB page so that both walks
-  complete in adjacent cycles. Then check that a lookup of the page matches one entry only.
+  complete in adjacent cycles. Then check that a lookup of the page matches one entry only. The
+  top-level test ``top_merge`` issues the two loads from the two sides of one core.
 
 Slot marked without limit (starvation guard off)
   Without the guard, fences accepted one after another mark the same slot again before its resend
@@ -262,4 +271,6 @@ Slot marked without limit (starvation guard off)
   accepted. This confirms the starvation guard.
 
   Stimulus: one core misses on slow memory while the other seven issue address fences back to back.
-  The missing core must be answered, and no fence may be accepted while fence_starve is high.
+  The missing core must be answered, and no fence may be accepted while fence_starve is high. The
+  top-level test ``top_model_starve`` applies this stimulus. Since fence_starve is not a port, it
+  checks that at most eight fences plus one per core are accepted while the miss is outstanding.

@@ -158,9 +158,9 @@ package dz_bfm_pkg;
   // Restore default settings
   function automatic void bfm_defaults();
     for (int c = 0; c < MAX_CORES; c++) begin
-      drain_delay[c] = 4;
-      req_gap_pct[c] = 0;
-      req_gap_max[c] = 0;
+      drain_delay[c]  = 4;
+      req_gap_pct[c]  = 0;
+      req_gap_max[c]  = 0;
       ctx_with_req[c] = 1'b0;
     end
     for (int s = 0; s < MAX_SLICES; s++) begin

@@ -39,8 +39,7 @@ function automatic void expect_model_at(int id, longint unsigned at, string what
       r.answered && r.fault == want.fault && r.ppn == want.ppn && r.size == want.size &&
               r.pbmt == want.pbmt && r.gpa == want.gpa && r.implicit == want.implicit,
       $sformatf(
-      "%s: model at cycle %0d says %s, seen %s", what, at, rsp_string_ref(want), rsp_string(id)
-      ));
+      "%s: model at cycle %0d says %s, seen %s", what, at, rsp_string_ref(want), rsp_string(id)));
 endfunction
 
 // Guest-physical address of the VS-stage PTE that a walk of va reads at a level
@@ -99,9 +98,7 @@ task automatic test_corner_gfault();
             kinds[kind]
         );
         $display("[%0d] corner_gfault: %s", cycle, what);
-        void'(guest_map(
-            g, va, 64'h1_5000_0000, 0, PTE_LEAF_URWX, 64'h7_5000_0000, 0, PTE_GSTAGE
-        ));
+        void'(guest_map(g, va, 64'h1_5000_0000, 0, PTE_LEAF_URWX, 64'h7_5000_0000, 0, PTE_GSTAGE));
         pte_gpa = vs_pte_gpa(g, va, level);
         g_leaf  = pt_find(g.gmode, g.groot, pte_gpa, 0);
         check(g_leaf != 0, {what, ": the PTE's guest page has a G-stage leaf"});
@@ -134,12 +131,24 @@ endfunction
 task automatic test_corner_misaligned();
   pt_mode_e modes[2] = '{PT_SV48, PT_SV39};
   pt_mode_e gmodes[2] = '{PT_SV48X4, PT_SV39X4};
-  longint unsigned va_base[4] = '{0, 64'h0000_0002_0000_0000, 64'h0000_0010_0000_0000,
-                                  64'h0000_0100_0000_0000};
-  longint unsigned pa_base[4] = '{0, 64'h0000_0003_0000_0000, 64'h0000_0040_0000_0000,
-                                  64'h0000_0800_0000_0000};
-  longint unsigned gpa_base[4] = '{0, 64'h0000_0001_8000_0000, 64'h0000_0002_0000_0000,
-                                   64'h0000_0100_0000_0000};
+  longint unsigned va_base[4] = '{
+      0,
+      64'h0000_0002_0000_0000,
+      64'h0000_0010_0000_0000,
+      64'h0000_0100_0000_0000
+  };
+  longint unsigned pa_base[4] = '{
+      0,
+      64'h0000_0003_0000_0000,
+      64'h0000_0040_0000_0000,
+      64'h0000_0800_0000_0000
+  };
+  longint unsigned gpa_base[4] = '{
+      0,
+      64'h0000_0001_8000_0000,
+      64'h0000_0002_0000_0000,
+      64'h0000_0100_0000_0000
+  };
   int accesses[3] = '{ACC_LOAD, ACC_FETCH, ACC_STORE};
   int id;
   int fid;
@@ -152,16 +161,26 @@ task automatic test_corner_misaligned();
       for (int variant = 0; variant < 2; variant++) begin
         longint unsigned va = va_base[level] + level_span(level) * variant;
         string what = $sformatf(
-            "misaligned %s level %0d leaf, PPN bit %s", m == 0 ? "Sv48" : "Sv39", level,
-            variant == 0 ? "lowest" : "highest");
+            "misaligned %s level %0d leaf, PPN bit %s",
+            m == 0 ? "Sv48" : "Sv39",
+            level,
+            variant == 0 ? "lowest" : "highest"
+        );
         $display("[%0d] corner_misaligned: %s", cycle, what);
         void'(pt_map(
-            modes[m], root, va, misaligned_pa(pa_base[level], level, variant), level,
-            PTE_LEAF_RWX, cycle
+            modes[m],
+            root,
+            va,
+            misaligned_pa(
+                pa_base[level], level, variant
+            ),
+            level,
+            PTE_LEAF_RWX,
+            cycle
         ));
         foreach (accesses[a]) begin
-          translate(0, access_side(accesses[a]), va + 64'h3000 + 64'h8 * a, accesses[a], PRIV_S,
-                    0, id);
+          translate(0, access_side(accesses[a]), va + 64'h3000 + 64'h8 * a, accesses[a], PRIV_S, 0,
+                    id);
           expect_fault(id, `DZ_FAULT_PAGE, 0, 0, {what, " ", access_name(accesses[a])});
           expect_model(id, {what, " (model)"});
         end
@@ -191,26 +210,44 @@ task automatic test_corner_misaligned();
 
         // VS-stage leaf misaligned in guest-physical space: page fault
         void'(pt_map_guest(
-            g.vsmode, g.vsroot, g.gmode, g.groot, va,
-            misaligned_pa(gpa_base[level], level, variant), level, PTE_LEAF_URWX, cycle
+            g.vsmode,
+            g.vsroot,
+            g.gmode,
+            g.groot,
+            va,
+            misaligned_pa(
+                gpa_base[level], level, variant
+            ),
+            level,
+            PTE_LEAF_URWX,
+            cycle
         ));
         foreach (accesses[a]) begin
-          translate(0, access_side(accesses[a]), va + 64'h5000 + 64'h8 * a, accesses[a], PRIV_U,
-                    1, id);
-          expect_fault(id, `DZ_FAULT_PAGE, 0, 0, {"VS-stage misaligned, ", pair, " ",
-                                                  access_name(accesses[a])});
+          translate(0, access_side(accesses[a]), va + 64'h5000 + 64'h8 * a, accesses[a], PRIV_U, 1,
+                    id);
+          expect_fault(id, `DZ_FAULT_PAGE, 0, 0, {
+                       "VS-stage misaligned, ", pair, " ", access_name(accesses[a])});
           expect_model(id, {"VS-stage misaligned (model), ", pair});
         end
 
         // G-stage leaf misaligned under the final guest-physical address: guest page fault
-        void'(pt_map(g.gmode, g.groot, gpa, misaligned_pa(pa_base[level], level, variant), level,
-                     PTE_GSTAGE, cycle));
+        void'(pt_map(
+            g.gmode,
+            g.groot,
+            gpa,
+            misaligned_pa(
+                pa_base[level], level, variant
+            ),
+            level,
+            PTE_GSTAGE,
+            cycle
+        ));
         void'(pt_map_guest(
             g.vsmode, g.vsroot, g.gmode, g.groot, small_va, gpa + 64'h7000, 0, PTE_LEAF_URWX, cycle
         ));
         foreach (accesses[a]) begin
-          translate(0, access_side(accesses[a]), small_va + 64'h40 + 64'h8 * a, accesses[a],
-                    PRIV_U, 1, id);
+          translate(0, access_side(accesses[a]), small_va + 64'h40 + 64'h8 * a, accesses[a], PRIV_U,
+                    1, id);
           expect_fault(id, `DZ_FAULT_GUEST, gpa + 64'h7040 + 64'h8 * a, 0, {
                        "G-stage misaligned, final address, ", pair, " ", access_name(accesses[a])});
           expect_model(id, {"G-stage misaligned, final address (model), ", pair});
@@ -219,8 +256,8 @@ task automatic test_corner_misaligned();
         // The same G-stage leaf with vsatp Bare
         set_ctx(0, ctx_make(0, 0, pt_atp(g.gmode, g.groot, g.vmid)));
         foreach (accesses[a]) begin
-          translate(0, access_side(accesses[a]), gpa + 64'h9010 + 64'h8 * a, accesses[a], PRIV_S,
-                    1, id);
+          translate(0, access_side(accesses[a]), gpa + 64'h9010 + 64'h8 * a, accesses[a], PRIV_S, 1,
+                    id);
           expect_fault(id, `DZ_FAULT_GUEST, gpa + 64'h9010 + 64'h8 * a, 0, {
                        "G-stage misaligned, vsatp Bare, ", pair, " ", access_name(accesses[a])});
           expect_model(id, {"G-stage misaligned, vsatp Bare (model), ", pair});
@@ -228,14 +265,24 @@ task automatic test_corner_misaligned();
 
         // A misaligned G-stage leaf over the VS root table, fenced: implicit guest page fault
         root_gpa = g.vsroot + 8 * pt_index(g.vsmode, small_va, top);
-        void'(pt_map(g.gmode, g.groot, g.vsroot & ~(level_span(level) - 1), misaligned_pa(
-                     64'h0000_0060_0000_0000 & ~(level_span(level) - 1), level, variant), level,
-                     PTE_GSTAGE, cycle));
+        void'(pt_map(
+            g.gmode,
+            g.groot,
+            g.vsroot & ~(level_span(
+                level
+            ) - 1),
+            misaligned_pa(
+                64'h0000_0060_0000_0000 & ~(level_span(level) - 1), level, variant
+            ),
+            level,
+            PTE_GSTAGE,
+            cycle
+        ));
         do_fence(0, fence_make(`DZ_FENCE_HGVMA, 0, 1, 0, 0, 0, g.vmid, 0), fid);
         set_ctx(0, guest_ctx(g));
         foreach (accesses[a]) begin
-          translate(0, access_side(accesses[a]), small_va + 64'h80 + 64'h8 * a, accesses[a],
-                    PRIV_U, 1, id);
+          translate(0, access_side(accesses[a]), small_va + 64'h80 + 64'h8 * a, accesses[a], PRIV_U,
+                    1, id);
           expect_fault(id, `DZ_FAULT_GUEST, root_gpa, 1, {
                        "G-stage misaligned, VS root read, ", pair, " ", access_name(accesses[a])});
           expect_model(id, {"G-stage misaligned, VS root read (model), ", pair});
@@ -274,16 +321,39 @@ task automatic ad_race_case(ad_race_t rc, bit virt, guest_t g, longint unsigned 
 
   // Map the page with the leaf under test and find the PTE's host address
   if (virt) begin
-    leaf_gpa = pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va, 64'h1_6000_0000 + (va & 64'hf_f000),
-                            0, rc.bits_before, cycle);
-    void'(pt_map(g.gmode, g.groot, 64'h1_6000_0000 + (va & 64'hf_f000), 64'h7_6000_0000 + (va & 64'hf_f000), 0,
-                 PTE_GSTAGE, cycle));
-    void'(pt_map(g.gmode, g.groot, rc.pa_after, 64'h7_7000_0000 + (rc.pa_after & 64'hf_f000), 0,
-                 PTE_GSTAGE, cycle));
+    leaf_gpa = pt_map_guest(
+        g.vsmode,
+        g.vsroot,
+        g.gmode,
+        g.groot,
+        va,
+        64'h1_6000_0000 + (va & 64'hf_f000),
+        0,
+        rc.bits_before,
+        cycle
+    );
+    void'(pt_map(
+        g.gmode,
+        g.groot,
+        64'h1_6000_0000 + (va & 64'hf_f000),
+        64'h7_6000_0000 + (va & 64'hf_f000),
+        0,
+        PTE_GSTAGE,
+        cycle
+    ));
+    void'(pt_map(
+        g.gmode,
+        g.groot,
+        rc.pa_after,
+        64'h7_7000_0000 + ((rc.pa_after >> 8) & 64'hff_f000),
+        0,
+        PTE_GSTAGE,
+        cycle
+    ));
     pte_addr = pt_gpa_to_pa(g.gmode, g.groot, leaf_gpa);
   end else begin
-    pte_addr = pt_map(PT_SV48, root, va, 64'h3_4000_0000 + (va & 64'hf_f000), 0, rc.bits_before,
-                      cycle);
+    pte_addr =
+        pt_map(PT_SV48, root, va, 64'h3_4000_0000 + (va & 64'hf_f000), 0, rc.bits_before, cycle);
   end
   pte_old = mem_read(pte_addr);
   pte_new = pt_make_pte(rc.pa_after, rc.bits_after);
@@ -310,8 +380,12 @@ task automatic ad_race_case(ad_race_t rc, bit virt, guest_t g, longint unsigned 
   end
   check(u_agent.armed.size() == 0, {rc.what, ": the agent edited the PTE under the compare"});
   check(atomics.size() == (rc.retried ? 2 : 1), $sformatf(
-        "%s: %0d AtomicCompares to PTE %h, expected %0d", rc.what, atomics.size(), pte_addr,
-        rc.retried ? 2 : 1));
+        "%s: %0d AtomicCompares to PTE %h, expected %0d",
+        rc.what,
+        atomics.size(),
+        pte_addr,
+        rc.retried ? 2 : 1
+        ));
   if (atomics.size() >= 1)
     check(
         atomics[0].compare == pte_old && atomics[0].swap == (pte_old | update_bits) &&
@@ -340,13 +414,16 @@ task automatic ad_race_case(ad_race_t rc, bit virt, guest_t g, longint unsigned 
         pte_new | update_bits,
         pte_new
         ));
-  $display("[%0d] corner_ad_race: %0d AtomicCompares, %0d reads of the PTE after the first",
-           cycle, atomics.size(), reads_after);
+  $display("[%0d] corner_ad_race: %0d AtomicCompares, %0d reads of the PTE after the first", cycle,
+           atomics.size(), reads_after);
 
   // The PTE holds the update only when the retry made it
   final_pte = mem_read(pte_addr);
   check(final_pte == (rc.retried ? (pte_new | update_bits) : pte_new), $sformatf(
-        "%s: PTE is %h, expected %h", rc.what, final_pte, rc.retried ? (pte_new | update_bits) : pte_new
+        "%s: PTE is %h, expected %h",
+        rc.what,
+        final_pte,
+        rc.retried ? (pte_new | update_bits) : pte_new
         ));
   if (rc.retried)
     check(retries_after - retries_before == 1, $sformatf(
@@ -356,7 +433,7 @@ task automatic ad_race_case(ad_race_t rc, bit virt, guest_t g, longint unsigned 
   expect_model_at(id, reqs[id].rsp_cycle, {rc.what, " (model at the response)"});
   if (rc.faults) expect_fault(id, `DZ_FAULT_PAGE, 0, 0, rc.what);
   else if (!virt) expect_ok(id, rc.pa_after, `DZ_SIZE_4K, 0, rc.what);
-  else expect_ok(id, 64'h7_7000_0000 + (rc.pa_after & 64'hf_f000), `DZ_SIZE_4K, 0, rc.what);
+  else expect_ok(id, 64'h7_7000_0000 + ((rc.pa_after >> 8) & 64'hff_f000), `DZ_SIZE_4K, 0, rc.what);
 endtask
 
 // (c) A/D compares that lose to the second agent, single-stage and VS-stage
@@ -434,9 +511,8 @@ task automatic test_corner_ad_race();
   // The G-stage D update of the VS leaf's guest page loses, then the VS A update follows
   $display("[%0d] corner_ad_race: VS stage: G-stage D update of the PTE's page loses", cycle);
   va = va + 64'h0020_0000;
-  leaf_gpa = guest_map(
-      g, va, 64'h1_6600_0000, 0, PTE_V | PTE_R | PTE_W | PTE_U, 64'h7_6600_0000, 0, PTE_GSTAGE
-  );
+  leaf_gpa = guest_map(g, va, 64'h1_6600_0000, 0, PTE_V | PTE_R | PTE_W | PTE_U, 64'h7_6600_0000, 0,
+                       PTE_GSTAGE);
   g_leaf = pt_find(g.gmode, g.groot, leaf_gpa, 0);
   mem_write(g_leaf, mem_read(g_leaf) & ~PTE_D, cycle);
   begin
@@ -460,15 +536,17 @@ task automatic test_corner_ad_race();
       if (axi_log[slice][i].atomic && axi_log[slice][i].addr == vs_addr)
         vs_atomics.push_back(axi_log[slice][i]);
     end
-    check(g_atomics.size() == 2 && g_atomics[0].compare == g_before &&
+    check(
+        g_atomics.size() == 2 && g_atomics[0].compare == g_before &&
               g_atomics[0].swap == (g_before | PTE_D) && g_atomics.size() == 2 &&
               g_atomics[1].compare == g_after && g_atomics[1].swap == (g_after | PTE_D),
-          $sformatf("G-stage D update retried once with the agent's PTE (%0d compares)",
-                    g_atomics.size()));
-    check(vs_atomics.size() == 1 && (g_atomics.size() == 0 ||
-                                     vs_atomics[0].start_cycle > g_atomics[g_atomics.size()-1].start_cycle),
-          $sformatf("VS-stage A update after the G-stage D update (%0d compares)",
-                    vs_atomics.size()));
+        $sformatf(
+        "G-stage D update retried once with the agent's PTE (%0d compares)", g_atomics.size()));
+    check(
+        vs_atomics.size() == 1 && g_atomics.size() > 0 &&
+            vs_atomics[0].start_cycle > g_atomics[g_atomics.size()-1].start_cycle,
+        $sformatf("VS-stage A update after the G-stage D update (%0d compares)", vs_atomics.size()
+        ));
     check(mem_read(g_leaf) == (g_after | PTE_D), $sformatf(
           "G leaf is %h, expected %h", mem_read(g_leaf), g_after | PTE_D));
     check((mem_read(vs_addr) & PTE_A) != 0, "VS leaf has A set");
@@ -579,8 +657,9 @@ function automatic void clone_g_tables(guest_t g, longint unsigned groot2, longi
     longint unsigned page = table_base & ~64'hfff;
     longint unsigned pte;
     if (pt_gpa_to_pa(g.gmode, groot2, page) == ~64'h0)
-      void'(pt_map(g.gmode, groot2, page, pt_gpa_to_pa(g.gmode, g.groot, page), 0, PTE_GSTAGE,
-                   cycle));
+      void'(pt_map(
+          g.gmode, groot2, page, pt_gpa_to_pa(g.gmode, g.groot, page), 0, PTE_GSTAGE, cycle
+      ));
     pte = pt_guest_read(g.gmode, g.groot, table_base + 8 * pt_index(g.vsmode, va, i));
     table_base = pt_pte_pa(pte);
   end
@@ -615,10 +694,10 @@ task automatic test_corner_ctx_inflight();
   begin
     guest_t g = guest_new(PT_SV48, PT_SV48X4, corner_id(), corner_id());
     guest_t g2 = g;
-    ctx_t old_ctx;
-    ctx_t new_ctx;
+    ctx_t   old_ctx;
+    ctx_t   new_ctx;
     g2.vsroot = pt_new_guest_root(g.gmode, g.groot, cycle);
-    g2.asid = corner_id();
+    g2.asid   = corner_id();
     for (int k = 0; k < 6; k++) va[k] = 64'h0000_0000_1910_0000 + 64'h1000 * k;
     for (int k = 0; k < 6; k++) begin
       old_pa[k] = 64'h4_4200_0000 + 64'h1000 * k;
@@ -645,8 +724,9 @@ task automatic test_corner_ctx_inflight();
         ));
         clone_g_tables(g, groot2, va[k]);
         new_pa[k] = 64'h4_4400_0000 + 64'h1000 * k;
-        void'(pt_map(g.gmode, groot2, 64'h1_7200_0000 + 64'h1000 * k, new_pa[k], 0, PTE_GSTAGE,
-                     cycle));
+        void'(pt_map(
+            g.gmode, groot2, 64'h1_7200_0000 + 64'h1000 * k, new_pa[k], 0, PTE_GSTAGE, cycle
+        ));
       end
       new_ctx = old_ctx;
       new_ctx.hgatp = pt_atp(g.gmode, groot2, corner_id());

@@ -3,8 +3,8 @@
 // The counterexamples need two cores and two slices; a smaller build cannot run them
 function automatic bit model_size_ok(string name);
   check(NUM_CORES >= 2 && NUM_SLICES >= 2, $sformatf(
-        "%s needs two cores and two slices, this build has %0d and %0d", name, NUM_CORES,
-        NUM_SLICES));
+        "%s needs two cores and two slices, this build has %0d and %0d", name, NUM_CORES, NUM_SLICES
+        ));
   return NUM_CORES >= 2 && NUM_SLICES >= 2;
 endfunction
 
@@ -26,8 +26,7 @@ endfunction
 
 // First cycle at or before a limit in which a PTE word holds a bit, or 0
 function automatic longint unsigned first_cycle_with(longint unsigned addr, longint unsigned bits,
-                                                     longint unsigned first,
-                                                     longint unsigned last);
+                                                     longint unsigned first, longint unsigned last);
   cycle_q_t edits;
   mem_edit_cycles(addr, first, last, edits);
   foreach (edits[i]) if ((mem_read_at(addr, edits[i]) & bits) == bits) return edits[i];
@@ -55,8 +54,13 @@ task automatic test_model_abandoned();
     int id;
     int fid;
     int busy_fids[$];
-    string what = $sformatf("abandoned walk, %s, fence %0d cycles after the leaf read",
-                            access_name(accesses[v]), offsets[v]);
+    string what = $sformatf(
+        "abandoned walk, %s, fence %0d cycles after the leaf read",
+        access_name(
+            accesses[v]
+        ),
+        offsets[v]
+    );
     $display("[%0d] model_abandoned: %s", cycle, what);
     pte_addr = pt_map(PT_SV48, root, va, pa, 0, PTE_V | PTE_R | PTE_W | PTE_X, cycle);
     axi_log[slice].delete();
@@ -73,7 +77,7 @@ task automatic test_model_abandoned();
 
     // Keep another slice busy with ASID-wide sweeps, then fence the page from core 0
     for (int c = 2; c < NUM_CORES && c < 4; c++)
-      busy_fids.push_back(fence_push(c, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 100 + c, 0, 0, 0)));
+    busy_fids.push_back(fence_push(c, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 100 + c, 0, 0, 0)));
     fid = fence_push(0, fence_make(`DZ_FENCE_SFENCE, va, 0, 0, asid, 0, 0, 0));
     wait_fence(fid);
     wait_req(id);
@@ -82,11 +86,16 @@ task automatic test_model_abandoned();
     // One valid answer, and the PTE shows A (and D for a store) before it
     expect_ok(id, pa, `DZ_SIZE_4K, 0, what);
     expect_model_at(id, reqs[id].rsp_cycle, {what, " (model at the response)"});
-    a_cycle = first_cycle_with(pte_addr, PTE_A | (accesses[v] == ACC_STORE ? PTE_D : 0),
-                               reqs[id].accept_cycle, reqs[id].rsp_cycle);
-    check(a_cycle != 0 && a_cycle <= reqs[id].rsp_cycle, $sformatf(
-          "%s: PTE update in memory at cycle %0d, response at %0d", what, a_cycle,
-          reqs[id].rsp_cycle));
+    a_cycle = first_cycle_with(
+        pte_addr,
+        PTE_A | (accesses[v] == ACC_STORE ? PTE_D : 0),
+        reqs[id].accept_cycle,
+        reqs[id].rsp_cycle
+    );
+    check(
+        a_cycle != 0 && a_cycle <= reqs[id].rsp_cycle, $sformatf(
+        "%s: PTE update in memory at cycle %0d, response at %0d", what, a_cycle, reqs[id].rsp_cycle
+        ));
     $display("[%0d] model_abandoned: fence accepted %0d done %0d, leaf read at %0d, response %0d",
              cycle, fences[fid].accept_cycle, fences[fid].done_cycle,
              axi_log[slice][read_index].start_cycle, reqs[id].rsp_cycle);
@@ -145,9 +154,9 @@ task automatic test_model_held_refill();
            busy_pages.size());
   foreach (busy_pages[k]) begin
     int core = 2 + k % (NUM_CORES - 2);
-    if (k < 8 * (NUM_CORES - 2)) issue(core, (k / (NUM_CORES - 2)) % 2, busy_pages[k],
-                                       (k / (NUM_CORES - 2)) % 2 ? ACC_LOAD : ACC_FETCH, PRIV_S,
-                                       0, id);
+    if (k < 8 * (NUM_CORES - 2))
+      issue(core, (k / (NUM_CORES - 2)) % 2, busy_pages[k],
+            (k / (NUM_CORES - 2)) % 2 ? ACC_LOAD : ACC_FETCH, PRIV_S, 0, id);
   end
   tick(30);
   issue(0, SIDE_D, page + 64'h8, ACC_LOAD, PRIV_S, 0, held);
@@ -158,9 +167,11 @@ task automatic test_model_held_refill();
   do_fence(1, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 5, 0, 0, 0), fid);
   read_index = axi_read_index(slice, leaf_old, 0);
   check(read_index < 0 || axi_log[slice][read_index].start_cycle > fences[fid].accept_cycle,
-        $sformatf("held request: its walk of the old tables started after the fence (read at %0d, fence %0d)",
-                  read_index < 0 ? -1 : longint'(axi_log[slice][read_index].start_cycle),
-                  fences[fid].accept_cycle));
+        $sformatf(
+        "held request: its walk of the old tables started after the fence (read at %0d, fence %0d)",
+        read_index < 0 ? -1 : longint'(axi_log[slice][read_index].start_cycle),
+        fences[fid].accept_cycle
+        ));
   set_ctx(1, ctx_make(pt_atp(PT_SV48, root_new, 5), 0, 0));
   translate(1, SIDE_D, page + 64'h10, ACC_LOAD, PRIV_S, 0, id);
   expect_ok(id, new_pa, `DZ_SIZE_4K, 0, "held request: core 1 under the recycled ASID");
@@ -170,8 +181,8 @@ task automatic test_model_held_refill();
   axi_log_on = 1'b0;
   read_index = axi_read_index(slice, leaf_old, 0);
   check(read_index >= 0 && axi_log[slice][read_index].start_cycle > fences[fid].accept_cycle,
-        $sformatf("held request: it walked the old tables after the fence (read index %0d)",
-                  read_index));
+        $sformatf(
+        "held request: it walked the old tables after the fence (read index %0d)", read_index));
   expect_ok(held, old_pa, `DZ_SIZE_4K, 0, "held request: answered under its own context");
   translate(1, SIDE_I, page + 64'h18, ACC_FETCH, PRIV_S, 0, id);
   expect_ok(id, new_pa, `DZ_SIZE_4K, 0, "held request: core 1 fetch afterwards");
@@ -214,20 +225,36 @@ task automatic test_model_released_ctx();
     int id;
     int fid;
     fence_t fence;
-    string what = $sformatf("released context, %s, %s", virt ? "VS stage" : "single stage",
-                            v % 2 == 0 ? "D update" : "A update");
+    string what = $sformatf(
+        "released context, %s, %s",
+        virt ? "VS stage" : "single stage",
+        v % 2 == 0 ? "D update" : "A update"
+    );
     $display("[%0d] model_released_ctx: %s", cycle, what);
     if (virt) begin
       longint unsigned leaf_gpa = guest_map(
-          g, va, 64'h1_4c00_0000 + 64'h1000 * v, 0,
-          v % 2 == 0 ? (PTE_V | PTE_R | PTE_W | PTE_U | PTE_A) : (PTE_V | PTE_R | PTE_W | PTE_U), pa,
-          0, PTE_GSTAGE);
+          g,
+          va,
+          64'h1_4c00_0000 + 64'h1000 * v,
+          0,
+          v % 2 == 0 ? (PTE_V | PTE_R | PTE_W | PTE_U | PTE_A) : (PTE_V | PTE_R | PTE_W | PTE_U),
+          pa,
+          0,
+          PTE_GSTAGE
+      );
       pte_addr = pt_gpa_to_pa(g.gmode, g.groot, leaf_gpa);
       set_ctx(1, guest_ctx(g));
       fence = fence_make(`DZ_FENCE_HVVMA, va, 0, 0, g.asid, 0, g.vmid, 0);
     end else begin
-      pte_addr = pt_map(PT_SV48, root, va, pa, 0, v % 2 == 0 ? (PTE_V | PTE_R | PTE_W | PTE_A) :
-                        (PTE_V | PTE_R | PTE_W), cycle);
+      pte_addr = pt_map(
+          PT_SV48,
+          root,
+          va,
+          pa,
+          0,
+          v % 2 == 0 ? (PTE_V | PTE_R | PTE_W | PTE_A) : (PTE_V | PTE_R | PTE_W),
+          cycle
+      );
       fence = fence_make(`DZ_FENCE_SFENCE, va, 0, 0, asid, 0, 0, 0);
     end
     axi_log[slice].delete();
@@ -245,7 +272,12 @@ task automatic test_model_released_ctx();
       axi_rec_t rec = axi_log[slice][atomic_index];
       check(rec.b_cycle != 0 && fences[fid].done_cycle > rec.b_cycle, $sformatf(
             "%s: fence done at %0d after the write response at %0d (read data at %0d, answer %0d)",
-            what, fences[fid].done_cycle, rec.b_cycle, rec.end_cycle, reqs[id].rsp_cycle));
+            what,
+            fences[fid].done_cycle,
+            rec.b_cycle,
+            rec.end_cycle,
+            reqs[id].rsp_cycle
+            ));
     end
     expect_ok(id, pa, `DZ_SIZE_4K, 0, what);
     wait_idle();
@@ -315,15 +347,16 @@ task automatic test_model_sweep_race();
   probe_learn();
   check(probe_paths.size() == NUM_SLICES, $sformatf(
         "the probe sees one sweep engine per slice (%0d)", probe_paths.size()));
-  foreach (probe_paths[j]) $display("[%0d] model_sweep_race: slice %0d is %s", cycle, j,
-                                    probe_paths[j]);
+  foreach (probe_paths[j])
+    $display("[%0d] model_sweep_race: slice %0d is %s", cycle, j, probe_paths[j]);
 
   for (int offset = 0; offset < 16; offset++) begin
     longint unsigned pa_next = 64'h5_4e00_0000 + 64'h1000 * offset;
     longint unsigned trigger_cycle = 0;
     int seen_before;
-    string what = $sformatf("sweep race, fence %0d cycles after the sweep read of set %0d",
-                            offset, trigger_set);
+    string what = $sformatf(
+        "sweep race, fence %0d cycles after the sweep read of set %0d", offset, trigger_set
+    );
 
     // Fill ASID 2's translation into set X of its slice
     translate(0, SIDE_D, page + 64'h8 * offset, ACC_LOAD, PRIV_S, 0, id);
@@ -336,9 +369,11 @@ task automatic test_model_sweep_race();
     for (int waited = 0; waited < 5000 && trigger_cycle == 0; waited++) begin
       tick();
       for (int i = seen_before; i < dz_probe_pkg::sweep_reads.size(); i++)
-        if (trigger_cycle == 0 && dz_probe_pkg::sweep_reads[i].set == trigger_set &&
-            (NUM_SLICES == 1 || probe_slice(dz_probe_pkg::sweep_reads[i].path) == slice))
-          trigger_cycle = probe_cycle(dz_probe_pkg::sweep_reads[i].stamp);
+      if (trigger_cycle == 0 && dz_probe_pkg::sweep_reads[i].set == trigger_set &&
+            (NUM_SLICES == 1 || probe_slice(
+              dz_probe_pkg::sweep_reads[i].path
+          ) == slice))
+        trigger_cycle = probe_cycle(dz_probe_pkg::sweep_reads[i].stamp);
       seen_before = dz_probe_pkg::sweep_reads.size();
     end
     check(trigger_cycle != 0, {what, ": the sweep read the trigger set"});
@@ -348,11 +383,19 @@ task automatic test_model_sweep_race();
     mem_write(pte_addr, pt_make_pte(pa_next, PTE_LEAF_RWX), cycle);
     do_fence(2 % NUM_CORES, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 2, 0, 0, 0), fid);
     foreach (dz_probe_pkg::sweep_reads[i])
-      if (dz_probe_pkg::sweep_reads[i].set == set_x && (NUM_SLICES == 1 ||
-          probe_slice(dz_probe_pkg::sweep_reads[i].path) == slice))
-        $display("[%0d] model_sweep_race: offset %0d: set %0d read at %0d, fence accepted %0d",
-                 cycle, offset, set_x, probe_cycle(dz_probe_pkg::sweep_reads[i].stamp),
-                 fences[fid].accept_cycle);
+    if (dz_probe_pkg::sweep_reads[i].set == set_x && (NUM_SLICES == 1 || probe_slice(
+            dz_probe_pkg::sweep_reads[i].path
+        ) == slice))
+      $display(
+          "[%0d] model_sweep_race: offset %0d: set %0d read at %0d, fence accepted %0d",
+          cycle,
+          offset,
+          set_x,
+          probe_cycle(
+              dz_probe_pkg::sweep_reads[i].stamp
+          ),
+          fences[fid].accept_cycle
+      );
 
     // After done, the page must walk again and return the new mapping, on both sides
     translate(0, SIDE_I, page + 64'h200 + 64'h8 * offset, ACC_FETCH, PRIV_S, 0, id);
@@ -381,17 +424,18 @@ task automatic test_model_starve();
   for (int c = 0; c < MAX_CORES; c++) last_fence[c] = -1;
   issue(0, SIDE_D, va + 64'h8, ACC_LOAD, PRIV_S, 0, id);
   while (!reqs[id].accepted) tick();
-  $display("[%0d] model_starve: miss accepted, %0d cores fence back to back", cycle,
-           NUM_CORES - 1);
+  $display("[%0d] model_starve: miss accepted, %0d cores fence back to back", cycle, NUM_CORES - 1);
 
   // Keep one address fence queued on every other core until the miss is answered
   for (int waited = 0; waited < 60000 && !reqs[id].answered; waited++) begin
     for (int c = 1; c < NUM_CORES; c++) begin
       if (last_fence[c] < 0 || fences[last_fence[c]].accepted) begin
         if (last_fence[c] < 0 || fences[last_fence[c]].done) begin
-          last_fence[c] = fence_push(c, fence_make(`DZ_FENCE_SFENCE,
-                                                   64'h0000_0000_5000_0000 + 64'h1000 * c, 0, 0,
-                                                   40 + c, 0, 0, 0));
+          last_fence[c] = fence_push(
+              c,
+              fence_make(
+                  `DZ_FENCE_SFENCE, 64'h0000_0000_5000_0000 + 64'h1000 * c, 0, 0, 40 + c, 0, 0, 0)
+          );
           fences_sent++;
         end
       end
@@ -400,19 +444,23 @@ task automatic test_model_starve();
   end
   check(reqs[id].answered, $sformatf(
         "starve: the miss is answered while %0d cores fence back to back (%0d fences sent)",
-        NUM_CORES - 1, fences_sent));
+        NUM_CORES - 1,
+        fences_sent
+        ));
   wait_idle(200000);
 
   // Fences accepted during the miss: the guard's eight marks plus at most one per core in flight
   foreach (fences[f])
-  if (fences[f].accepted && fences[f].accept_cycle > reqs[id].accept_cycle &&
+    if (fences[f].accepted && fences[f].accept_cycle > reqs[id].accept_cycle &&
         fences[f].accept_cycle < reqs[id].rsp_cycle)
-    accepted_during++;
+      accepted_during++;
   $display("[%0d] model_starve: %0d fences sent, %0d accepted during the miss, latency %0d", cycle,
            fences_sent, accepted_during, latency(id));
   check(accepted_during <= bound, $sformatf(
-        "starve: %0d fences accepted while the miss was outstanding, at most %0d", accepted_during,
-        bound));
+        "starve: %0d fences accepted while the miss was outstanding, at most %0d",
+        accepted_during,
+        bound
+        ));
   expect_ok(id, 64'h5_4f00_0000, `DZ_SIZE_4K, 0, "starve: the answer");
   bfm_defaults();
 endtask
