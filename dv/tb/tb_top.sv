@@ -391,6 +391,8 @@ module tb_top
   `include "dz_tests_random.svh"
   `include "dz_tests_perf.svh"
   `include "dz_tests_fence_live.svh"
+  `include "dz_tests_corner.svh"
+  `include "dz_tests_model.svh"
 
   // Test selection
   string test_name;
@@ -460,6 +462,15 @@ module tb_top
   `DZ_TEST(perf_fence_b2b)
   `DZ_TEST(fence_splinter)
   `DZ_TEST(fence_leaf_race)
+  `DZ_TEST(corner_gfault)
+  `DZ_TEST(corner_misaligned)
+  `DZ_TEST(corner_ad_race)
+  `DZ_TEST(corner_ctx_inflight)
+  `DZ_TEST(model_abandoned)
+  `DZ_TEST(model_held_refill)
+  `DZ_TEST(model_released_ctx)
+  `DZ_TEST(model_sweep_race)
+  `DZ_TEST(model_starve)
 
   // Watchdog
   always @(posedge clk) begin
