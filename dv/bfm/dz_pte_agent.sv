@@ -40,9 +40,12 @@ module dz_pte_agent
   edit_t scripted[$];
   armed_t armed[$];
   candidate_t candidates[$];
+  int candidate_index[longint unsigned];
   int random_pct = 0;
+  int race_pct = 0;
   int edits_done = 0;
   int armed_fired = 0;
+  int race_edits = 0;
 
   function automatic void edit_at(longint unsigned when, longint unsigned addr,
                                   longint unsigned data);
@@ -64,6 +67,7 @@ module dz_pte_agent
     candidate_t candidate;
     candidate.addr   = addr;
     candidate.values = values;
+    candidate_index[addr] = candidates.size();
     candidates.push_back(candidate);
   endfunction
 
@@ -71,7 +75,9 @@ module dz_pte_agent
     scripted.delete();
     armed.delete();
     candidates.delete();
+    candidate_index.delete();
     random_pct = 0;
+    race_pct = 0;
   endfunction
 
   function automatic void apply(longint unsigned addr, longint unsigned data);
@@ -103,6 +109,14 @@ module dz_pte_agent
               armed_fired++;
               break;
             end
+          end
+
+          // Race a random candidate value against the compare
+          if (race_pct > 0 && candidate_index.exists(addr) && $urandom_range(99) < race_pct) begin
+            int pick = candidate_index[addr];
+            int value = $urandom_range(candidates[pick].values.size() - 1);
+            apply(addr, candidates[pick].values[value]);
+            race_edits++;
           end
         end
       end

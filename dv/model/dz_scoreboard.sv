@@ -188,6 +188,9 @@ module dz_scoreboard
   int local_answers;
   int candidate_max;
 
+  // Last cycle of the latest reset, which empties every TLB
+  longint unsigned reset_cycle = 0;
+
   initial begin
     string window_mode;
     timeout_cycles = 20000;
@@ -278,6 +281,9 @@ module dz_scoreboard
     cycle_q_t edits;
     ref_trace trace = new();
     expected = "";
+
+    // Start no earlier than the end of the latest reset
+    if (base < reset_cycle) base = reset_cycle;
 
     // Start from both ends of the window and every fence point inside it
     candidates[base] = 1;
@@ -426,6 +432,7 @@ module dz_scoreboard
 
   always @(posedge clk) begin
     if (rst) begin
+      reset_cycle = cycle;
       check_reset_outputs();
       for (int p = 0; p < NUM_PORTS; p++) pending[p].delete();
       for (int c = 0; c < NUM_CORES; c++) begin
