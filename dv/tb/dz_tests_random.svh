@@ -46,11 +46,13 @@ int domain_shadow[MAX_CORES];
 
 // Random 64-bit value
 function automatic longint unsigned random_long();
+  /* verilator no_inline_task */
   return {$urandom(), $urandom()};
 endfunction
 
 // VPN of the k-th page that falls in one slice and one set of the L2
 function automatic longint unsigned conflict_vpn(int slice, int set, int k);
+  /* verilator no_inline_task */
   longint unsigned high = longint'(k) << 10;
   longint unsigned vpn;
   if (NUM_SLICES == 4) begin
@@ -67,6 +69,7 @@ endfunction
 
 // Random leaf bits of a single or VS stage
 function automatic longint unsigned random_s1_bits(bit user, bit global_page);
+  /* verilator no_inline_task */
   longint unsigned bits = PTE_V | PTE_R;
   if ($urandom_range(3) != 0) bits |= PTE_X;
   if ($urandom_range(3) != 0) bits |= PTE_W;
@@ -84,6 +87,7 @@ endfunction
 
 // Random G-stage leaf bits, mostly full access
 function automatic longint unsigned random_g_bits();
+  /* verilator no_inline_task */
   longint unsigned bits = PTE_GSTAGE;
   case ($urandom_range(31))
     0: bits &= ~PTE_A;
@@ -116,6 +120,7 @@ endfunction
 
 function automatic region_t region_make(longint unsigned va, longint unsigned span,
                                         longint unsigned reach, longint unsigned gpa, bit user);
+  /* verilator no_inline_task */
   region_t region;
   region.va = va;
   region.span = span;
@@ -125,44 +130,78 @@ function automatic region_t region_make(longint unsigned va, longint unsigned sp
   return region;
 endfunction
 
-// Host spaces
+// Space building
 
-// Map one host leaf, register it with the agent and add it to a pool
-function automatic void host_page(ref space_t sp, input longint unsigned root,
-                                  input longint unsigned va, input longint unsigned pa,
-                                  input int level, input bit global_page, input int pool);
-  bit user = $urandom_range(1);
-  longint unsigned span = level_span(level);
-  longint unsigned pte_addr = pt_map(
-      sp.mode, root, va, pa, level, random_s1_bits(user, global_page), cycle
-  );
-  agent_leaf(pte_addr, span);
-  sp.pool[pool].push_back(region_make(va, span, span, 0, user));
+// Mapping kinds: single stage, G stage, VS stage
+localparam int MAP_HOST = 0;
+localparam int MAP_G = 1;
+localparam int MAP_VS = 2;
+
+// Error kinds: on the leaf PTE, on the G leaf of the data, on the G leaf of the VS leaf table
+localparam int ERROR_NONE = 0;
+localparam int ERROR_LEAF = 1;
+localparam int ERROR_G_DATA = 2;
+localparam int ERROR_G_TABLE = 3;
+
+// One mapping to make
+typedef struct {
+  int kind;
+  longint unsigned in_addr;
+  longint unsigned out_addr;
+  int level;
+  bit napot;
+  longint unsigned reach;
+  int pool;
+  bit global_page;
+  bit full_access;
+  bit agent;
+  int error;
+} map_t;
+
+// Space kinds
+localparam int SPACE_HOST = 0;
+localparam int SPACE_GUEST = 1;
+localparam int SPACE_GONLY = 2;
+localparam int SPACE_VSONLY = 3;
+
+typedef struct {
+  int kind;
+  string name;
+  pt_mode_e mode;
+  pt_mode_e gmode;
+  int asid;
+  int vmid;
+  int index;
+  int wide;
+  bit globals;
+} space_desc_t;
+
+function automatic map_t map_make(int kind, longint unsigned in_addr, longint unsigned out_addr,
+                                  int level, int pool);
+  /* verilator no_inline_task */
+  map_t m;
+  m.kind = kind;
+  m.in_addr = in_addr;
+  m.out_addr = out_addr;
+  m.level = level;
+  m.napot = 1'b0;
+  m.reach = level_span(level);
+  m.pool = pool;
+  m.global_page = 1'b0;
+  m.full_access = 1'b0;
+  m.agent = 1'b1;
+  m.error = ERROR_NONE;
+  return m;
 endfunction
 
-// A single-stage space over every page size of its mode, with L2 set conflicts in every slice
-function automatic space_t host_space_new(string name, pt_mode_e mode, int asid, int index,
-                                          int wide, bit globals);
-  space_t sp;
-  longint unsigned root = pt_new_root(mode);
-  longint unsigned pa_base = longint'(index + 1) << 40;
-  longint unsigned pte_addr;
-  sp.name = name;
-  sp.virt = 1'b0;
-  sp.s1bare = 1'b0;
-  sp.mode = mode;
-  sp.gmode = PT_SV48X4;
-  sp.ctx = ctx_make(pt_atp(mode, root, asid), 0, 0);
-  sp.ctx.sum = $urandom_range(1);
-  sp.ctx.mxr = $urandom_range(3) == 0;
-  sp.ctx.madue = $urandom_range(7) != 0;
-  sp.ctx.hadue = sp.ctx.madue;
+// List the mappings of a single-stage space, also used for the VS-only space
+function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, ref map_t maps[$]);
+  map_t m;
 
   // Capacity: contiguous 4 KiB pages spread over every slice and set
-  for (int k = 0; k < wide; k++) begin
-    longint unsigned va = 64'h1000_0000 + 64'h1000 * k;
-    host_page(sp, root, va, pa_base + va, 0, 1'b0, POOL_WIDE);
-  end
+  for (int k = 0; k < desc.wide; k++)
+  maps.push_back(map_make(MAP_HOST, 64'h1000_0000 + 64'h1000 * k,
+                          pa_base + 64'h1000_0000 + 64'h1000 * k, 0, POOL_WIDE));
 
   // Conflicts: more pages than ways in a few sets of every slice
   for (int s = 0; s < NUM_SLICES; s++)
@@ -170,97 +209,58 @@ function automatic space_t host_space_new(string name, pt_mode_e mode, int asid,
     int set = $urandom_range(255);
     for (int k = 0; k < hot_ways; k++) begin
       longint unsigned va = 64'h30_0000_0000 + (conflict_vpn(s, set, k + 16 * h) << 12);
-      host_page(sp, root, va, pa_base + va, 0, 1'b0, POOL_HOT);
+      maps.push_back(map_make(MAP_HOST, va, pa_base + va, 0, POOL_HOT));
     end
   end
 
   // Superpages: 64 KiB NAPOT, 2 MiB, 1 GiB and, in Sv48, 512 GiB
   for (int k = 0; k < 8; k++) begin
-    longint unsigned va = 64'h3000_0000 + 64'h1_0000 * k;
-    bit user = $urandom_range(1);
-    void'(pt_map_napot(mode, root, va, pa_base + va, random_s1_bits(user, 1'b0), cycle));
-    sp.pool[POOL_SUPER].push_back(region_make(va, 64'h1_0000, 64'h1_0000, 0, user));
+    m = map_make(MAP_HOST, 64'h3000_0000 + 64'h1_0000 * k, pa_base + 64'h3000_0000 +
+                 64'h1_0000 * k, 0, POOL_SUPER);
+    m.napot = 1'b1;
+    m.agent = 1'b0;
+    maps.push_back(m);
   end
-  for (int k = 0; k < 40; k++) begin
-    longint unsigned va = 64'h4000_0000 + 64'h20_0000 * k;
-    host_page(sp, root, va, pa_base + va, 1, 1'b0, POOL_SUPER);
-  end
-  for (int k = 0; k < 6; k++) begin
-    longint unsigned va = 64'h10_0000_0000 + 64'h4000_0000 * k;
-    host_page(sp, root, va, pa_base + va, 2, 1'b0, POOL_SUPER);
-  end
-  if (mode == PT_SV48)
-    for (int k = 0; k < 2; k++) begin
-      longint unsigned va = 64'h100_0000_0000 + 64'h80_0000_0000 * k;
-      host_page(sp, root, va, (longint'(index + 8) << 40) + 64'h80_0000_0000 * k, 3, 1'b0,
-                POOL_SUPER);
-    end
+  for (int k = 0; k < 40; k++)
+  maps.push_back(map_make(MAP_HOST, 64'h4000_0000 + 64'h20_0000 * k,
+                          pa_base + 64'h4000_0000 + 64'h20_0000 * k, 1, POOL_SUPER));
+  for (int k = 0; k < 6; k++)
+  maps.push_back(map_make(MAP_HOST, 64'h10_0000_0000 + 64'h4000_0000 * k,
+                          pa_base + 64'h10_0000_0000 + 64'h4000_0000 * k, 2, POOL_SUPER));
+  if (desc.mode == PT_SV48)
+    for (int k = 0; k < 2; k++)
+    maps.push_back(map_make(MAP_HOST, 64'h100_0000_0000 + 64'h80_0000_0000 * k,
+                            (longint'(desc.index + 8) << 40) + 64'h80_0000_0000 * k, 3,
+                            POOL_SUPER));
 
   // Global pages in the upper half, mapped by no other space
-  if (globals)
+  if (desc.globals)
     for (int k = 0; k < 24; k++) begin
-      longint unsigned va = 64'hffff_ffff_c000_0000 + 64'h1000 * k;
-      host_page(sp, root, va, pa_base + 64'h3f_0000_0000 + 64'h1000 * k, 0, 1'b1, POOL_MISC);
+      m = map_make(MAP_HOST, 64'hffff_ffff_c000_0000 + 64'h1000 * k,
+                   pa_base + 64'h3f_0000_0000 + 64'h1000 * k, 0, POOL_MISC);
+      m.global_page = 1'b1;
+      maps.push_back(m);
     end
 
   // AXI errors on leaf PTE reads
   for (int k = 0; k < error_pages; k++) begin
-    longint unsigned va = 64'h5000_0000 + 64'h1000 * k;
-    bit user = $urandom_range(1);
-    pte_addr = pt_map(mode, root, va, pa_base + va, 0, random_s1_bits(user, 1'b0), cycle);
-    mem_set_error(pte_addr, (k % 2 == 0) ? MEM_RESP_SLVERR : MEM_RESP_DECERR);
-    sp.pool[POOL_MISC].push_back(region_make(va, 64'h1000, 64'h1000, 0, user));
+    m = map_make(MAP_HOST, 64'h5000_0000 + 64'h1000 * k, pa_base + 64'h5000_0000 + 64'h1000 * k, 0,
+                 POOL_MISC);
+    m.agent = 1'b0;
+    m.error = ERROR_LEAF;
+    maps.push_back(m);
   end
-  return sp;
 endfunction
 
-// Guest spaces
-
-// Map gpa to pa at the G stage and register the leaf with the agent
-function automatic void guest_g_page(guest_t g, longint unsigned gpa, longint unsigned pa,
-                                     int level, bit agent);
-  longint unsigned pte_addr = pt_map(g.gmode, g.groot, gpa, pa, level, random_g_bits(), cycle);
-  if (agent) agent_leaf(pte_addr, level_span(level));
-endfunction
-
-// Map va to gpa at the VS stage, register the leaf, and add the page to a pool
-function automatic longint unsigned guest_vs_page(ref space_t sp, input guest_t g,
-                                                  input longint unsigned va,
-                                                  input longint unsigned gpa, input int level,
-                                                  input longint unsigned reach, input int pool);
-  bit user = $urandom_range(3) != 0;
-  longint unsigned span = level_span(level);
-  longint unsigned pte_gpa = pt_map_guest(
-      g.vsmode, g.vsroot, g.gmode, g.groot, va, gpa, level, random_s1_bits(user, 1'b0), cycle
-  );
-  agent_leaf(pt_gpa_to_pa(g.gmode, g.groot, pte_gpa), span);
-  sp.pool[pool].push_back(region_make(va, span, reach, gpa, user));
-  return pte_gpa;
-endfunction
-
-// A two-stage space: every page size at both stages and both orders of superpage and 4 KiB page
-function automatic space_t guest_space_new(string name, pt_mode_e vsmode, pt_mode_e gmode,
-                                           int asid, int vmid, int index, int wide);
-  space_t sp;
-  guest_t g = guest_new(vsmode, gmode, asid, vmid);
-  longint unsigned pa_base = longint'(32 + index) << 40;
-  longint unsigned pte_gpa;
-  longint unsigned table_gpa;
-  sp.name = name;
-  sp.virt = 1'b1;
-  sp.s1bare = 1'b0;
-  sp.mode = vsmode;
-  sp.gmode = gmode;
-  sp.ctx = guest_ctx(g);
-  sp.ctx.vsum = $urandom_range(1);
-  sp.ctx.vmxr = $urandom_range(3) == 0;
-  sp.ctx.hadue = $urandom_range(7) != 0;
+// List the mappings of a two-stage space: every page size at both stages, in both orders
+function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, ref map_t maps[$]);
+  map_t m;
 
   // VS 4 KiB over G 4 KiB, for capacity
-  for (int k = 0; k < wide; k++) begin
+  for (int k = 0; k < desc.wide; k++) begin
     longint unsigned gpa = 64'h1_0000_0000 + 64'h1000 * k;
-    guest_g_page(g, gpa, pa_base + gpa, 0, 1);
-    void'(guest_vs_page(sp, g, 64'h1000_0000 + 64'h1000 * k, gpa, 0, 64'h1000, POOL_WIDE));
+    maps.push_back(map_make(MAP_G, gpa, pa_base + gpa, 0, -1));
+    maps.push_back(map_make(MAP_VS, 64'h1000_0000 + 64'h1000 * k, gpa, 0, POOL_WIDE));
   end
 
   // VS 4 KiB over G 4 KiB, in conflicting sets of every slice
@@ -269,175 +269,236 @@ function automatic space_t guest_space_new(string name, pt_mode_e vsmode, pt_mod
     int set = $urandom_range(255);
     for (int k = 0; k < hot_ways; k++) begin
       longint unsigned va = 64'h30_0000_0000 + (conflict_vpn(s, set, k + 16 * h) << 12);
-      longint unsigned gpa = 64'h7_0000_0000 + 64'h1000 * sp.pool[POOL_HOT].size();
-      guest_g_page(g, gpa, pa_base + gpa, 0, 1);
-      void'(guest_vs_page(sp, g, va, gpa, 0, 64'h1000, POOL_HOT));
+      longint unsigned gpa = 64'h7_0000_0000 + 64'h1000 * (k + hot_ways * (h + hot_sets * s));
+      maps.push_back(map_make(MAP_G, gpa, pa_base + gpa, 0, -1));
+      maps.push_back(map_make(MAP_VS, va, gpa, 0, POOL_HOT));
     end
   end
 
   // VS 4 KiB over G 2 MiB, 1 GiB and, in Sv48x4, 512 GiB
-  for (int j = 0; j < 8; j++) guest_g_page(g, 64'h2_0000_0000 + 64'h20_0000 * j,
-                                           pa_base + 64'h2_0000_0000 + 64'h20_0000 * j, 1, 1);
+  for (int j = 0; j < 8; j++)
+  maps.push_back(map_make(MAP_G, 64'h2_0000_0000 + 64'h20_0000 * j,
+                          pa_base + 64'h2_0000_0000 + 64'h20_0000 * j, 1, -1));
   for (int k = 0; k < 48; k++)
-  void'(guest_vs_page(
-      sp, g, 64'h1200_0000 + 64'h1000 * k, 64'h2_0000_0000 + 64'h5_1000 * k, 0, 64'h1000,
-      POOL_SUPER
-  ));
-  guest_g_page(g, 64'h10_0000_0000, pa_base + 64'h10_0000_0000, 2, 1);
+  maps.push_back(map_make(MAP_VS, 64'h1200_0000 + 64'h1000 * k, 64'h2_0000_0000 + 64'h5_1000 * k,
+                          0, POOL_SUPER));
+  maps.push_back(map_make(MAP_G, 64'h10_0000_0000, pa_base + 64'h10_0000_0000, 2, -1));
   for (int k = 0; k < 24; k++)
-  void'(guest_vs_page(
-      sp, g, 64'h1300_0000 + 64'h1000 * k, 64'h10_0000_0000 + 64'h200_3000 * k, 0, 64'h1000,
-      POOL_SUPER
-  ));
-  if (gmode == PT_SV48X4) begin
-    guest_g_page(g, 64'h100_0000_0000, pa_base + 64'h100_0000_0000, 3, 1);
+  maps.push_back(map_make(MAP_VS, 64'h1300_0000 + 64'h1000 * k,
+                          64'h10_0000_0000 + 64'h200_3000 * k, 0, POOL_SUPER));
+  if (desc.gmode == PT_SV48X4) begin
+    maps.push_back(map_make(MAP_G, 64'h100_0000_0000, pa_base + 64'h100_0000_0000, 3, -1));
     for (int k = 0; k < 16; k++)
-    void'(guest_vs_page(
-        sp, g, 64'h1400_0000 + 64'h1000 * k, 64'h100_0000_0000 + 64'h1_2345_6000 * k, 0,
-        64'h1000, POOL_SUPER
-    ));
+    maps.push_back(map_make(MAP_VS, 64'h1400_0000 + 64'h1000 * k,
+                            64'h100_0000_0000 + 64'h1_2345_6000 * k, 0, POOL_SUPER));
   end
 
   // VS 2 MiB over G 4 KiB, with the first 32 granules mapped
   for (int k = 0; k < 4; k++) begin
     longint unsigned gpa = 64'h3_0000_0000 + 64'h20_0000 * k;
-    for (int j = 0; j < 32; j++) guest_g_page(g, gpa + 64'h1000 * j, pa_base + gpa + 64'h1000 * j,
-                                              0, j < 2);
-    void'(guest_vs_page(sp, g, 64'h6000_0000 + 64'h20_0000 * k, gpa, 1, 64'h2_0000, POOL_SUPER));
+    for (int j = 0; j < 32; j++) begin
+      m = map_make(MAP_G, gpa + 64'h1000 * j, pa_base + gpa + 64'h1000 * j, 0, -1);
+      m.agent = j < 2;
+      maps.push_back(m);
+    end
+    m = map_make(MAP_VS, 64'h6000_0000 + 64'h20_0000 * k, gpa, 1, POOL_SUPER);
+    m.reach = 64'h2_0000;
+    maps.push_back(m);
   end
 
   // VS 1 GiB over G 2 MiB, with the first four 2 MiB pages mapped
   for (int k = 0; k < 2; k++) begin
     longint unsigned gpa = 64'h40_0000_0000 + 64'h4000_0000 * k;
-    for (int j = 0; j < 4; j++)
-    guest_g_page(g, gpa + 64'h20_0000 * j, pa_base + gpa + 64'h20_0000 * j, 1, j == 0);
-    void'(guest_vs_page(sp, g, 64'h20_0000_0000 + 64'h4000_0000 * k, gpa, 2, 64'h80_0000,
-                        POOL_SUPER));
+    for (int j = 0; j < 4; j++) begin
+      m = map_make(MAP_G, gpa + 64'h20_0000 * j, pa_base + gpa + 64'h20_0000 * j, 1, -1);
+      m.agent = j == 0;
+      maps.push_back(m);
+    end
+    m = map_make(MAP_VS, 64'h20_0000_0000 + 64'h4000_0000 * k, gpa, 2, POOL_SUPER);
+    m.reach = 64'h80_0000;
+    maps.push_back(m);
   end
 
   // VS 64 KiB NAPOT over G 4 KiB
   for (int k = 0; k < 4; k++) begin
-    longint unsigned va = 64'h1500_0000 + 64'h1_0000 * k;
     longint unsigned gpa = 64'h5_0000_0000 + 64'h1_0000 * k;
-    bit user = $urandom_range(3) != 0;
-    for (int j = 0; j < 16; j++)
-    guest_g_page(g, gpa + 64'h1000 * j, pa_base + gpa + 64'h1000 * j, 0, 0);
-    for (int j = 0; j < 16; j++)
-    void'(pt_map_guest(
-        vsmode,
-        g.vsroot,
-        gmode,
-        g.groot,
-        va + 64'h1000 * j,
-        ((gpa >> 12) & ~64'hf | 64'h8) << 12,
-        0,
-        random_s1_bits(
-            user, 1'b0
-        ) & ~(PTE_PBMT_NC | PTE_PBMT_IO) | PTE_N | PTE_V | PTE_R | PTE_A,
-        cycle
-    ));
-    sp.pool[POOL_SUPER].push_back(region_make(va, 64'h1_0000, 64'h1_0000, gpa, user));
+    for (int j = 0; j < 16; j++) begin
+      m = map_make(MAP_G, gpa + 64'h1000 * j, pa_base + gpa + 64'h1000 * j, 0, -1);
+      m.agent = 1'b0;
+      maps.push_back(m);
+    end
+    m = map_make(MAP_VS, 64'h1500_0000 + 64'h1_0000 * k, gpa, 0, POOL_SUPER);
+    m.napot = 1'b1;
+    m.agent = 1'b0;
+    maps.push_back(m);
   end
 
   // VS 4 KiB over G 64 KiB NAPOT
   for (int k = 0; k < 2; k++) begin
-    longint unsigned gpa = 64'h6_0000_0000 + 64'h1_0000 * k;
-    void'(pt_map_napot(gmode, g.groot, gpa, pa_base + gpa, PTE_GSTAGE, cycle));
+    m = map_make(MAP_G, 64'h6_0000_0000 + 64'h1_0000 * k,
+                 pa_base + 64'h6_0000_0000 + 64'h1_0000 * k, 0, -1);
+    m.napot = 1'b1;
+    m.full_access = 1'b1;
+    m.agent = 1'b0;
+    maps.push_back(m);
   end
   for (int k = 0; k < 32; k++)
-  void'(guest_vs_page(
-      sp, g, 64'h1600_0000 + 64'h1000 * k, 64'h6_0000_0000 + 64'h1000 * k, 0, 64'h1000,
-      POOL_SUPER
-  ));
+  maps.push_back(map_make(MAP_VS, 64'h1600_0000 + 64'h1000 * k, 64'h6_0000_0000 + 64'h1000 * k, 0,
+                          POOL_SUPER));
 
-  // AXI errors: a VS leaf read, a G leaf read of the data, a G read of a VS table
-  for (int k = 0; k < error_pages; k++) begin
-    longint unsigned gpa = 64'h8_0000_0000 + 64'h1000 * k;
-    guest_g_page(g, gpa, pa_base + gpa, 0, 0);
-    pte_gpa = guest_vs_page(sp, g, 64'h1700_0000 + 64'h1000 * k, gpa, 0, 64'h1000, POOL_MISC);
-    mem_set_error(pt_gpa_to_pa(gmode, g.groot, pte_gpa), MEM_RESP_SLVERR);
+  // AXI errors: a VS leaf read, the G leaf read of the data, the G read of a VS table
+  for (int k = 0; k < 3 * error_pages; k++) begin
+    int kind = k / error_pages;
+    longint unsigned gpa = 64'h8_0000_0000 + 64'h10_0000 * kind + 64'h1000 * k;
+    m = map_make(MAP_G, gpa, pa_base + gpa, 0, -1);
+    m.agent = 1'b0;
+    m.full_access = 1'b1;
+    maps.push_back(m);
+    m = map_make(MAP_VS, 64'h1700_0000 + 64'h80_0000 * kind + 64'h1000 * k, gpa, 0, POOL_MISC);
+    m.agent = 1'b0;
+    m.error = kind == 0 ? ERROR_LEAF : kind == 1 ? ERROR_G_DATA : ERROR_G_TABLE;
+    maps.push_back(m);
   end
-  for (int k = 0; k < error_pages; k++) begin
-    longint unsigned gpa = 64'h8_0010_0000 + 64'h1000 * k;
-    guest_g_page(g, gpa, pa_base + gpa, 0, 0);
-    void'(guest_vs_page(sp, g, 64'h1710_0000 + 64'h1000 * k, gpa, 0, 64'h1000, POOL_MISC));
-    mem_set_error(pt_find(gmode, g.groot, gpa, 0), MEM_RESP_DECERR);
-  end
-  if (error_pages > 0) begin
-    for (int k = 0; k < 2; k++) begin
-      longint unsigned gpa = 64'h8_0020_0000 + 64'h1000 * k;
-      guest_g_page(g, gpa, pa_base + gpa, 0, 0);
-      pte_gpa = pt_map_guest(vsmode, g.vsroot, gmode, g.groot, 64'h1780_0000 + 64'h1000 * k, gpa,
-                             0, PTE_LEAF_URWX, cycle);
-      sp.pool[POOL_MISC].push_back(region_make(64'h1780_0000 + 64'h1000 * k, 64'h1000, 64'h1000,
-                                               gpa, 1'b1));
-    end
-    table_gpa = pte_gpa & ~64'hfff;
-    mem_set_error(pt_find(gmode, g.groot, table_gpa, 0), MEM_RESP_SLVERR);
-  end
-  return sp;
 endfunction
 
-// A G-stage-only space (vsatp Bare): requests carry guest-physical addresses
-function automatic space_t gonly_space_new(int vmid, int index);
-  space_t sp;
-  longint unsigned groot = pt_new_root(PT_SV48X4);
-  longint unsigned pa_base = longint'(32 + index) << 40;
-  longint unsigned pte_addr;
-  sp.name = "gstage_only";
-  sp.virt = 1'b1;
-  sp.s1bare = 1'b1;
-  sp.mode = PT_SV48;
-  sp.gmode = PT_SV48X4;
-  sp.ctx = ctx_make(0, 0, pt_atp(PT_SV48X4, groot, vmid));
-  for (int k = 0; k < 256; k++) begin
-    longint unsigned gpa = 64'h2000_0000 + 64'h1000 * k;
-    pte_addr = pt_map(PT_SV48X4, groot, gpa, pa_base + gpa, 0, random_g_bits(), cycle);
-    agent_leaf(pte_addr, 64'h1000);
-    sp.pool[POOL_WIDE].push_back(region_make(gpa, 64'h1000, 64'h1000, gpa, 1'b1));
-  end
+// List the mappings of a G-stage-only space
+function automatic void gonly_maps(longint unsigned pa_base, ref map_t maps[$]);
+  map_t m;
+  for (int k = 0; k < 256; k++)
+  maps.push_back(map_make(MAP_G, 64'h2000_0000 + 64'h1000 * k, pa_base + 64'h2000_0000 +
+                          64'h1000 * k, 0, POOL_WIDE));
   for (int k = 0; k < 4; k++) begin
-    longint unsigned gpa = 64'h2100_0000 + 64'h1_0000 * k;
-    void'(pt_map_napot(PT_SV48X4, groot, gpa, pa_base + gpa, PTE_GSTAGE, cycle));
-    sp.pool[POOL_SUPER].push_back(region_make(gpa, 64'h1_0000, 64'h1_0000, gpa, 1'b1));
+    m = map_make(MAP_G, 64'h2100_0000 + 64'h1_0000 * k, pa_base + 64'h2100_0000 + 64'h1_0000 * k,
+                 0, POOL_SUPER);
+    m.napot = 1'b1;
+    m.full_access = 1'b1;
+    m.agent = 1'b0;
+    maps.push_back(m);
   end
-  for (int k = 0; k < 8; k++) begin
-    longint unsigned gpa = 64'h4000_0000 + 64'h20_0000 * k;
-    pte_addr = pt_map(PT_SV48X4, groot, gpa, pa_base + gpa, 1, random_g_bits(), cycle);
-    agent_leaf(pte_addr, 64'h20_0000);
-    sp.pool[POOL_SUPER].push_back(region_make(gpa, 64'h20_0000, 64'h20_0000, gpa, 1'b1));
+  for (int k = 0; k < 8; k++)
+  maps.push_back(map_make(MAP_G, 64'h4000_0000 + 64'h20_0000 * k,
+                          pa_base + 64'h4000_0000 + 64'h20_0000 * k, 1, POOL_SUPER));
+  for (int k = 0; k < 2; k++)
+  maps.push_back(map_make(MAP_G, 64'h10_0000_0000 + 64'h4000_0000 * k,
+                          pa_base + 64'h10_0000_0000 + 64'h4000_0000 * k, 2, POOL_SUPER));
+endfunction
+
+// Build one space from its description
+function automatic space_t space_new(space_desc_t desc);
+  space_t sp;
+  guest_t g;
+  map_t maps[$];
+  longint unsigned pa_base = longint'(desc.kind == SPACE_HOST ? desc.index + 1 :
+                                      32 + desc.index) << 40;
+  sp.name = desc.name;
+  sp.virt = desc.kind != SPACE_HOST;
+  sp.s1bare = desc.kind == SPACE_GONLY;
+  sp.mode = desc.mode;
+  sp.gmode = desc.gmode;
+  g.vsmode = desc.mode;
+  g.gmode = desc.gmode;
+  g.asid = desc.asid;
+  g.vmid = desc.vmid;
+  case (desc.kind)
+    SPACE_GUEST: begin
+      g = guest_new(desc.mode, desc.gmode, desc.asid, desc.vmid);
+      sp.ctx = guest_ctx(g);
+      guest_maps(desc, pa_base, maps);
+    end
+    SPACE_GONLY: begin
+      g.groot = pt_new_root(desc.gmode);
+      sp.ctx = ctx_make(0, 0, pt_atp(desc.gmode, g.groot, desc.vmid));
+      gonly_maps(pa_base, maps);
+    end
+    SPACE_VSONLY: begin
+      g.vsroot = pt_new_root(desc.mode);
+      sp.ctx = ctx_make(0, pt_atp(desc.mode, g.vsroot, desc.asid), 0);
+      host_maps(desc, pa_base, maps);
+    end
+    default: begin
+      g.vsroot = pt_new_root(desc.mode);
+      sp.ctx = ctx_make(pt_atp(desc.mode, g.vsroot, desc.asid), 0, 0);
+      sp.ctx.sum = $urandom_range(1);
+      sp.ctx.mxr = $urandom_range(3) == 0;
+      sp.ctx.madue = $urandom_range(7) != 0;
+      sp.ctx.hadue = sp.ctx.madue;
+      host_maps(desc, pa_base, maps);
+    end
+  endcase
+  if (desc.kind == SPACE_GUEST) begin
+    sp.ctx.vsum = $urandom_range(1);
+    sp.ctx.vmxr = $urandom_range(3) == 0;
+    sp.ctx.hadue = $urandom_range(7) != 0;
   end
-  for (int k = 0; k < 2; k++) begin
-    longint unsigned gpa = 64'h10_0000_0000 + 64'h4000_0000 * k;
-    pte_addr = pt_map(PT_SV48X4, groot, gpa, pa_base + gpa, 2, random_g_bits(), cycle);
-    sp.pool[POOL_SUPER].push_back(region_make(gpa, 64'h4000_0000, 64'h4000_0000, gpa, 1'b1));
+
+  // Make every mapping
+  foreach (maps[i]) begin
+    map_t m = maps[i];
+    bit user = (m.kind == MAP_G) ? 1'b1 : $urandom_range(3) != 0;
+    longint unsigned span = m.napot ? 64'h1_0000 : level_span(m.level);
+    longint unsigned bits;
+    longint unsigned pte_addr = 0;
+    longint unsigned pte_gpa = 0;
+    longint unsigned out_addr = m.out_addr;
+    if (m.kind == MAP_G) bits = m.full_access ? PTE_GSTAGE : random_g_bits();
+    else bits = random_s1_bits(user, m.global_page);
+
+    // Make NAPOT as sixteen equal 4 KiB leaves
+    if (m.napot) begin
+      bits = (bits & ~(PTE_PBMT_NC | PTE_PBMT_IO)) | PTE_N | PTE_V | PTE_R | PTE_A;
+      out_addr = (((m.out_addr >> 12) & ~64'hf) | 64'h8) << 12;
+    end
+    for (int j = 0; j < (m.napot ? 16 : 1); j++) begin
+      longint unsigned in_addr = m.in_addr + 64'h1000 * j;
+      if (m.kind == MAP_VS) begin
+        pte_gpa = pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, in_addr, out_addr, m.level,
+                               bits, cycle);
+        pte_addr = pt_gpa_to_pa(g.gmode, g.groot, pte_gpa);
+      end else begin
+        pt_mode_e mode = (m.kind == MAP_G) ? g.gmode : g.vsmode;
+        longint unsigned root = (m.kind == MAP_G) ? g.groot : g.vsroot;
+        pte_addr = pt_map(mode, root, in_addr, out_addr, m.level, bits, cycle);
+      end
+    end
+    if (m.agent) agent_leaf(pte_addr, span);
+    case (m.error)
+      ERROR_LEAF: mem_set_error(pte_addr, (i % 2 == 0) ? MEM_RESP_SLVERR : MEM_RESP_DECERR);
+      ERROR_G_DATA: mem_set_error(pt_find(g.gmode, g.groot, m.out_addr, 0), MEM_RESP_DECERR);
+      ERROR_G_TABLE: mem_set_error(pt_find(g.gmode, g.groot, pte_gpa & ~64'hfff, 0),
+                                   MEM_RESP_SLVERR);
+      default: ;
+    endcase
+    if (m.pool >= 0)
+      sp.pool[m.pool].push_back(region_make(
+          m.in_addr, span, (m.napot || m.reach > span) ? span : m.reach,
+          m.kind == MAP_VS ? m.out_addr : m.kind == MAP_G ? m.in_addr : 0, user
+      ));
   end
   return sp;
 endfunction
 
-// A VS-stage-only space (hgatp Bare): guest-physical addresses are host-physical
-function automatic space_t vsonly_space_new(int asid, int index);
-  space_t sp;
-  longint unsigned root = pt_new_root(PT_SV39);
-  longint unsigned pa_base = longint'(32 + index) << 40;
-  sp.name = "vs_only";
-  sp.virt = 1'b1;
-  sp.s1bare = 1'b0;
-  sp.mode = PT_SV39;
-  sp.gmode = PT_SV39X4;
-  sp.ctx = ctx_make(0, pt_atp(PT_SV39, root, asid), 0);
-  for (int k = 0; k < 128; k++)
-  host_page(sp, root, 64'h1000_0000 + 64'h1000 * k, pa_base + 64'h1000 * k, 0, 1'b0, POOL_WIDE);
-  for (int k = 0; k < 4; k++)
-  host_page(sp, root, 64'h4000_0000 + 64'h20_0000 * k, pa_base + 64'h4000_0000 + 64'h20_0000 * k,
-            1, 1'b0, POOL_SUPER);
-  return sp;
+function automatic space_desc_t space_desc(int kind, string name, pt_mode_e mode,
+                                           pt_mode_e gmode, int asid, int vmid, int index,
+                                           int wide, bit globals);
+  /* verilator no_inline_task */
+  space_desc_t desc;
+  desc.kind = kind;
+  desc.name = name;
+  desc.mode = mode;
+  desc.gmode = gmode;
+  desc.asid = asid;
+  desc.vmid = vmid;
+  desc.index = index;
+  desc.wide = wide;
+  desc.globals = globals;
+  return desc;
 endfunction
 
 // Requests
 
 // Pick a region: wide, hot, superpage or misc pool by weight
 function automatic region_t pick_region(space_t sp);
+  /* verilator no_inline_task */
   int roll = $urandom_range(99);
   int pool = roll < 40 ? POOL_WIDE : roll < 65 ? POOL_HOT : roll < 92 ? POOL_SUPER : POOL_MISC;
   for (int n = 0; n < POOL_COUNT && sp.pool[pool].size() == 0; n++)
@@ -447,11 +508,13 @@ endfunction
 
 // Byte address inside a region, now and then anywhere in its page
 function automatic longint unsigned region_address(region_t region);
+  /* verilator no_inline_task */
   longint unsigned reach = ($urandom_range(15) == 0) ? region.span : region.reach;
   return region.va + ((random_long() % reach) & ~64'h7);
 endfunction
 
 function automatic fence_t random_fence(space_t sp);
+  /* verilator no_inline_task */
   int kind = $urandom_range(9);
   int asid = atp_asid(sp.virt ? sp.ctx.vsatp : sp.ctx.satp);
   int vmid = atp_vmid(sp.ctx.hgatp);
@@ -630,6 +693,7 @@ task automatic test_random();
   int latency_max;
   int first_id;
   space_t spaces[$];
+  space_desc_t descs[$];
   if (!$value$plusargs("requests=%d", requests)) requests = 1500;
   if (!$value$plusargs("fence_pct=%d", fence_pct)) fence_pct = 2;
   if (!$value$plusargs("wide_pages=%d", wide_pages)) wide_pages = 2048;
@@ -660,17 +724,18 @@ task automatic test_random();
   end
 
   // Spaces; global pages only where no other space maps the same address
-  spaces.push_back(host_space_new("sv48", PT_SV48, 1, 0, wide_pages, 0));
-  spaces.push_back(host_space_new("sv39", PT_SV39, 2, 1, wide_pages / 2, 0));
-  spaces.push_back(host_space_new("sv48_global", PT_SV48, 3, 2, 64, 1));
+  descs.push_back(space_desc(SPACE_HOST, "sv48", PT_SV48, PT_SV48X4, 1, 0, 0, wide_pages, 0));
+  descs.push_back(space_desc(SPACE_HOST, "sv39", PT_SV39, PT_SV39X4, 2, 0, 1, wide_pages / 2, 0));
+  descs.push_back(space_desc(SPACE_HOST, "sv48_global", PT_SV48, PT_SV48X4, 3, 0, 2, 64, 1));
   if (HYP_EN != 0) begin
-    spaces.push_back(guest_space_new("sv48_over_sv48x4", PT_SV48, PT_SV48X4, 1, 5, 0,
-                                     wide_pages / 2));
-    spaces.push_back(guest_space_new("sv39_over_sv39x4", PT_SV39, PT_SV39X4, 2, 6, 1,
-                                     wide_pages / 4));
-    spaces.push_back(gonly_space_new(7, 2));
-    spaces.push_back(vsonly_space_new(4, 3));
+    descs.push_back(space_desc(SPACE_GUEST, "sv48_over_sv48x4", PT_SV48, PT_SV48X4, 1, 5, 0,
+                               wide_pages / 2, 0));
+    descs.push_back(space_desc(SPACE_GUEST, "sv39_over_sv39x4", PT_SV39, PT_SV39X4, 2, 6, 1,
+                               wide_pages / 4, 0));
+    descs.push_back(space_desc(SPACE_GONLY, "gstage_only", PT_SV48, PT_SV48X4, 0, 7, 2, 0, 0));
+    descs.push_back(space_desc(SPACE_VSONLY, "vs_only", PT_SV39, PT_SV39X4, 4, 0, 3, 128, 0));
   end
+  foreach (descs[i]) spaces.push_back(space_new(descs[i]));
   foreach (spaces[i]) begin
     int pages = 0;
     for (int p = 0; p < POOL_COUNT; p++) pages += spaces[i].pool[p].size();
