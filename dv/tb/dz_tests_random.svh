@@ -77,7 +77,9 @@ function automatic longint unsigned random_s1_bits(bit user, bit global_page);
   if ($urandom_range(1) != 0) bits |= PTE_D;
   if (user) bits |= PTE_U;
   if (global_page) bits |= PTE_G;
-  case ($urandom_range(15))
+  case ($urandom_range(
+      15
+  ))
     0: bits |= PTE_PBMT_NC;
     1: bits |= PTE_PBMT_IO;
     default: ;
@@ -89,7 +91,9 @@ endfunction
 function automatic longint unsigned random_g_bits();
   /* verilator no_inline_task */
   longint unsigned bits = PTE_GSTAGE;
-  case ($urandom_range(31))
+  case ($urandom_range(
+      31
+  ))
     0: bits &= ~PTE_A;
     1: bits &= ~PTE_D;
     2: bits &= ~PTE_W;
@@ -200,8 +204,10 @@ function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, r
 
   // Capacity: contiguous 4 KiB pages spread over every slice and set
   for (int k = 0; k < desc.wide; k++)
-  maps.push_back(map_make(MAP_HOST, 64'h1000_0000 + 64'h1000 * k,
-                          pa_base + 64'h1000_0000 + 64'h1000 * k, 0, POOL_WIDE));
+  maps.push_back(
+      map_make(
+      MAP_HOST, 64'h1000_0000 + 64'h1000 * k, pa_base + 64'h1000_0000 + 64'h1000 * k, 0, POOL_WIDE
+      ));
 
   // Conflicts: more pages than ways in a few sets of every slice
   for (int s = 0; s < NUM_SLICES; s++)
@@ -215,29 +221,53 @@ function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, r
 
   // Superpages: 64 KiB NAPOT, 2 MiB, 1 GiB and, in Sv48, 512 GiB
   for (int k = 0; k < 8; k++) begin
-    m = map_make(MAP_HOST, 64'h3000_0000 + 64'h1_0000 * k, pa_base + 64'h3000_0000 +
-                 64'h1_0000 * k, 0, POOL_SUPER);
+    m = map_make(
+        MAP_HOST,
+        64'h3000_0000 + 64'h1_0000 * k,
+        pa_base + 64'h3000_0000 + 64'h1_0000 * k,
+        0,
+        POOL_SUPER
+    );
     m.napot = 1'b1;
     m.agent = 1'b0;
     maps.push_back(m);
   end
   for (int k = 0; k < 40; k++)
-  maps.push_back(map_make(MAP_HOST, 64'h4000_0000 + 64'h20_0000 * k,
-                          pa_base + 64'h4000_0000 + 64'h20_0000 * k, 1, POOL_SUPER));
+  maps.push_back(map_make(
+                 MAP_HOST,
+                 64'h4000_0000 + 64'h20_0000 * k,
+                 pa_base + 64'h4000_0000 + 64'h20_0000 * k,
+                 1,
+                 POOL_SUPER
+                 ));
   for (int k = 0; k < 6; k++)
-  maps.push_back(map_make(MAP_HOST, 64'h10_0000_0000 + 64'h4000_0000 * k,
-                          pa_base + 64'h10_0000_0000 + 64'h4000_0000 * k, 2, POOL_SUPER));
+  maps.push_back(map_make(
+                 MAP_HOST,
+                 64'h10_0000_0000 + 64'h4000_0000 * k,
+                 pa_base + 64'h10_0000_0000 + 64'h4000_0000 * k,
+                 2,
+                 POOL_SUPER
+                 ));
   if (desc.mode == PT_SV48)
     for (int k = 0; k < 2; k++)
-    maps.push_back(map_make(MAP_HOST, 64'h100_0000_0000 + 64'h80_0000_0000 * k,
-                            (longint'(desc.index + 8) << 40) + 64'h80_0000_0000 * k, 3,
-                            POOL_SUPER));
+    maps.push_back(map_make(
+                   MAP_HOST,
+                   64'h100_0000_0000 + 64'h80_0000_0000 * k,
+                   (longint'(desc.index + 8) << 40) + 64'h80_0000_0000 * k,
+                   3,
+                   POOL_SUPER
+                   ));
 
   // Global pages in the upper half, mapped by no other space
   if (desc.globals)
     for (int k = 0; k < 24; k++) begin
-      m = map_make(MAP_HOST, 64'hffff_ffff_c000_0000 + 64'h1000 * k,
-                   pa_base + 64'h3f_0000_0000 + 64'h1000 * k, 0, POOL_MISC);
+      m = map_make(
+          MAP_HOST,
+          64'hffff_ffff_c000_0000 + 64'h1000 * k,
+          pa_base + 64'h3f_0000_0000 + 64'h1000 * k,
+          0,
+          POOL_MISC
+      );
       m.global_page = 1'b1;
       maps.push_back(m);
     end
@@ -277,20 +307,26 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
 
   // VS 4 KiB over G 2 MiB, 1 GiB and, in Sv48x4, 512 GiB
   for (int j = 0; j < 8; j++)
-  maps.push_back(map_make(MAP_G, 64'h2_0000_0000 + 64'h20_0000 * j,
-                          pa_base + 64'h2_0000_0000 + 64'h20_0000 * j, 1, -1));
+  maps.push_back(
+      map_make(
+      MAP_G, 64'h2_0000_0000 + 64'h20_0000 * j, pa_base + 64'h2_0000_0000 + 64'h20_0000 * j, 1, -1
+      ));
   for (int k = 0; k < 48; k++)
-  maps.push_back(map_make(MAP_VS, 64'h1200_0000 + 64'h1000 * k, 64'h2_0000_0000 + 64'h5_1000 * k,
-                          0, POOL_SUPER));
+  maps.push_back(
+      map_make(MAP_VS, 64'h1200_0000 + 64'h1000 * k, 64'h2_0000_0000 + 64'h5_1000 * k, 0, POOL_SUPER
+      ));
   maps.push_back(map_make(MAP_G, 64'h10_0000_0000, pa_base + 64'h10_0000_0000, 2, -1));
   for (int k = 0; k < 24; k++)
-  maps.push_back(map_make(MAP_VS, 64'h1300_0000 + 64'h1000 * k,
-                          64'h10_0000_0000 + 64'h200_3000 * k, 0, POOL_SUPER));
+  maps.push_back(
+      map_make(
+      MAP_VS, 64'h1300_0000 + 64'h1000 * k, 64'h10_0000_0000 + 64'h200_3000 * k, 0, POOL_SUPER));
   if (desc.gmode == PT_SV48X4) begin
     maps.push_back(map_make(MAP_G, 64'h100_0000_0000, pa_base + 64'h100_0000_0000, 3, -1));
     for (int k = 0; k < 16; k++)
-    maps.push_back(map_make(MAP_VS, 64'h1400_0000 + 64'h1000 * k,
-                            64'h100_0000_0000 + 64'h1_2345_6000 * k, 0, POOL_SUPER));
+    maps.push_back(
+        map_make(
+        MAP_VS, 64'h1400_0000 + 64'h1000 * k, 64'h100_0000_0000 + 64'h1_2345_6000 * k, 0, POOL_SUPER
+        ));
   end
 
   // VS 2 MiB over G 4 KiB, with the first 32 granules mapped
@@ -343,8 +379,9 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
     maps.push_back(m);
   end
   for (int k = 0; k < 32; k++)
-  maps.push_back(map_make(MAP_VS, 64'h1600_0000 + 64'h1000 * k, 64'h6_0000_0000 + 64'h1000 * k, 0,
-                          POOL_SUPER));
+  maps.push_back(map_make(
+                 MAP_VS, 64'h1600_0000 + 64'h1000 * k, 64'h6_0000_0000 + 64'h1000 * k, 0, POOL_SUPER
+                 ));
 
   // AXI errors: a VS leaf read, the G leaf read of the data, the G read of a VS table
   for (int k = 0; k < 3 * error_pages; k++) begin
@@ -365,22 +402,38 @@ endfunction
 function automatic void gonly_maps(longint unsigned pa_base, ref map_t maps[$]);
   map_t m;
   for (int k = 0; k < 256; k++)
-  maps.push_back(map_make(MAP_G, 64'h2000_0000 + 64'h1000 * k, pa_base + 64'h2000_0000 +
-                          64'h1000 * k, 0, POOL_WIDE));
+  maps.push_back(
+      map_make(
+      MAP_G, 64'h2000_0000 + 64'h1000 * k, pa_base + 64'h2000_0000 + 64'h1000 * k, 0, POOL_WIDE));
   for (int k = 0; k < 4; k++) begin
-    m = map_make(MAP_G, 64'h2100_0000 + 64'h1_0000 * k, pa_base + 64'h2100_0000 + 64'h1_0000 * k,
-                 0, POOL_SUPER);
+    m = map_make(
+        MAP_G,
+        64'h2100_0000 + 64'h1_0000 * k,
+        pa_base + 64'h2100_0000 + 64'h1_0000 * k,
+        0,
+        POOL_SUPER
+    );
     m.napot = 1'b1;
     m.full_access = 1'b1;
     m.agent = 1'b0;
     maps.push_back(m);
   end
   for (int k = 0; k < 8; k++)
-  maps.push_back(map_make(MAP_G, 64'h4000_0000 + 64'h20_0000 * k,
-                          pa_base + 64'h4000_0000 + 64'h20_0000 * k, 1, POOL_SUPER));
+  maps.push_back(map_make(
+                 MAP_G,
+                 64'h4000_0000 + 64'h20_0000 * k,
+                 pa_base + 64'h4000_0000 + 64'h20_0000 * k,
+                 1,
+                 POOL_SUPER
+                 ));
   for (int k = 0; k < 2; k++)
-  maps.push_back(map_make(MAP_G, 64'h10_0000_0000 + 64'h4000_0000 * k,
-                          pa_base + 64'h10_0000_0000 + 64'h4000_0000 * k, 2, POOL_SUPER));
+  maps.push_back(map_make(
+                 MAP_G,
+                 64'h10_0000_0000 + 64'h4000_0000 * k,
+                 pa_base + 64'h10_0000_0000 + 64'h4000_0000 * k,
+                 2,
+                 POOL_SUPER
+                 ));
 endfunction
 
 // Build one space from its description
@@ -407,12 +460,12 @@ function automatic space_t space_new(space_desc_t desc);
     end
     SPACE_GONLY: begin
       g.groot = pt_new_root(desc.gmode);
-      sp.ctx = ctx_make(0, 0, pt_atp(desc.gmode, g.groot, desc.vmid));
+      sp.ctx  = ctx_make(0, 0, pt_atp(desc.gmode, g.groot, desc.vmid));
       gonly_maps(pa_base, maps);
     end
     SPACE_VSONLY: begin
       g.vsroot = pt_new_root(desc.mode);
-      sp.ctx = ctx_make(0, pt_atp(desc.mode, g.vsroot, desc.asid), 0);
+      sp.ctx   = ctx_make(0, pt_atp(desc.mode, g.vsroot, desc.asid), 0);
       host_maps(desc, pa_base, maps);
     end
     default: begin
@@ -426,8 +479,8 @@ function automatic space_t space_new(space_desc_t desc);
     end
   endcase
   if (desc.kind == SPACE_GUEST) begin
-    sp.ctx.vsum = $urandom_range(1);
-    sp.ctx.vmxr = $urandom_range(3) == 0;
+    sp.ctx.vsum  = $urandom_range(1);
+    sp.ctx.vmxr  = $urandom_range(3) == 0;
     sp.ctx.hadue = $urandom_range(7) != 0;
   end
 
@@ -464,22 +517,24 @@ function automatic space_t space_new(space_desc_t desc);
     case (m.error)
       ERROR_LEAF: mem_set_error(pte_addr, (i % 2 == 0) ? MEM_RESP_SLVERR : MEM_RESP_DECERR);
       ERROR_G_DATA: mem_set_error(pt_find(g.gmode, g.groot, m.out_addr, 0), MEM_RESP_DECERR);
-      ERROR_G_TABLE: mem_set_error(pt_find(g.gmode, g.groot, pte_gpa & ~64'hfff, 0),
-                                   MEM_RESP_SLVERR);
+      ERROR_G_TABLE:
+      mem_set_error(pt_find(g.gmode, g.groot, pte_gpa & ~64'hfff, 0), MEM_RESP_SLVERR);
       default: ;
     endcase
     if (m.pool >= 0)
       sp.pool[m.pool].push_back(region_make(
-          m.in_addr, span, (m.napot || m.reach > span) ? span : m.reach,
-          m.kind == MAP_VS ? m.out_addr : m.kind == MAP_G ? m.in_addr : 0, user
-      ));
+                                m.in_addr,
+                                span,
+                                (m.napot || m.reach > span) ? span : m.reach,
+                                m.kind == MAP_VS ? m.out_addr : m.kind == MAP_G ? m.in_addr : 0,
+                                user
+                                ));
   end
   return sp;
 endfunction
 
-function automatic space_desc_t space_desc(int kind, string name, pt_mode_e mode,
-                                           pt_mode_e gmode, int asid, int vmid, int index,
-                                           int wide, bit globals);
+function automatic space_desc_t space_desc(int kind, string name, pt_mode_e mode, pt_mode_e gmode,
+                                           int asid, int vmid, int index, int wide, bit globals);
   /* verilator no_inline_task */
   space_desc_t desc;
   desc.kind = kind;
@@ -501,8 +556,7 @@ function automatic region_t pick_region(space_t sp);
   /* verilator no_inline_task */
   int roll = $urandom_range(99);
   int pool = roll < 40 ? POOL_WIDE : roll < 65 ? POOL_HOT : roll < 92 ? POOL_SUPER : POOL_MISC;
-  for (int n = 0; n < POOL_COUNT && sp.pool[pool].size() == 0; n++)
-    pool = (pool + 1) % POOL_COUNT;
+  for (int n = 0; n < POOL_COUNT && sp.pool[pool].size() == 0; n++) pool = (pool + 1) % POOL_COUNT;
   return sp.pool[pool][$urandom_range(sp.pool[pool].size()-1)];
 endfunction
 
@@ -587,7 +641,9 @@ task automatic random_apb();
     tick($urandom_range(2 * apb_period, 1));
     if (apb_hold || traffic_done) continue;
     apb_busy = 1'b1;
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0, 1: begin
         int core = $urandom_range(NUM_CORES - 1);
         int domain = $urandom_range(1) ? core : $urandom_range(NUM_CORES - 1);
@@ -643,8 +699,9 @@ task automatic random_reset(int at_request, space_t spaces[$]);
   for (int c = 0; c < NUM_CORES; c++) domain_shadow[c] = c;
 
   // Queue the first-cycle operations; core 0 still has the Bare context of reset
-  first = req_push(0, $urandom_range(1), random_long() & 64'h00ff_ffff_ffff_f000, ACC_LOAD,
-                   PRIV_S, 0);
+  first =
+      req_push(0, $urandom_range(1), random_long() & 64'h00ff_ffff_ffff_f000, ACC_LOAD, PRIV_S, 0);
+  core_q[0][0].gap = 0;
   for (int c = 1; c < NUM_CORES; c++) ctx_push(c, spaces[core_space[c]].ctx);
   fence_id = fence_push(NUM_CORES - 1, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 0, 1, 0, 1));
   rst_cmd = 1'b0;
@@ -682,7 +739,8 @@ task automatic random_summary(int first_id);
     check(sizes[0] > 0 && sizes[2] > 0 && sizes[3] > 0 && sizes[4] > 0,
           "random: 4K, 2M, 1G and 512G translations seen");
     if (SVNAPOT_EN != 0) check(sizes[1] > 0, "random: 64K translations seen");
-    if (HYP_EN != 0) check(virt_ok > 0 && faults[3] > 0, "random: V=1 translations and guest faults seen");
+    if (HYP_EN != 0)
+      check(virt_ok > 0 && faults[3] > 0, "random: V=1 translations and guest faults seen");
     check(faults[2] > 0, "random: access faults from AXI errors seen");
   end
 endtask
@@ -717,9 +775,9 @@ task automatic test_random();
     axi_cfg[s].reorder = 1'b1;
   end
   for (int c = 0; c < NUM_CORES; c++) begin
-    req_gap_pct[c] = 30;
-    req_gap_max[c] = 3;
-    drain_delay[c] = $urandom_range(20, 1);
+    req_gap_pct[c]   = 30;
+    req_gap_max[c]   = 3;
+    drain_delay[c]   = $urandom_range(20, 1);
     domain_shadow[c] = c;
   end
 
@@ -728,10 +786,12 @@ task automatic test_random();
   descs.push_back(space_desc(SPACE_HOST, "sv39", PT_SV39, PT_SV39X4, 2, 0, 1, wide_pages / 2, 0));
   descs.push_back(space_desc(SPACE_HOST, "sv48_global", PT_SV48, PT_SV48X4, 3, 0, 2, 64, 1));
   if (HYP_EN != 0) begin
-    descs.push_back(space_desc(SPACE_GUEST, "sv48_over_sv48x4", PT_SV48, PT_SV48X4, 1, 5, 0,
-                               wide_pages / 2, 0));
-    descs.push_back(space_desc(SPACE_GUEST, "sv39_over_sv39x4", PT_SV39, PT_SV39X4, 2, 6, 1,
-                               wide_pages / 4, 0));
+    descs.push_back(space_desc(
+                    SPACE_GUEST, "sv48_over_sv48x4", PT_SV48, PT_SV48X4, 1, 5, 0, wide_pages / 2, 0
+                    ));
+    descs.push_back(space_desc(
+                    SPACE_GUEST, "sv39_over_sv39x4", PT_SV39, PT_SV39X4, 2, 6, 1, wide_pages / 4, 0
+                    ));
     descs.push_back(space_desc(SPACE_GONLY, "gstage_only", PT_SV48, PT_SV48X4, 0, 7, 2, 0, 0));
     descs.push_back(space_desc(SPACE_VSONLY, "vs_only", PT_SV39, PT_SV39X4, 4, 0, 3, 128, 0));
   end
@@ -747,9 +807,9 @@ task automatic test_random();
   u_agent.random_pct = 3;
   u_agent.race_pct = race_pct;
   first_id = next_req_id;
-  $display("[%0d] random: %0d requests per core, %0d%% fences, %0d resets, agent race %0d%%", cycle,
-           requests, fence_pct, resets, race_pct);
-  traffic_done = 1'b0;
+  $display("[%0d] random: %0d requests per core, %0d%% fences, %0d resets, agent race %0d%%",
+           cycle, requests, fence_pct, resets, race_pct);
+  traffic_done  = 1'b0;
   cores_running = NUM_CORES;
   for (int c = 0; c < NUM_CORES; c++) begin
     fork
