@@ -78,7 +78,7 @@ responses, applies backpressure on every channel and takes 2 to ``latency_max`` 
 Besides the scoreboard, the test checks these points.
 
 - The request and the fence presented in the first cycle after each mid-traffic reset are accepted
-  in that cycle. Every other core gives its context in that cycle.
+  in that cycle, while the other cores present their contexts in the same cycle.
 - A ``DOMAIN`` register written during traffic reads back its new value, ``ID`` reads its constant
   and an unmapped address reports an error.
 - A run of at least 4,000 requests sees 4 KiB, 64 KiB (with Svnapot), 2 MiB, 1 GiB and 512 GiB
@@ -128,12 +128,15 @@ Knobs
 CI seeds
 ~~~~~~~~
 
-``make test`` runs the random lines of ``dv/tb/tests.txt``: ten seeds at the default build (eight
-cores, four slices), of which one starts from random initial state, one has no fences, one has
-many fences, one has three resets and one has slow memory, and two seeds each at ``c1s1`` and at
-every build with a feature removed. ``make regress`` runs the longer list in ``dv/tb/regress.txt``
-(50 seeds at the default build and ten at each other build) outside CI. Seeds that fail because of
-a design fault are listed in ``dv/known_failing.txt``.
+``make test`` runs the random lines of ``dv/tb/tests.txt``. These are ten seeds at the default
+build (eight cores, four slices) with 600 operations per core, of which one starts from random
+initial state, one has no fences, one has many fences, one has three resets and one has slow memory,
+and two seeds each at ``c1s1`` and at every build with a feature removed, with the default 1,500
+operations per core. ``make regress`` runs the longer list in ``dv/tb/regress.txt`` (50 seeds at the
+default build and ten at each other build, all with 1,500 operations per core) outside CI. The
+shorter CI seeds keep the conflict-set evictions in every slice, but only the longer seeds touch
+more 4 KiB pages than the L2 holds. Seeds that fail because of a design fault are listed in
+``dv/known_failing.txt``.
 
 Measurements
 ------------
