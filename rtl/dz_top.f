@@ -11,8 +11,14 @@ rtl/net/dz_age_matrix.v
 rtl/net/dz_req_net.v
 rtl/net/dz_req_net_slice.v
 rtl/slice/dz_l2_fence_queue.v
+rtl/slice/dz_l2_fence_op.v
+rtl/slice/dz_l2_issue.v
+rtl/slice/dz_l2_lookup.v
+rtl/slice/dz_l2_miss.v
 rtl/slice/dz_l2_pack.v
 rtl/slice/dz_l2_perm.v
+rtl/slice/dz_l2_respond.v
+rtl/slice/dz_l2_valid.v
 rtl/slice/dz_l2_pipe.v
 rtl/slice/dz_l2_slice.v
 rtl/slice/dz_l2_way.v
@@ -22,6 +28,7 @@ rtl/slice/dz_sweep.v
 rtl/walk/dz_mem_port.v
 rtl/walk/dz_pte_check.v
 rtl/walk/dz_walk_cache.v
+rtl/walk/dz_walk_context.v
 rtl/walk/dz_walk_lookup.v
 rtl/walk/dz_walk_step.v
 rtl/walk/dz_walker.v

@@ -116,4 +116,12 @@ module dz_l2_pipe_chk #(
 
 endmodule
 
-bind dz_l2_pipe dz_l2_pipe_chk #(.SET_BITS(SET_BITS)) u_l2_pipe_chk (.*);
+bind dz_l2_pipe dz_l2_pipe_chk #(
+    .SET_BITS(SET_BITS)
+) u_l2_pipe_chk (
+    .write_valid_reg(write_valid),
+    .p2_marked_reg  (p2_marked),
+    .way_hit        (u_lookup.way_hit),
+    .set_fill       (u_lookup.u_valid.set_fill),
+    .*
+);

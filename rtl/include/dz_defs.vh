@@ -133,6 +133,14 @@
 `define DZ_FENCE_HVVMA 2'd1
 `define DZ_FENCE_HGVMA 2'd2
 
+// L2 pipeline operations
+`define DZ_L2_OP_W 3
+`define DZ_L2_OP_FENCE 3'd0
+`define DZ_L2_OP_DONE 3'd1
+`define DZ_L2_OP_REPLAY 3'd2
+`define DZ_L2_OP_REQ 3'd3
+`define DZ_L2_OP_SWEEP 3'd4
+
 // Fence epoch carried with every miss
 `define DZ_EPOCH_W 5
 

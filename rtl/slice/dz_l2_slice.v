@@ -185,16 +185,7 @@ module dz_l2_slice #(
   wire finish_marked;
   wire [MSHR_W-1:0] finish_index;
 
-  // Walker links
-  wire start_valid;
-  wire start_ready;
-  wire [MSHR_W-1:0] start_mshr;
-  wire [`DZ_VPN_W-1:0] start_vpn;
-  wire [`DZ_ACC_W-1:0] start_access;
-  wire [`DZ_PRIV_W-1:0] start_priv;
-  wire start_virt;
-  wire [`DZ_CTX_W-1:0] start_ctx;
-  wire start_nofill;
+  // Walk completion and mark links
   wire done_valid;
   wire done_ready;
   wire [MSHR_W-1:0] done_mshr;
@@ -216,26 +207,6 @@ module dz_l2_slice #(
   wire mark_asid_all;
   wire [`DZ_VMID_W-1:0] mark_vmid;
   wire mark_vmid_all;
-
-  // Memory port links
-  wire rd_valid;
-  wire rd_ready;
-  wire [`DZ_AXI_ID_W-1:0] rd_id;
-  wire [`DZ_PA_W-1:0] rd_addr;
-  wire rdrsp_valid;
-  wire [`DZ_AXI_ID_W-1:0] rdrsp_id;
-  wire [`DZ_XLEN-1:0] rdrsp_data;
-  wire rdrsp_err;
-  wire amo_valid;
-  wire amo_ready;
-  wire [`DZ_AXI_ID_W-1:0] amo_id;
-  wire [`DZ_PA_W-1:0] amo_addr;
-  wire [`DZ_XLEN-1:0] amo_compare;
-  wire [`DZ_XLEN-1:0] amo_swap;
-  wire amorsp_valid;
-  wire [`DZ_AXI_ID_W-1:0] amorsp_id;
-  wire [`DZ_XLEN-1:0] amorsp_data;
-  wire amorsp_err;
 
   // Sweep engine links
   wire sweep_valid;
@@ -422,10 +393,16 @@ module dz_l2_slice #(
       .event_parity_way  (event_parity_way)
   );
 
-  dz_mshr #(
+  dz_l2_miss #(
+      .HYP_EN      (HYP_EN),
+      .SVADU_EN    (SVADU_EN),
+      .SVNAPOT_EN  (SVNAPOT_EN),
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .MSHR_W      (MSHR_W)
-  ) u_mshr (
+      .MSHR_W      (MSHR_W),
+      .S1WC_ENTRIES(S1WC_ENTRIES),
+      .GWC_ENTRIES (GWC_ENTRIES),
+      .NTLB_ENTRIES(NTLB_ENTRIES)
+  ) u_miss (
       .clk               (clk),
       .rst               (rst),
       .epoch             (epoch),
@@ -481,138 +458,66 @@ module dz_l2_slice #(
       .done_ctx          (done_ctx),
       .done_nofill       (done_nofill),
       .done_epoch        (done_epoch),
-      .m_start_valid     (start_valid),
-      .m_start_ready     (start_ready),
-      .m_start_mshr      (start_mshr),
-      .m_start_vpn       (start_vpn),
-      .m_start_access    (start_access),
-      .m_start_priv      (start_priv),
-      .m_start_virt      (start_virt),
-      .m_start_ctx       (start_ctx),
-      .m_start_nofill    (start_nofill),
-      .freed             (s_mshr_freed)
-  );
-
-  dz_walker #(
-      .HYP_EN      (HYP_EN),
-      .SVADU_EN    (SVADU_EN),
-      .SVNAPOT_EN  (SVNAPOT_EN),
-      .MSHR_W      (MSHR_W),
-      .S1WC_ENTRIES(S1WC_ENTRIES),
-      .GWC_ENTRIES (GWC_ENTRIES),
-      .NTLB_ENTRIES(NTLB_ENTRIES)
-  ) u_walker (
-      .clk            (clk),
-      .rst            (rst),
-      .s_start_valid  (start_valid),
-      .s_start_ready  (start_ready),
-      .s_start_mshr   (start_mshr),
-      .s_start_vpn    (start_vpn),
-      .s_start_access (start_access),
-      .s_start_priv   (start_priv),
-      .s_start_virt   (start_virt),
-      .s_start_ctx    (start_ctx),
-      .s_start_nofill (start_nofill),
-      .m_done_valid   (done_valid),
-      .m_done_ready   (done_ready),
-      .m_done_mshr    (done_mshr),
-      .m_done_marked  (done_marked),
-      .m_done_fault   (done_fault),
-      .m_done_gpa     (done_gpa),
-      .m_done_implicit(done_implicit),
-      .m_done_fill    (done_fill),
-      .m_done_ppn     (done_ppn),
-      .m_done_size    (done_size),
-      .m_done_pbmt    (done_pbmt),
-      .m_done_global  (done_global),
-      .m_done_perm    (done_perm),
-      .m_done_gperm   (done_gperm),
-      .m_done_s1_size (done_s1_size),
-      .s_mark_valid   (mark_valid),
-      .s_mark_type    (mark_type),
-      .s_mark_asid    (mark_asid),
-      .s_mark_asid_all(mark_asid_all),
-      .s_mark_vmid    (mark_vmid),
-      .s_mark_vmid_all(mark_vmid_all),
-      .s_mark_settle  (s_fence_settle),
-      .m_rd_valid     (rd_valid),
-      .m_rd_ready     (rd_ready),
-      .m_rd_id        (rd_id),
-      .m_rd_addr      (rd_addr),
-      .s_rdrsp_valid  (rdrsp_valid),
-      .s_rdrsp_id     (rdrsp_id),
-      .s_rdrsp_data   (rdrsp_data),
-      .s_rdrsp_err    (rdrsp_err),
-      .m_amo_valid    (amo_valid),
-      .m_amo_ready    (amo_ready),
-      .m_amo_id       (amo_id),
-      .m_amo_addr     (amo_addr),
-      .m_amo_compare  (amo_compare),
-      .m_amo_swap     (amo_swap),
-      .s_amorsp_valid (amorsp_valid),
-      .s_amorsp_id    (amorsp_id),
-      .s_amorsp_data  (amorsp_data),
-      .s_amorsp_err   (amorsp_err),
-      .event_walk     (event_walk),
-      .event_pte_read (event_pte_read),
-      .event_ad_retry (event_ad_retry)
-  );
-
-  dz_mem_port u_mem_port (
-      .clk           (clk),
-      .rst           (rst),
-      .s_rd_valid    (rd_valid),
-      .s_rd_ready    (rd_ready),
-      .s_rd_id       (rd_id),
-      .s_rd_addr     (rd_addr),
-      .m_rdrsp_valid (rdrsp_valid),
-      .m_rdrsp_id    (rdrsp_id),
-      .m_rdrsp_data  (rdrsp_data),
-      .m_rdrsp_err   (rdrsp_err),
-      .s_amo_valid   (amo_valid),
-      .s_amo_ready   (amo_ready),
-      .s_amo_id      (amo_id),
-      .s_amo_addr    (amo_addr),
-      .s_amo_compare (amo_compare),
-      .s_amo_swap    (amo_swap),
-      .m_amorsp_valid(amorsp_valid),
-      .m_amorsp_id   (amorsp_id),
-      .m_amorsp_data (amorsp_data),
-      .m_amorsp_err  (amorsp_err),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awatop  (m_axi_awatop),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast)
+      .m_done_valid      (done_valid),
+      .m_done_ready      (done_ready),
+      .m_done_mshr       (done_mshr),
+      .m_done_marked     (done_marked),
+      .m_done_fault      (done_fault),
+      .m_done_gpa        (done_gpa),
+      .m_done_implicit   (done_implicit),
+      .m_done_fill       (done_fill),
+      .m_done_ppn        (done_ppn),
+      .m_done_size       (done_size),
+      .m_done_pbmt       (done_pbmt),
+      .m_done_global     (done_global),
+      .m_done_perm       (done_perm),
+      .m_done_gperm      (done_gperm),
+      .m_done_s1_size    (done_s1_size),
+      .s_mark_valid      (mark_valid),
+      .s_mark_type       (mark_type),
+      .s_mark_asid       (mark_asid),
+      .s_mark_asid_all   (mark_asid_all),
+      .s_mark_vmid       (mark_vmid),
+      .s_mark_vmid_all   (mark_vmid_all),
+      .s_mark_settle     (s_fence_settle),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awatop      (m_axi_awatop),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .freed             (s_mshr_freed),
+      .event_walk        (event_walk),
+      .event_pte_read    (event_pte_read),
+      .event_ad_retry    (event_ad_retry)
   );
 
   dz_sweep #(

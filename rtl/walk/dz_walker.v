@@ -89,107 +89,10 @@ module dz_walker #(
   localparam integer G_TAG_W = `DZ_VMID_W + `DZ_DOMAIN_W + 1;
   localparam integer S1WC_DATA_W = `DZ_PPN_W + 1;
 
-  // Context phases
-  localparam [2:0] PHASE_IDLE = 3'd0;
-  localparam [2:0] PHASE_QUEUED = 3'd1;
-  localparam [2:0] PHASE_STEP = 3'd2;
-  localparam [2:0] PHASE_READ = 3'd3;
-  localparam [2:0] PHASE_READ_WAIT = 3'd4;
-  localparam [2:0] PHASE_ATOMIC = 3'd5;
-  localparam [2:0] PHASE_ATOMIC_WAIT = 3'd6;
-  localparam [2:0] PHASE_DONE = 3'd7;
-
-  // Events, actions and G-stage purposes, shared with the walk step
-  localparam [1:0] EVENT_START = 2'd0;
+  // Event of a PTE stepped in its arrival cycle
   localparam [1:0] EVENT_PTE = 2'd1;
-  localparam [1:0] EVENT_TRANSLATE = 2'd2;
-  localparam [2:0] ACTION_READ = 3'd0;
-  localparam [2:0] ACTION_ATOMIC = 3'd1;
-  localparam [2:0] ACTION_TRANSLATE = 3'd3;
-  localparam [2:0] ACTION_S1_START = 3'd4;
-  localparam [1:0] PURPOSE_PTE = 2'd0;
-  localparam [1:0] PURPOSE_UPDATE = 2'd1;
 
-  integer i;
   integer k;
-
-  // Context state
-  reg [2:0] phase_reg[0:CONTEXTS-1];
-  reg [2:0] phase_next[0:CONTEXTS-1];
-  reg [1:0] event_reg[0:CONTEXTS-1];
-  reg [1:0] event_next[0:CONTEXTS-1];
-  reg marked_reg[0:CONTEXTS-1];
-  reg marked_next[0:CONTEXTS-1];
-  reg [ORDINAL_W-1:0] ordinal_reg[0:CONTEXTS-1];
-  reg [ORDINAL_W-1:0] ordinal_next[0:CONTEXTS-1];
-
-  // Walk request
-  reg [MSHR_W-1:0] mshr_reg[0:CONTEXTS-1];
-  reg [MSHR_W-1:0] mshr_next[0:CONTEXTS-1];
-  reg [`DZ_VPN_W-1:0] vpn_reg[0:CONTEXTS-1];
-  reg [`DZ_VPN_W-1:0] vpn_next[0:CONTEXTS-1];
-  reg [`DZ_ACC_W-1:0] access_reg[0:CONTEXTS-1];
-  reg [`DZ_ACC_W-1:0] access_next[0:CONTEXTS-1];
-  reg [`DZ_PRIV_W-1:0] priv_reg[0:CONTEXTS-1];
-  reg [`DZ_PRIV_W-1:0] priv_next[0:CONTEXTS-1];
-  reg virt_reg[0:CONTEXTS-1];
-  reg virt_next[0:CONTEXTS-1];
-  reg nofill_reg[0:CONTEXTS-1];
-  reg nofill_next[0:CONTEXTS-1];
-  reg [`DZ_CTX_W-1:0] snapshot_reg[0:CONTEXTS-1];
-  reg [`DZ_CTX_W-1:0] snapshot_next[0:CONTEXTS-1];
-
-  // Walk position
-  reg [`DZ_XLEN-1:0] pte_reg[0:CONTEXTS-1];
-  reg [`DZ_XLEN-1:0] pte_next[0:CONTEXTS-1];
-  reg err_reg[0:CONTEXTS-1];
-  reg err_next[0:CONTEXTS-1];
-  reg gstage_reg[0:CONTEXTS-1];
-  reg gstage_next[0:CONTEXTS-1];
-  reg [1:0] s1_level_reg[0:CONTEXTS-1];
-  reg [1:0] s1_level_next[0:CONTEXTS-1];
-  reg [`DZ_XLEN-1:0] s1_pte_reg[0:CONTEXTS-1];
-  reg [`DZ_XLEN-1:0] s1_pte_next[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] s1_addr_reg[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] s1_addr_next[0:CONTEXTS-1];
-  reg s1_global_reg[0:CONTEXTS-1];
-  reg s1_global_next[0:CONTEXTS-1];
-  reg [1:0] g_level_reg[0:CONTEXTS-1];
-  reg [1:0] g_level_next[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] g_gpa_reg[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] g_gpa_next[0:CONTEXTS-1];
-  reg [1:0] g_purpose_reg[0:CONTEXTS-1];
-  reg [1:0] g_purpose_next[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] addr_reg[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] addr_next[0:CONTEXTS-1];
-  reg [`DZ_XLEN-1:0] compare_reg[0:CONTEXTS-1];
-  reg [`DZ_XLEN-1:0] compare_next[0:CONTEXTS-1];
-  reg [`DZ_XLEN-1:0] swap_reg[0:CONTEXTS-1];
-  reg [`DZ_XLEN-1:0] swap_next[0:CONTEXTS-1];
-
-  // Held completion
-  reg [`DZ_FAULT_W-1:0] fault_reg[0:CONTEXTS-1];
-  reg [`DZ_FAULT_W-1:0] fault_next[0:CONTEXTS-1];
-  reg [`DZ_GPA_W-1:0] gpa_reg[0:CONTEXTS-1];
-  reg [`DZ_GPA_W-1:0] gpa_next[0:CONTEXTS-1];
-  reg implicit_reg[0:CONTEXTS-1];
-  reg implicit_next[0:CONTEXTS-1];
-  reg fill_reg[0:CONTEXTS-1];
-  reg fill_next[0:CONTEXTS-1];
-  reg [`DZ_PPN_W-1:0] ppn_reg[0:CONTEXTS-1];
-  reg [`DZ_PPN_W-1:0] ppn_next[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] size_reg[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] size_next[0:CONTEXTS-1];
-  reg [`DZ_PBMT_W-1:0] pbmt_reg[0:CONTEXTS-1];
-  reg [`DZ_PBMT_W-1:0] pbmt_next[0:CONTEXTS-1];
-  reg global_reg[0:CONTEXTS-1];
-  reg global_next[0:CONTEXTS-1];
-  reg [`DZ_PERM_W-1:0] perm_reg[0:CONTEXTS-1];
-  reg [`DZ_PERM_W-1:0] perm_next[0:CONTEXTS-1];
-  reg [`DZ_GPERM_W-1:0] gperm_reg[0:CONTEXTS-1];
-  reg [`DZ_GPERM_W-1:0] gperm_next[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] s1_size_reg[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] s1_size_next[0:CONTEXTS-1];
 
   // Arbitration and fence bookkeeping
   reg [1:0] step_pointer_reg;
@@ -205,23 +108,35 @@ module dz_walker #(
   reg [ORDINAL_W-1:0] settle_count_reg;
   reg [ORDINAL_W-1:0] settle_count_next;
 
-  // Phase flags
-  reg [CONTEXTS-1:0] idle;
-  reg [CONTEXTS-1:0] queued;
-  reg [CONTEXTS-1:0] reading;
-  reg [CONTEXTS-1:0] updating;
-  reg [CONTEXTS-1:0] finished;
-  reg [CONTEXTS-1:0] atomic_busy;
-  always @* begin
-    for (i = 0; i < CONTEXTS; i = i + 1) begin
-      idle[i] = (phase_reg[i] == PHASE_IDLE);
-      queued[i] = (phase_reg[i] == PHASE_QUEUED);
-      reading[i] = (phase_reg[i] == PHASE_READ);
-      updating[i] = (phase_reg[i] == PHASE_ATOMIC);
-      finished[i] = (phase_reg[i] == PHASE_DONE);
-      atomic_busy[i] = (phase_reg[i] == PHASE_ATOMIC) || (phase_reg[i] == PHASE_ATOMIC_WAIT);
-    end
-  end
+  // Context file outputs
+  wire [CONTEXTS-1:0] idle;
+  wire [CONTEXTS-1:0] queued;
+  wire [CONTEXTS-1:0] reading;
+  wire [CONTEXTS-1:0] updating;
+  wire [CONTEXTS-1:0] finished;
+  wire [CONTEXTS-1:0] mark_hit;
+  wire [CONTEXTS-1:0] marked;
+  wire settle_blocked;
+  wire atomic_lost;
+  wire [1:0] pick_event;
+  wire [`DZ_XLEN-1:0] pick_pte;
+  wire pick_err;
+  wire pick_gstage;
+  wire [`DZ_VPN_W-1:0] pick_vpn;
+  wire [`DZ_ACC_W-1:0] pick_access;
+  wire [`DZ_PRIV_W-1:0] pick_priv;
+  wire pick_virt;
+  wire pick_nofill;
+  wire [`DZ_CTX_W-1:0] pick_snapshot;
+  wire [1:0] pick_s1_level;
+  wire [`DZ_XLEN-1:0] pick_s1_pte;
+  wire [`DZ_PA_W-1:0] pick_s1_addr;
+  wire pick_s1_global;
+  wire [1:0] pick_g_level;
+  wire [`DZ_PA_W-1:0] pick_g_gpa;
+  wire [1:0] pick_g_purpose;
+  wire [`DZ_PA_W-1:0] pick_addr;
+  wire held_fill;
 
   // Pick free context for a start
   reg [1:0] start_index;
@@ -274,63 +189,18 @@ module dz_walker #(
 
   assign m_rd_valid = !rst && (|reading);
   assign m_rd_id = read_index;
-  assign m_rd_addr = addr_reg[read_index];
   wire read_fire = m_rd_valid && m_rd_ready;
 
   assign m_amo_valid = !rst && (|updating);
   assign m_amo_id = atomic_index;
-  assign m_amo_addr = addr_reg[atomic_index];
-  assign m_amo_compare = compare_reg[atomic_index];
-  assign m_amo_swap = swap_reg[atomic_index];
   wire atomic_fire = m_amo_valid && m_amo_ready;
 
-  // Match fence marks per context
-  reg [CONTEXTS-1:0] mark_hit;
-  reg [`DZ_ASID_W-1:0] context_asid;
-  reg [`DZ_VMID_W-1:0] context_vmid;
-  always @* begin
-    for (i = 0; i < CONTEXTS; i = i + 1) begin
-      context_asid = snapshot_reg[i][`DZ_CTX_SATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO];
-      context_vmid = snapshot_reg[i][`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO];
-      case (s_mark_type)
-        `DZ_FENCE_SFENCE:
-        mark_hit[i] = !virt_reg[i] && (s_mark_asid_all || (s_mark_asid == context_asid));
-        `DZ_FENCE_HVVMA: mark_hit[i] = virt_reg[i] && (s_mark_vmid == context_vmid);
-        `DZ_FENCE_HGVMA:
-        mark_hit[i] = virt_reg[i] && (s_mark_vmid_all || (s_mark_vmid == context_vmid));
-        default: mark_hit[i] = 1'b0;
-      endcase
-      mark_hit[i] = mark_hit[i] && s_mark_valid && !idle[i];
-    end
-  end
-
-  assign m_done_valid = !rst && (|finished);
-  assign m_done_mshr = mshr_reg[done_index];
-  assign m_done_marked = marked_reg[done_index] || mark_hit[done_index];
-  assign m_done_fault = fault_reg[done_index];
-  assign m_done_gpa = gpa_reg[done_index];
-  assign m_done_implicit = implicit_reg[done_index];
-  assign m_done_fill = fill_reg[done_index] && !m_done_marked;
-  assign m_done_ppn = ppn_reg[done_index];
-  assign m_done_size = size_reg[done_index];
-  assign m_done_pbmt = pbmt_reg[done_index];
-  assign m_done_global = global_reg[done_index];
-  assign m_done_perm = perm_reg[done_index];
-  assign m_done_gperm = gperm_reg[done_index];
-  assign m_done_s1_size = s1_size_reg[done_index];
+  assign m_done_valid  = !rst && (|finished);
+  assign m_done_marked = marked[done_index] || mark_hit[done_index];
+  assign m_done_fill   = held_fill && !m_done_marked;
   wire done_fire = m_done_valid && m_done_ready;
 
   // Settle fences in order once their marked atomics have returned
-  reg settle_blocked;
-  reg [ORDINAL_W-1:0] ordinal_distance;
-  always @* begin
-    settle_blocked = 1'b0;
-    for (i = 0; i < CONTEXTS; i = i + 1) begin
-      ordinal_distance = settle_count_reg - ordinal_reg[i];
-      if (marked_reg[i] && atomic_busy[i] && !ordinal_distance[ORDINAL_W-1]) settle_blocked = 1'b1;
-    end
-  end
-
   assign s_mark_settle = !rst && (mark_count_reg != settle_count_reg) && !settle_blocked;
 
   // Step stage
@@ -393,24 +263,24 @@ module dz_walker #(
       .rst             (rst),
       .s_valid         (step_start),
       .s_index         (step_pick),
-      .s_event         (read_bypass ? EVENT_PTE : event_reg[step_pick]),
-      .s_pte           (read_bypass ? s_rdrsp_data : pte_reg[step_pick]),
-      .s_err           (read_bypass ? s_rdrsp_err : err_reg[step_pick]),
-      .s_gstage        (gstage_reg[step_pick]),
-      .s_vpn           (vpn_reg[step_pick]),
-      .s_access        (access_reg[step_pick]),
-      .s_priv          (priv_reg[step_pick]),
-      .s_virt          (virt_reg[step_pick]),
-      .s_nofill        (nofill_reg[step_pick]),
-      .s_snapshot      (snapshot_reg[step_pick]),
-      .s_s1_level      (s1_level_reg[step_pick]),
-      .s_s1_pte        (s1_pte_reg[step_pick]),
-      .s_s1_addr       (s1_addr_reg[step_pick]),
-      .s_s1_global     (s1_global_reg[step_pick]),
-      .s_g_level       (g_level_reg[step_pick]),
-      .s_g_gpa         (g_gpa_reg[step_pick]),
-      .s_g_purpose     (g_purpose_reg[step_pick]),
-      .s_addr          (addr_reg[step_pick]),
+      .s_event         (read_bypass ? EVENT_PTE : pick_event),
+      .s_pte           (read_bypass ? s_rdrsp_data : pick_pte),
+      .s_err           (read_bypass ? s_rdrsp_err : pick_err),
+      .s_gstage        (pick_gstage),
+      .s_vpn           (pick_vpn),
+      .s_access        (pick_access),
+      .s_priv          (pick_priv),
+      .s_virt          (pick_virt),
+      .s_nofill        (pick_nofill),
+      .s_snapshot      (pick_snapshot),
+      .s_s1_level      (pick_s1_level),
+      .s_s1_pte        (pick_s1_pte),
+      .s_s1_addr       (pick_s1_addr),
+      .s_s1_global     (pick_s1_global),
+      .s_g_level       (pick_g_level),
+      .s_g_gpa         (pick_g_gpa),
+      .s_g_purpose     (pick_g_purpose),
+      .s_addr          (pick_addr),
       .m_valid         (step_valid),
       .m_index         (step_ctx),
       .m_action        (step_action),
@@ -461,7 +331,7 @@ module dz_walker #(
   );
 
   // Stop fills from a walk that a fence has marked, now or earlier
-  wire                   step_marked = marked_reg[step_ctx] || mark_hit[step_ctx];
+  wire                   step_marked = marked[step_ctx] || mark_hit[step_ctx];
   wire                   cache_fill_allowed = step_valid && !step_nofill && !step_marked;
 
   // Walk caches and completion merge
@@ -544,185 +414,130 @@ module dz_walker #(
       .m_final_s1_size (final_s1_size)
   );
 
-  // Record a completion in its context
-  task automatic finish;
-    input [1:0] index;
-    input [`DZ_FAULT_W-1:0] fault;
-    input fill;
-    begin
-      phase_next[index] = PHASE_DONE;
-      fault_next[index] = fault;
-      gpa_next[index] = step_fault_gpa;
-      implicit_next[index] = step_implicit;
-      fill_next[index] = fill && !step_nofill;
-      ppn_next[index] = final_ppn;
-      size_next[index] = final_size;
-      pbmt_next[index] = final_pbmt;
-      global_next[index] = final_global;
-      perm_next[index] = final_perm;
-      gperm_next[index] = final_gperm;
-      s1_size_next[index] = final_s1_size;
-    end
-  endtask
+  // Walk contexts
+  dz_walk_context #(
+      .MSHR_W   (MSHR_W),
+      .ORDINAL_W(ORDINAL_W)
+  ) u_context (
+      .clk            (clk),
+      .rst            (rst),
+      .start_fire     (start_fire),
+      .start_index    (start_index),
+      .start_mshr     (s_start_mshr),
+      .start_vpn      (s_start_vpn),
+      .start_access   (s_start_access),
+      .start_priv     (s_start_priv),
+      .start_virt     (s_start_virt),
+      .start_ctx      (s_start_ctx),
+      .start_nofill   (s_start_nofill),
+      .idle           (idle),
+      .queued         (queued),
+      .reading        (reading),
+      .updating       (updating),
+      .finished       (finished),
+      .step_select    (step_select),
+      .step_index     (step_index),
+      .step_pick      (step_pick),
+      .read_bypass    (read_bypass),
+      .pick_event     (pick_event),
+      .pick_pte       (pick_pte),
+      .pick_err       (pick_err),
+      .pick_gstage    (pick_gstage),
+      .pick_vpn       (pick_vpn),
+      .pick_access    (pick_access),
+      .pick_priv      (pick_priv),
+      .pick_virt      (pick_virt),
+      .pick_nofill    (pick_nofill),
+      .pick_snapshot  (pick_snapshot),
+      .pick_s1_level  (pick_s1_level),
+      .pick_s1_pte    (pick_s1_pte),
+      .pick_s1_addr   (pick_s1_addr),
+      .pick_s1_global (pick_s1_global),
+      .pick_g_level   (pick_g_level),
+      .pick_g_gpa     (pick_g_gpa),
+      .pick_g_purpose (pick_g_purpose),
+      .pick_addr      (pick_addr),
+      .step_valid     (step_valid),
+      .step_ctx       (step_ctx),
+      .step_marked    (step_marked),
+      .step_action    (step_action),
+      .step_gstage    (step_gstage),
+      .step_addr      (step_addr),
+      .step_compare   (step_compare),
+      .step_swap      (step_swap),
+      .step_gpa       (step_gpa),
+      .step_purpose   (step_purpose),
+      .step_s1_level  (step_s1_level),
+      .step_s1_pte    (step_s1_pte),
+      .step_s1_addr   (step_s1_addr),
+      .step_s1_global (step_s1_global),
+      .step_g_level   (step_g_level),
+      .step_fault     (step_fault),
+      .step_fault_gpa (step_fault_gpa),
+      .step_implicit  (step_implicit),
+      .step_fill      (step_fill),
+      .step_nofill    (step_nofill),
+      .step_g_paged   (step_g_paged),
+      .start_level    (start_level),
+      .start_addr     (start_addr),
+      .start_global   (start_global),
+      .ntlb_use       (ntlb_use),
+      .ntlb_addr      (ntlb_addr),
+      .g_walk_level   (g_walk_level),
+      .g_walk_addr    (g_walk_addr),
+      .final_ppn      (final_ppn),
+      .final_size     (final_size),
+      .final_pbmt     (final_pbmt),
+      .final_perm     (final_perm),
+      .final_gperm    (final_gperm),
+      .final_global   (final_global),
+      .final_s1_size  (final_s1_size),
+      .read_fire      (read_fire),
+      .read_index     (read_index),
+      .read_addr      (m_rd_addr),
+      .atomic_fire    (atomic_fire),
+      .atomic_index   (atomic_index),
+      .atomic_addr    (m_amo_addr),
+      .atomic_compare (m_amo_compare),
+      .atomic_swap    (m_amo_swap),
+      .s_rdrsp_valid  (s_rdrsp_valid),
+      .s_rdrsp_id     (s_rdrsp_id),
+      .s_rdrsp_data   (s_rdrsp_data),
+      .s_rdrsp_err    (s_rdrsp_err),
+      .s_amorsp_valid (s_amorsp_valid),
+      .s_amorsp_id    (s_amorsp_id),
+      .s_amorsp_data  (s_amorsp_data),
+      .s_amorsp_err   (s_amorsp_err),
+      .atomic_lost    (atomic_lost),
+      .s_mark_valid   (s_mark_valid),
+      .s_mark_type    (s_mark_type),
+      .s_mark_asid    (s_mark_asid),
+      .s_mark_asid_all(s_mark_asid_all),
+      .s_mark_vmid    (s_mark_vmid),
+      .s_mark_vmid_all(s_mark_vmid_all),
+      .mark_count     (mark_count_reg),
+      .settle_count   (settle_count_reg),
+      .mark_hit       (mark_hit),
+      .marked         (marked),
+      .settle_blocked (settle_blocked),
+      .done_fire      (done_fire),
+      .done_index     (done_index),
+      .done_mshr      (m_done_mshr),
+      .done_fault     (m_done_fault),
+      .done_gpa       (m_done_gpa),
+      .done_implicit  (m_done_implicit),
+      .done_fill      (held_fill),
+      .done_ppn       (m_done_ppn),
+      .done_size      (m_done_size),
+      .done_pbmt      (m_done_pbmt),
+      .done_global    (m_done_global),
+      .done_perm      (m_done_perm),
+      .done_gperm     (m_done_gperm),
+      .done_s1_size   (m_done_s1_size)
+  );
 
-  // Capture atomic outcome: a lost compare is checked again as a fresh PTE
-  wire atomic_lost = s_amorsp_valid && !s_amorsp_err && (s_amorsp_data != compare_reg[s_amorsp_id]);
-
-  // Next context state
+  // Next arbitration and fence counts
   always @* begin
-    for (i = 0; i < CONTEXTS; i = i + 1) begin
-      phase_next[i] = phase_reg[i];
-      event_next[i] = event_reg[i];
-      marked_next[i] = marked_reg[i];
-      ordinal_next[i] = ordinal_reg[i];
-      mshr_next[i] = mshr_reg[i];
-      vpn_next[i] = vpn_reg[i];
-      access_next[i] = access_reg[i];
-      priv_next[i] = priv_reg[i];
-      virt_next[i] = virt_reg[i];
-      nofill_next[i] = nofill_reg[i];
-      snapshot_next[i] = snapshot_reg[i];
-      pte_next[i] = pte_reg[i];
-      err_next[i] = err_reg[i];
-      gstage_next[i] = gstage_reg[i];
-      s1_level_next[i] = s1_level_reg[i];
-      s1_pte_next[i] = s1_pte_reg[i];
-      s1_addr_next[i] = s1_addr_reg[i];
-      s1_global_next[i] = s1_global_reg[i];
-      g_level_next[i] = g_level_reg[i];
-      g_gpa_next[i] = g_gpa_reg[i];
-      g_purpose_next[i] = g_purpose_reg[i];
-      addr_next[i] = addr_reg[i];
-      compare_next[i] = compare_reg[i];
-      swap_next[i] = swap_reg[i];
-      fault_next[i] = fault_reg[i];
-      gpa_next[i] = gpa_reg[i];
-      implicit_next[i] = implicit_reg[i];
-      fill_next[i] = fill_reg[i];
-      ppn_next[i] = ppn_reg[i];
-      size_next[i] = size_reg[i];
-      pbmt_next[i] = pbmt_reg[i];
-      global_next[i] = global_reg[i];
-      perm_next[i] = perm_reg[i];
-      gperm_next[i] = gperm_reg[i];
-      s1_size_next[i] = s1_size_reg[i];
-
-      // Accept a new walk
-      if (start_fire && (start_index == i[1:0])) begin
-        phase_next[i] = PHASE_QUEUED;
-        event_next[i] = EVENT_START;
-        marked_next[i] = 1'b0;
-        mshr_next[i] = s_start_mshr;
-        vpn_next[i] = s_start_vpn;
-        access_next[i] = s_start_access;
-        priv_next[i] = s_start_priv;
-        virt_next[i] = s_start_virt;
-        nofill_next[i] = s_start_nofill;
-        snapshot_next[i] = s_start_ctx;
-        s1_global_next[i] = 1'b0;
-      end
-
-      // Enter step stage
-      if (step_select && (step_index == i[1:0])) phase_next[i] = PHASE_STEP;
-
-      // Apply step result
-      if (step_valid && (step_ctx == i[1:0])) begin
-        s1_level_next[i] = step_s1_level;
-        s1_pte_next[i] = step_s1_pte;
-        s1_addr_next[i] = step_s1_addr;
-        s1_global_next[i] = step_s1_global;
-        g_level_next[i] = step_g_level;
-        if (step_marked) begin
-          finish(i[1:0], step_fault, 1'b0);
-        end else begin
-          case (step_action)
-            ACTION_READ: begin
-              phase_next[i]  = PHASE_READ;
-              gstage_next[i] = step_gstage;
-              addr_next[i]   = step_addr;
-            end
-            ACTION_ATOMIC: begin
-              phase_next[i] = PHASE_ATOMIC;
-              gstage_next[i] = step_gstage;
-              addr_next[i] = step_addr;
-              compare_next[i] = step_compare;
-              swap_next[i] = step_swap;
-            end
-            ACTION_S1_START: begin
-              s1_level_next[i]  = start_level;
-              s1_addr_next[i]   = start_addr;
-              s1_global_next[i] = start_global;
-              if (step_g_paged) begin
-                phase_next[i] = PHASE_QUEUED;
-                event_next[i] = EVENT_TRANSLATE;
-                g_gpa_next[i] = start_addr;
-                g_purpose_next[i] = PURPOSE_PTE;
-              end else begin
-                phase_next[i]  = PHASE_READ;
-                gstage_next[i] = 1'b0;
-                addr_next[i]   = start_addr;
-              end
-            end
-            ACTION_TRANSLATE: begin
-              g_gpa_next[i] = step_gpa;
-              g_purpose_next[i] = step_purpose;
-              if (ntlb_use) begin
-                gstage_next[i] = 1'b0;
-                addr_next[i]   = ntlb_addr;
-                if (step_purpose == PURPOSE_PTE) begin
-                  phase_next[i] = PHASE_READ;
-                end else if (step_purpose == PURPOSE_UPDATE) begin
-                  phase_next[i] = PHASE_ATOMIC;
-                  compare_next[i] = step_compare;
-                  swap_next[i] = step_swap;
-                end else begin
-                  finish(i[1:0], `DZ_FAULT_NONE, 1'b1);
-                end
-              end else begin
-                phase_next[i] = PHASE_READ;
-                gstage_next[i] = 1'b1;
-                g_level_next[i] = g_walk_level;
-                addr_next[i] = g_walk_addr;
-              end
-            end
-            default: begin
-              finish(i[1:0], step_fault, step_fill);
-            end
-          endcase
-        end
-      end
-
-      // Issue read or atomic
-      if (read_fire && (read_index == i[1:0])) phase_next[i] = PHASE_READ_WAIT;
-      if (atomic_fire && (atomic_index == i[1:0])) phase_next[i] = PHASE_ATOMIC_WAIT;
-
-      // Capture PTE data
-      if (s_rdrsp_valid && (s_rdrsp_id == i[1:0])) begin
-        phase_next[i] = read_bypass ? PHASE_STEP : PHASE_QUEUED;
-        event_next[i] = EVENT_PTE;
-        pte_next[i]   = s_rdrsp_data;
-        err_next[i]   = s_rdrsp_err;
-      end
-      if (s_amorsp_valid && (s_amorsp_id == i[1:0])) begin
-        phase_next[i] = PHASE_QUEUED;
-        event_next[i] = EVENT_PTE;
-        pte_next[i]   = (s_amorsp_err || atomic_lost) ? s_amorsp_data : swap_reg[i];
-        err_next[i]   = s_amorsp_err;
-      end
-
-      // Record the first fence that marks the walk
-      if (mark_hit[i] && !marked_reg[i]) begin
-        marked_next[i]  = 1'b1;
-        ordinal_next[i] = mark_count_reg;
-      end
-
-      // Release completion
-      if (done_fire && (done_index == i[1:0])) begin
-        phase_next[i]  = PHASE_IDLE;
-        marked_next[i] = 1'b0;
-      end
-    end
-
     step_pointer_next = step_select ? step_index + 2'd1 : step_pointer_reg;
     mark_count_next   = mark_count_reg + {{(ORDINAL_W - 1) {1'b0}}, s_mark_valid};
     settle_count_next = settle_count_reg + {{(ORDINAL_W - 1) {1'b0}}, s_mark_settle};
@@ -731,10 +546,6 @@ module dz_walker #(
   // Registers
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 0; i < CONTEXTS; i = i + 1) begin
-        phase_reg[i]  <= PHASE_IDLE;
-        marked_reg[i] <= 1'b0;
-      end
       step_pointer_reg <= 2'd0;
       read_lock_reg <= 1'b0;
       atomic_lock_reg <= 1'b0;
@@ -742,10 +553,6 @@ module dz_walker #(
       mark_count_reg <= {ORDINAL_W{1'b0}};
       settle_count_reg <= {ORDINAL_W{1'b0}};
     end else begin
-      for (i = 0; i < CONTEXTS; i = i + 1) begin
-        phase_reg[i]  <= phase_next[i];
-        marked_reg[i] <= marked_next[i];
-      end
       step_pointer_reg <= step_pointer_next;
       read_lock_reg <= m_rd_valid && !m_rd_ready;
       atomic_lock_reg <= m_amo_valid && !m_amo_ready;
@@ -756,41 +563,6 @@ module dz_walker #(
     read_lock_index_reg   <= read_index;
     atomic_lock_index_reg <= atomic_index;
     done_lock_index_reg   <= done_index;
-    for (i = 0; i < CONTEXTS; i = i + 1) begin
-      event_reg[i] <= event_next[i];
-      ordinal_reg[i] <= ordinal_next[i];
-      mshr_reg[i] <= mshr_next[i];
-      vpn_reg[i] <= vpn_next[i];
-      access_reg[i] <= access_next[i];
-      priv_reg[i] <= priv_next[i];
-      virt_reg[i] <= virt_next[i];
-      nofill_reg[i] <= nofill_next[i];
-      snapshot_reg[i] <= snapshot_next[i];
-      pte_reg[i] <= pte_next[i];
-      err_reg[i] <= err_next[i];
-      gstage_reg[i] <= gstage_next[i];
-      s1_level_reg[i] <= s1_level_next[i];
-      s1_pte_reg[i] <= s1_pte_next[i];
-      s1_addr_reg[i] <= s1_addr_next[i];
-      s1_global_reg[i] <= s1_global_next[i];
-      g_level_reg[i] <= g_level_next[i];
-      g_gpa_reg[i] <= g_gpa_next[i];
-      g_purpose_reg[i] <= g_purpose_next[i];
-      addr_reg[i] <= addr_next[i];
-      compare_reg[i] <= compare_next[i];
-      swap_reg[i] <= swap_next[i];
-      fault_reg[i] <= fault_next[i];
-      gpa_reg[i] <= gpa_next[i];
-      implicit_reg[i] <= implicit_next[i];
-      fill_reg[i] <= fill_next[i];
-      ppn_reg[i] <= ppn_next[i];
-      size_reg[i] <= size_next[i];
-      pbmt_reg[i] <= pbmt_next[i];
-      global_reg[i] <= global_next[i];
-      perm_reg[i] <= perm_next[i];
-      gperm_reg[i] <= gperm_next[i];
-      s1_size_reg[i] <= s1_size_next[i];
-    end
   end
 
   // Events

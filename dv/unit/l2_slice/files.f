@@ -3,9 +3,15 @@
 rtl/slice/dz_l2_slice.v
 rtl/slice/dz_l2_pipe.v
 rtl/slice/dz_l2_fence_queue.v
+rtl/slice/dz_l2_fence_op.v
+rtl/slice/dz_l2_issue.v
+rtl/slice/dz_l2_lookup.v
+rtl/slice/dz_l2_miss.v
 rtl/slice/dz_l2_way.v
 rtl/slice/dz_l2_pack.v
 rtl/slice/dz_l2_perm.v
+rtl/slice/dz_l2_respond.v
+rtl/slice/dz_l2_valid.v
 rtl/slice/dz_sp_array.v
 rtl/slice/dz_mshr.v
 rtl/slice/dz_sweep.v
@@ -14,6 +20,7 @@ rtl/walk/dz_walk_step.v
 rtl/walk/dz_walk_lookup.v
 rtl/walk/dz_pte_check.v
 rtl/walk/dz_walk_cache.v
+rtl/walk/dz_walk_context.v
 rtl/walk/dz_mem_port.v
 rtl/lib/dz_ram_sp.v
 dv/model/dz_tb_mem_pkg.sv

@@ -607,7 +607,7 @@ module tb_l2_slice;
         "drained (%0d queued, %0d retried, %0d live)", send_q.size(), retry_q.size(), live.size()));
     repeat (4) @(posedge clk);
     for (int i = 0; i < MSHRS; i++) begin
-      pass_check(dut.u_mshr.state_reg[i] == 0, $sformatf("MSHR %0d free", i));
+      pass_check(dut.u_miss.u_mshr.state_reg[i] == 0, $sformatf("MSHR %0d free", i));
     end
   endtask
 

@@ -190,8 +190,8 @@ task automatic test_superpage_once();
   id = send(12, 0, here(va + 64'h1_0000), ACC_LOAD, PRIV_S, 0, c, 0, 0);
   drain();
   for (int i = 0; i < 32; i++) begin
-    if (dut.u_pipe.u_sp_array.valid_reg[i] &&
-        dut.u_pipe.u_sp_array.vpn_reg[i] == ((va >> 12) & ((64'h1 << `DZ_VPN_W) - 1)))
+    if (dut.u_pipe.u_lookup.u_sp_array.valid_reg[i] &&
+        dut.u_pipe.u_lookup.u_sp_array.vpn_reg[i] == ((va >> 12) & ((64'h1 << `DZ_VPN_W) - 1)))
       held++;
   end
   pass_check(held == 1, $sformatf("superpage held %0d times", held));
@@ -569,9 +569,9 @@ longint unsigned sweep_reads_of_set[$];
 longint unsigned mark_cycles[$];
 always @(posedge clk) begin
   if (!rst) begin
-    if (dut.start_valid && dut.start_ready && dut.start_vpn == watch_vpn[`DZ_VPN_W-1:0]) begin
+    if (dut.u_miss.start_valid && dut.u_miss.start_ready && dut.u_miss.start_vpn == watch_vpn[`DZ_VPN_W-1:0]) begin
       watch_starts++;
-      if (dut.start_nofill) watch_nofill_starts++;
+      if (dut.u_miss.start_nofill) watch_nofill_starts++;
     end
     if (dut.finish_valid && dut.finish_marked) marked_finishes++;
     if (dut.sweep_valid && dut.sweep_ready && int'(dut.sweep_set) == watch_set)
@@ -864,7 +864,7 @@ endfunction
 // Count lookups where more than one valid way holds the key
 int multi_hits = 0;
 always @(posedge clk) begin
-  if (!rst && dut.u_pipe.is_lookup && $countones(dut.u_pipe.way_live & dut.u_pipe.way_hit) > 1)
+  if (!rst && dut.u_pipe.is_lookup && $countones(dut.u_pipe.way_live & dut.u_pipe.u_lookup.way_hit) > 1)
     multi_hits++;
 end
 

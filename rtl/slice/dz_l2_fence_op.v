@@ -1,0 +1,187 @@
+// L2 fence operation
+
+`include "dz_defs.vh"
+
+module dz_l2_fence_op #(
+    parameter integer NUM_SLICES = 4,
+    parameter integer SET_BITS   = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    // Phase-1 fence descriptor
+    input wire                         s_fence_valid,
+    input wire [ `DZ_FENCE_TYPE_W-1:0] s_fence_type,
+    input wire [        `DZ_VPN_W-1:0] s_fence_vpn,
+    input wire                         s_fence_addr_all,
+    input wire [`DZ_FENCE_RANGE_W-1:0] s_fence_range,
+    input wire [       `DZ_ASID_W-1:0] s_fence_asid,
+    input wire                         s_fence_asid_all,
+    input wire [       `DZ_VMID_W-1:0] s_fence_vmid,
+    input wire                         s_fence_vmid_all,
+
+    // Step entering stage 1, always taken
+    output wire                step_valid,
+    output wire [SET_BITS-1:0] step_set,
+
+    // Fence marks to the walker
+    output wire                        m_mark_valid,
+    output wire [`DZ_FENCE_TYPE_W-1:0] m_mark_type,
+    output wire [      `DZ_ASID_W-1:0] m_mark_asid,
+    output wire                        m_mark_asid_all,
+    output wire [      `DZ_VMID_W-1:0] m_mark_vmid,
+    output wire                        m_mark_vmid_all,
+
+    // Step in stage 2
+    input  wire                        is_fence,
+    input  wire                        filter_full,
+    output wire                        fence_first,
+    output wire                        fence_last,
+    output wire                        clear_set,
+    output wire                        valid_clear_all,
+    output wire                        valid_clear_splinter,
+    output wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
+    output wire                        fence_addr_all,
+    output wire [       `DZ_VPN_W-1:4] fence_block_first,
+    output wire [       `DZ_VPN_W-1:4] fence_block_last,
+    output wire [      `DZ_ASID_W-1:0] fence_asid,
+    output wire                        fence_asid_all,
+    output wire [      `DZ_VMID_W-1:0] fence_vmid,
+    output wire                        fence_vmid_all,
+
+    // Sweep filter install or flush
+    output wire                        m_install_valid,
+    output wire [`DZ_FENCE_TYPE_W-1:0] m_install_type,
+    output wire [      `DZ_ASID_W-1:0] m_install_asid,
+    output wire                        m_install_asid_all,
+    output wire [      `DZ_VMID_W-1:0] m_install_vmid,
+    output wire                        m_install_vmid_all,
+    output wire                        m_flush
+);
+
+  // Fence steps
+  wire step_first;
+  wire step_last;
+  wire step_clear_set;
+  wire step_flush_all;
+  wire step_sweep;
+  wire step_splinter;
+  wire [`DZ_FENCE_TYPE_W-1:0] step_type;
+  wire step_addr_all;
+  wire [`DZ_VPN_W-1:4] step_block_first;
+  wire [`DZ_VPN_W-1:4] step_block_last;
+  wire [`DZ_ASID_W-1:0] step_asid;
+  wire step_asid_all;
+  wire [`DZ_VMID_W-1:0] step_vmid;
+  wire step_vmid_all;
+
+  dz_l2_fence_queue #(
+      .NUM_SLICES(NUM_SLICES),
+      .SET_BITS  (SET_BITS),
+      .DEPTH     (8),
+      .DEPTH_W   (3)
+  ) u_fence_queue (
+      .clk               (clk),
+      .rst               (rst),
+      .s_fence_valid     (s_fence_valid),
+      .s_fence_type      (s_fence_type),
+      .s_fence_vpn       (s_fence_vpn),
+      .s_fence_addr_all  (s_fence_addr_all),
+      .s_fence_range     (s_fence_range),
+      .s_fence_asid      (s_fence_asid),
+      .s_fence_asid_all  (s_fence_asid_all),
+      .s_fence_vmid      (s_fence_vmid),
+      .s_fence_vmid_all  (s_fence_vmid_all),
+      .m_step_valid      (step_valid),
+      .m_step_ready      (1'b1),
+      .m_step_first      (step_first),
+      .m_step_last       (step_last),
+      .m_step_clear_set  (step_clear_set),
+      .m_step_set        (step_set),
+      .m_step_flush_all  (step_flush_all),
+      .m_step_sweep      (step_sweep),
+      .m_step_splinter   (step_splinter),
+      .m_step_type       (step_type),
+      .m_step_addr_all   (step_addr_all),
+      .m_step_block_first(step_block_first),
+      .m_step_block_last (step_block_last),
+      .m_step_asid       (step_asid),
+      .m_step_asid_all   (step_asid_all),
+      .m_step_vmid       (step_vmid),
+      .m_step_vmid_all   (step_vmid_all)
+  );
+
+  // Stage registers
+
+  // Stage-2 registers
+  reg p2_first_reg;
+  reg p2_last_reg;
+  reg p2_clear_set_reg;
+  reg p2_flush_all_reg;
+  reg p2_sweep_reg;
+  reg p2_splinter_reg;
+  reg [`DZ_FENCE_TYPE_W-1:0] p2_fence_type_reg;
+  reg p2_addr_all_reg;
+  reg [`DZ_VPN_W-1:4] p2_block_first_reg;
+  reg [`DZ_VPN_W-1:4] p2_block_last_reg;
+  reg [`DZ_ASID_W-1:0] p2_fence_asid_reg;
+  reg p2_asid_all_reg;
+  reg [`DZ_VMID_W-1:0] p2_fence_vmid_reg;
+  reg p2_vmid_all_reg;
+
+  // Mark walks when a fence enters
+  assign m_mark_valid = step_valid && step_first && !rst;
+  assign m_mark_type = step_type;
+  assign m_mark_asid = step_asid;
+  assign m_mark_asid_all = step_asid_all;
+  assign m_mark_vmid = step_vmid;
+  assign m_mark_vmid_all = step_vmid_all;
+
+  // Decode the step in stage 2
+  assign fence_first = is_fence && p2_first_reg;
+  assign fence_last = is_fence && p2_last_reg;
+  assign clear_set = is_fence && p2_clear_set_reg;
+  assign fence_type = p2_fence_type_reg;
+  assign fence_addr_all = p2_addr_all_reg;
+  assign fence_block_first = p2_block_first_reg;
+  assign fence_block_last = p2_block_last_reg;
+  assign fence_asid = p2_fence_asid_reg;
+  assign fence_asid_all = p2_asid_all_reg;
+  assign fence_vmid = p2_fence_vmid_reg;
+  assign fence_vmid_all = p2_vmid_all_reg;
+
+  // Sweep filter install or flush
+  wire sweep_fence = is_fence && p2_first_reg && p2_sweep_reg;
+  assign m_install_valid = sweep_fence && !filter_full;
+  assign m_install_type = p2_fence_type_reg;
+  assign m_install_asid = p2_fence_asid_reg;
+  assign m_install_asid_all = p2_asid_all_reg;
+  assign m_install_vmid = p2_fence_vmid_reg;
+  assign m_install_vmid_all = p2_vmid_all_reg;
+  assign m_flush = sweep_fence && filter_full;
+
+  // Clear valid bits at stage 2
+  wire clear_all = is_fence && p2_first_reg && (p2_flush_all_reg || (p2_sweep_reg && filter_full));
+  wire clear_splinter = is_fence && p2_first_reg && p2_splinter_reg;
+  assign valid_clear_all = clear_all;
+  assign valid_clear_splinter = clear_splinter;
+
+  // Stage-2 payload
+  always @(posedge clk) begin
+    p2_first_reg <= step_first;
+    p2_last_reg <= step_last;
+    p2_clear_set_reg <= step_clear_set;
+    p2_flush_all_reg <= step_flush_all;
+    p2_sweep_reg <= step_sweep;
+    p2_splinter_reg <= step_splinter;
+    p2_fence_type_reg <= step_type;
+    p2_addr_all_reg <= step_addr_all;
+    p2_block_first_reg <= step_block_first;
+    p2_block_last_reg <= step_block_last;
+    p2_fence_asid_reg <= step_asid;
+    p2_asid_all_reg <= step_asid_all;
+    p2_fence_vmid_reg <= step_vmid;
+    p2_vmid_all_reg <= step_vmid_all;
+  end
+
+endmodule

@@ -1,0 +1,566 @@
+// Walk context file
+
+`include "dz_defs.vh"
+
+module dz_walk_context #(
+    parameter integer MSHR_W = 4,
+    parameter integer ORDINAL_W = 5
+) (
+    input wire clk,
+    input wire rst,
+
+    // Walk start
+    input wire                  start_fire,
+    input wire [           1:0] start_index,
+    input wire [    MSHR_W-1:0] start_mshr,
+    input wire [ `DZ_VPN_W-1:0] start_vpn,
+    input wire [ `DZ_ACC_W-1:0] start_access,
+    input wire [`DZ_PRIV_W-1:0] start_priv,
+    input wire                  start_virt,
+    input wire [ `DZ_CTX_W-1:0] start_ctx,
+    input wire                  start_nofill,
+
+    // Phases
+    output reg [3:0] idle,
+    output reg [3:0] queued,
+    output reg [3:0] reading,
+    output reg [3:0] updating,
+    output reg [3:0] finished,
+
+    // Step entry and the context it reads
+    input  wire                  step_select,
+    input  wire [           1:0] step_index,
+    input  wire [           1:0] step_pick,
+    input  wire                  read_bypass,
+    output wire [           1:0] pick_event,
+    output wire [  `DZ_XLEN-1:0] pick_pte,
+    output wire                  pick_err,
+    output wire                  pick_gstage,
+    output wire [ `DZ_VPN_W-1:0] pick_vpn,
+    output wire [ `DZ_ACC_W-1:0] pick_access,
+    output wire [`DZ_PRIV_W-1:0] pick_priv,
+    output wire                  pick_virt,
+    output wire                  pick_nofill,
+    output wire [ `DZ_CTX_W-1:0] pick_snapshot,
+    output wire [           1:0] pick_s1_level,
+    output wire [  `DZ_XLEN-1:0] pick_s1_pte,
+    output wire [  `DZ_PA_W-1:0] pick_s1_addr,
+    output wire                  pick_s1_global,
+    output wire [           1:0] pick_g_level,
+    output wire [  `DZ_PA_W-1:0] pick_g_gpa,
+    output wire [           1:0] pick_g_purpose,
+    output wire [  `DZ_PA_W-1:0] pick_addr,
+
+    // Step result
+    input wire                   step_valid,
+    input wire [            1:0] step_ctx,
+    input wire                   step_marked,
+    input wire [            2:0] step_action,
+    input wire                   step_gstage,
+    input wire [   `DZ_PA_W-1:0] step_addr,
+    input wire [   `DZ_XLEN-1:0] step_compare,
+    input wire [   `DZ_XLEN-1:0] step_swap,
+    input wire [   `DZ_PA_W-1:0] step_gpa,
+    input wire [            1:0] step_purpose,
+    input wire [            1:0] step_s1_level,
+    input wire [   `DZ_XLEN-1:0] step_s1_pte,
+    input wire [   `DZ_PA_W-1:0] step_s1_addr,
+    input wire                   step_s1_global,
+    input wire [            1:0] step_g_level,
+    input wire [`DZ_FAULT_W-1:0] step_fault,
+    input wire [  `DZ_GPA_W-1:0] step_fault_gpa,
+    input wire                   step_implicit,
+    input wire                   step_fill,
+    input wire                   step_nofill,
+    input wire                   step_g_paged,
+
+    // Walk cache results
+    input wire [            1:0] start_level,
+    input wire [   `DZ_PA_W-1:0] start_addr,
+    input wire                   start_global,
+    input wire                   ntlb_use,
+    input wire [   `DZ_PA_W-1:0] ntlb_addr,
+    input wire [            1:0] g_walk_level,
+    input wire [   `DZ_PA_W-1:0] g_walk_addr,
+    input wire [  `DZ_PPN_W-1:0] final_ppn,
+    input wire [ `DZ_SIZE_W-1:0] final_size,
+    input wire [ `DZ_PBMT_W-1:0] final_pbmt,
+    input wire [ `DZ_PERM_W-1:0] final_perm,
+    input wire [`DZ_GPERM_W-1:0] final_gperm,
+    input wire                   final_global,
+    input wire [ `DZ_SIZE_W-1:0] final_s1_size,
+
+    // Reads and atomics issued
+    input  wire                read_fire,
+    input  wire [         1:0] read_index,
+    output wire [`DZ_PA_W-1:0] read_addr,
+    input  wire                atomic_fire,
+    input  wire [         1:0] atomic_index,
+    output wire [`DZ_PA_W-1:0] atomic_addr,
+    output wire [`DZ_XLEN-1:0] atomic_compare,
+    output wire [`DZ_XLEN-1:0] atomic_swap,
+
+    // Read and atomic responses
+    input  wire                    s_rdrsp_valid,
+    input  wire [`DZ_AXI_ID_W-1:0] s_rdrsp_id,
+    input  wire [    `DZ_XLEN-1:0] s_rdrsp_data,
+    input  wire                    s_rdrsp_err,
+    input  wire                    s_amorsp_valid,
+    input  wire [`DZ_AXI_ID_W-1:0] s_amorsp_id,
+    input  wire [    `DZ_XLEN-1:0] s_amorsp_data,
+    input  wire                    s_amorsp_err,
+    output wire                    atomic_lost,
+
+    // Fence marks
+    input  wire                        s_mark_valid,
+    input  wire [`DZ_FENCE_TYPE_W-1:0] s_mark_type,
+    input  wire [      `DZ_ASID_W-1:0] s_mark_asid,
+    input  wire                        s_mark_asid_all,
+    input  wire [      `DZ_VMID_W-1:0] s_mark_vmid,
+    input  wire                        s_mark_vmid_all,
+    input  wire [       ORDINAL_W-1:0] mark_count,
+    input  wire [       ORDINAL_W-1:0] settle_count,
+    output reg  [                 3:0] mark_hit,
+    output wire [                 3:0] marked,
+    output reg                         settle_blocked,
+
+    // Held completion
+    input  wire                   done_fire,
+    input  wire [            1:0] done_index,
+    output wire [     MSHR_W-1:0] done_mshr,
+    output wire [`DZ_FAULT_W-1:0] done_fault,
+    output wire [  `DZ_GPA_W-1:0] done_gpa,
+    output wire                   done_implicit,
+    output wire                   done_fill,
+    output wire [  `DZ_PPN_W-1:0] done_ppn,
+    output wire [ `DZ_SIZE_W-1:0] done_size,
+    output wire [ `DZ_PBMT_W-1:0] done_pbmt,
+    output wire                   done_global,
+    output wire [ `DZ_PERM_W-1:0] done_perm,
+    output wire [`DZ_GPERM_W-1:0] done_gperm,
+    output wire [ `DZ_SIZE_W-1:0] done_s1_size
+);
+
+  localparam integer CONTEXTS = 4;
+
+  // Context phases
+  localparam [2:0] PHASE_IDLE = 3'd0;
+  localparam [2:0] PHASE_QUEUED = 3'd1;
+  localparam [2:0] PHASE_STEP = 3'd2;
+  localparam [2:0] PHASE_READ = 3'd3;
+  localparam [2:0] PHASE_READ_WAIT = 3'd4;
+  localparam [2:0] PHASE_ATOMIC = 3'd5;
+  localparam [2:0] PHASE_ATOMIC_WAIT = 3'd6;
+  localparam [2:0] PHASE_DONE = 3'd7;
+
+  // Events, actions and G-stage purposes, shared with the walk step
+  localparam [1:0] EVENT_START = 2'd0;
+  localparam [1:0] EVENT_PTE = 2'd1;
+  localparam [1:0] EVENT_TRANSLATE = 2'd2;
+  localparam [2:0] ACTION_READ = 3'd0;
+  localparam [2:0] ACTION_ATOMIC = 3'd1;
+  localparam [2:0] ACTION_TRANSLATE = 3'd3;
+  localparam [2:0] ACTION_S1_START = 3'd4;
+  localparam [1:0] PURPOSE_PTE = 2'd0;
+  localparam [1:0] PURPOSE_UPDATE = 2'd1;
+
+  integer i;
+
+  // Context state
+  reg [2:0] phase_reg[0:CONTEXTS-1];
+  reg [2:0] phase_next[0:CONTEXTS-1];
+  reg [1:0] event_reg[0:CONTEXTS-1];
+  reg [1:0] event_next[0:CONTEXTS-1];
+  reg marked_reg[0:CONTEXTS-1];
+  reg marked_next[0:CONTEXTS-1];
+  reg [ORDINAL_W-1:0] ordinal_reg[0:CONTEXTS-1];
+  reg [ORDINAL_W-1:0] ordinal_next[0:CONTEXTS-1];
+
+  // Walk request
+  reg [MSHR_W-1:0] mshr_reg[0:CONTEXTS-1];
+  reg [MSHR_W-1:0] mshr_next[0:CONTEXTS-1];
+  reg [`DZ_VPN_W-1:0] vpn_reg[0:CONTEXTS-1];
+  reg [`DZ_VPN_W-1:0] vpn_next[0:CONTEXTS-1];
+  reg [`DZ_ACC_W-1:0] access_reg[0:CONTEXTS-1];
+  reg [`DZ_ACC_W-1:0] access_next[0:CONTEXTS-1];
+  reg [`DZ_PRIV_W-1:0] priv_reg[0:CONTEXTS-1];
+  reg [`DZ_PRIV_W-1:0] priv_next[0:CONTEXTS-1];
+  reg virt_reg[0:CONTEXTS-1];
+  reg virt_next[0:CONTEXTS-1];
+  reg nofill_reg[0:CONTEXTS-1];
+  reg nofill_next[0:CONTEXTS-1];
+  reg [`DZ_CTX_W-1:0] snapshot_reg[0:CONTEXTS-1];
+  reg [`DZ_CTX_W-1:0] snapshot_next[0:CONTEXTS-1];
+
+  // Walk position
+  reg [`DZ_XLEN-1:0] pte_reg[0:CONTEXTS-1];
+  reg [`DZ_XLEN-1:0] pte_next[0:CONTEXTS-1];
+  reg err_reg[0:CONTEXTS-1];
+  reg err_next[0:CONTEXTS-1];
+  reg gstage_reg[0:CONTEXTS-1];
+  reg gstage_next[0:CONTEXTS-1];
+  reg [1:0] s1_level_reg[0:CONTEXTS-1];
+  reg [1:0] s1_level_next[0:CONTEXTS-1];
+  reg [`DZ_XLEN-1:0] s1_pte_reg[0:CONTEXTS-1];
+  reg [`DZ_XLEN-1:0] s1_pte_next[0:CONTEXTS-1];
+  reg [`DZ_PA_W-1:0] s1_addr_reg[0:CONTEXTS-1];
+  reg [`DZ_PA_W-1:0] s1_addr_next[0:CONTEXTS-1];
+  reg s1_global_reg[0:CONTEXTS-1];
+  reg s1_global_next[0:CONTEXTS-1];
+  reg [1:0] g_level_reg[0:CONTEXTS-1];
+  reg [1:0] g_level_next[0:CONTEXTS-1];
+  reg [`DZ_PA_W-1:0] g_gpa_reg[0:CONTEXTS-1];
+  reg [`DZ_PA_W-1:0] g_gpa_next[0:CONTEXTS-1];
+  reg [1:0] g_purpose_reg[0:CONTEXTS-1];
+  reg [1:0] g_purpose_next[0:CONTEXTS-1];
+  reg [`DZ_PA_W-1:0] addr_reg[0:CONTEXTS-1];
+  reg [`DZ_PA_W-1:0] addr_next[0:CONTEXTS-1];
+  reg [`DZ_XLEN-1:0] compare_reg[0:CONTEXTS-1];
+  reg [`DZ_XLEN-1:0] compare_next[0:CONTEXTS-1];
+  reg [`DZ_XLEN-1:0] swap_reg[0:CONTEXTS-1];
+  reg [`DZ_XLEN-1:0] swap_next[0:CONTEXTS-1];
+
+  // Held completion
+  reg [`DZ_FAULT_W-1:0] fault_reg[0:CONTEXTS-1];
+  reg [`DZ_FAULT_W-1:0] fault_next[0:CONTEXTS-1];
+  reg [`DZ_GPA_W-1:0] gpa_reg[0:CONTEXTS-1];
+  reg [`DZ_GPA_W-1:0] gpa_next[0:CONTEXTS-1];
+  reg implicit_reg[0:CONTEXTS-1];
+  reg implicit_next[0:CONTEXTS-1];
+  reg fill_reg[0:CONTEXTS-1];
+  reg fill_next[0:CONTEXTS-1];
+  reg [`DZ_PPN_W-1:0] ppn_reg[0:CONTEXTS-1];
+  reg [`DZ_PPN_W-1:0] ppn_next[0:CONTEXTS-1];
+  reg [`DZ_SIZE_W-1:0] size_reg[0:CONTEXTS-1];
+  reg [`DZ_SIZE_W-1:0] size_next[0:CONTEXTS-1];
+  reg [`DZ_PBMT_W-1:0] pbmt_reg[0:CONTEXTS-1];
+  reg [`DZ_PBMT_W-1:0] pbmt_next[0:CONTEXTS-1];
+  reg global_reg[0:CONTEXTS-1];
+  reg global_next[0:CONTEXTS-1];
+  reg [`DZ_PERM_W-1:0] perm_reg[0:CONTEXTS-1];
+  reg [`DZ_PERM_W-1:0] perm_next[0:CONTEXTS-1];
+  reg [`DZ_GPERM_W-1:0] gperm_reg[0:CONTEXTS-1];
+  reg [`DZ_GPERM_W-1:0] gperm_next[0:CONTEXTS-1];
+  reg [`DZ_SIZE_W-1:0] s1_size_reg[0:CONTEXTS-1];
+  reg [`DZ_SIZE_W-1:0] s1_size_next[0:CONTEXTS-1];
+
+  // Phase flags
+  reg [CONTEXTS-1:0] atomic_busy;
+  always @* begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      idle[i] = (phase_reg[i] == PHASE_IDLE);
+      queued[i] = (phase_reg[i] == PHASE_QUEUED);
+      reading[i] = (phase_reg[i] == PHASE_READ);
+      updating[i] = (phase_reg[i] == PHASE_ATOMIC);
+      finished[i] = (phase_reg[i] == PHASE_DONE);
+      atomic_busy[i] = (phase_reg[i] == PHASE_ATOMIC) || (phase_reg[i] == PHASE_ATOMIC_WAIT);
+    end
+  end
+
+  // Read the context a step takes
+  assign pick_event = event_reg[step_pick];
+  assign pick_pte = pte_reg[step_pick];
+  assign pick_err = err_reg[step_pick];
+  assign pick_gstage = gstage_reg[step_pick];
+  assign pick_vpn = vpn_reg[step_pick];
+  assign pick_access = access_reg[step_pick];
+  assign pick_priv = priv_reg[step_pick];
+  assign pick_virt = virt_reg[step_pick];
+  assign pick_nofill = nofill_reg[step_pick];
+  assign pick_snapshot = snapshot_reg[step_pick];
+  assign pick_s1_level = s1_level_reg[step_pick];
+  assign pick_s1_pte = s1_pte_reg[step_pick];
+  assign pick_s1_addr = s1_addr_reg[step_pick];
+  assign pick_s1_global = s1_global_reg[step_pick];
+  assign pick_g_level = g_level_reg[step_pick];
+  assign pick_g_gpa = g_gpa_reg[step_pick];
+  assign pick_g_purpose = g_purpose_reg[step_pick];
+  assign pick_addr = addr_reg[step_pick];
+
+  // Read the contexts that issue
+  assign read_addr = addr_reg[read_index];
+  assign atomic_addr = addr_reg[atomic_index];
+  assign atomic_compare = compare_reg[atomic_index];
+  assign atomic_swap = swap_reg[atomic_index];
+
+  // Match fence marks per context
+  reg [`DZ_ASID_W-1:0] context_asid;
+  reg [`DZ_VMID_W-1:0] context_vmid;
+  always @* begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      context_asid = snapshot_reg[i][`DZ_CTX_SATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO];
+      context_vmid = snapshot_reg[i][`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO];
+      case (s_mark_type)
+        `DZ_FENCE_SFENCE:
+        mark_hit[i] = !virt_reg[i] && (s_mark_asid_all || (s_mark_asid == context_asid));
+        `DZ_FENCE_HVVMA: mark_hit[i] = virt_reg[i] && (s_mark_vmid == context_vmid);
+        `DZ_FENCE_HGVMA:
+        mark_hit[i] = virt_reg[i] && (s_mark_vmid_all || (s_mark_vmid == context_vmid));
+        default: mark_hit[i] = 1'b0;
+      endcase
+      mark_hit[i] = mark_hit[i] && s_mark_valid && !idle[i];
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < CONTEXTS; g = g + 1) begin : gen_marked
+      assign marked[g] = marked_reg[g];
+    end
+  endgenerate
+
+  // Read the held completion
+  assign done_mshr = mshr_reg[done_index];
+  assign done_fault = fault_reg[done_index];
+  assign done_gpa = gpa_reg[done_index];
+  assign done_implicit = implicit_reg[done_index];
+  assign done_fill = fill_reg[done_index];
+  assign done_ppn = ppn_reg[done_index];
+  assign done_size = size_reg[done_index];
+  assign done_pbmt = pbmt_reg[done_index];
+  assign done_global = global_reg[done_index];
+  assign done_perm = perm_reg[done_index];
+  assign done_gperm = gperm_reg[done_index];
+  assign done_s1_size = s1_size_reg[done_index];
+
+  // Settle fences in order once their marked atomics have returned
+  reg [ORDINAL_W-1:0] ordinal_distance;
+  always @* begin
+    settle_blocked = 1'b0;
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      ordinal_distance = settle_count - ordinal_reg[i];
+      if (marked_reg[i] && atomic_busy[i] && !ordinal_distance[ORDINAL_W-1]) settle_blocked = 1'b1;
+    end
+  end
+
+  // Record a completion in its context
+  task automatic finish;
+    input [1:0] index;
+    input [`DZ_FAULT_W-1:0] fault;
+    input fill;
+    begin
+      phase_next[index] = PHASE_DONE;
+      fault_next[index] = fault;
+      gpa_next[index] = step_fault_gpa;
+      implicit_next[index] = step_implicit;
+      fill_next[index] = fill && !step_nofill;
+      ppn_next[index] = final_ppn;
+      size_next[index] = final_size;
+      pbmt_next[index] = final_pbmt;
+      global_next[index] = final_global;
+      perm_next[index] = final_perm;
+      gperm_next[index] = final_gperm;
+      s1_size_next[index] = final_s1_size;
+    end
+  endtask
+
+  // Capture atomic outcome: a lost compare is checked again as a fresh PTE
+  assign atomic_lost = s_amorsp_valid && !s_amorsp_err && (s_amorsp_data != compare_reg[s_amorsp_id]);
+
+  // Next context state
+  always @* begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      phase_next[i] = phase_reg[i];
+      event_next[i] = event_reg[i];
+      marked_next[i] = marked_reg[i];
+      ordinal_next[i] = ordinal_reg[i];
+      mshr_next[i] = mshr_reg[i];
+      vpn_next[i] = vpn_reg[i];
+      access_next[i] = access_reg[i];
+      priv_next[i] = priv_reg[i];
+      virt_next[i] = virt_reg[i];
+      nofill_next[i] = nofill_reg[i];
+      snapshot_next[i] = snapshot_reg[i];
+      pte_next[i] = pte_reg[i];
+      err_next[i] = err_reg[i];
+      gstage_next[i] = gstage_reg[i];
+      s1_level_next[i] = s1_level_reg[i];
+      s1_pte_next[i] = s1_pte_reg[i];
+      s1_addr_next[i] = s1_addr_reg[i];
+      s1_global_next[i] = s1_global_reg[i];
+      g_level_next[i] = g_level_reg[i];
+      g_gpa_next[i] = g_gpa_reg[i];
+      g_purpose_next[i] = g_purpose_reg[i];
+      addr_next[i] = addr_reg[i];
+      compare_next[i] = compare_reg[i];
+      swap_next[i] = swap_reg[i];
+      fault_next[i] = fault_reg[i];
+      gpa_next[i] = gpa_reg[i];
+      implicit_next[i] = implicit_reg[i];
+      fill_next[i] = fill_reg[i];
+      ppn_next[i] = ppn_reg[i];
+      size_next[i] = size_reg[i];
+      pbmt_next[i] = pbmt_reg[i];
+      global_next[i] = global_reg[i];
+      perm_next[i] = perm_reg[i];
+      gperm_next[i] = gperm_reg[i];
+      s1_size_next[i] = s1_size_reg[i];
+
+      // Accept a new walk
+      if (start_fire && (start_index == i[1:0])) begin
+        phase_next[i] = PHASE_QUEUED;
+        event_next[i] = EVENT_START;
+        marked_next[i] = 1'b0;
+        mshr_next[i] = start_mshr;
+        vpn_next[i] = start_vpn;
+        access_next[i] = start_access;
+        priv_next[i] = start_priv;
+        virt_next[i] = start_virt;
+        nofill_next[i] = start_nofill;
+        snapshot_next[i] = start_ctx;
+        s1_global_next[i] = 1'b0;
+      end
+
+      // Enter step stage
+      if (step_select && (step_index == i[1:0])) phase_next[i] = PHASE_STEP;
+
+      // Apply step result
+      if (step_valid && (step_ctx == i[1:0])) begin
+        s1_level_next[i] = step_s1_level;
+        s1_pte_next[i] = step_s1_pte;
+        s1_addr_next[i] = step_s1_addr;
+        s1_global_next[i] = step_s1_global;
+        g_level_next[i] = step_g_level;
+        if (step_marked) begin
+          finish(i[1:0], step_fault, 1'b0);
+        end else begin
+          case (step_action)
+            ACTION_READ: begin
+              phase_next[i]  = PHASE_READ;
+              gstage_next[i] = step_gstage;
+              addr_next[i]   = step_addr;
+            end
+            ACTION_ATOMIC: begin
+              phase_next[i] = PHASE_ATOMIC;
+              gstage_next[i] = step_gstage;
+              addr_next[i] = step_addr;
+              compare_next[i] = step_compare;
+              swap_next[i] = step_swap;
+            end
+            ACTION_S1_START: begin
+              s1_level_next[i]  = start_level;
+              s1_addr_next[i]   = start_addr;
+              s1_global_next[i] = start_global;
+              if (step_g_paged) begin
+                phase_next[i] = PHASE_QUEUED;
+                event_next[i] = EVENT_TRANSLATE;
+                g_gpa_next[i] = start_addr;
+                g_purpose_next[i] = PURPOSE_PTE;
+              end else begin
+                phase_next[i]  = PHASE_READ;
+                gstage_next[i] = 1'b0;
+                addr_next[i]   = start_addr;
+              end
+            end
+            ACTION_TRANSLATE: begin
+              g_gpa_next[i] = step_gpa;
+              g_purpose_next[i] = step_purpose;
+              if (ntlb_use) begin
+                gstage_next[i] = 1'b0;
+                addr_next[i]   = ntlb_addr;
+                if (step_purpose == PURPOSE_PTE) begin
+                  phase_next[i] = PHASE_READ;
+                end else if (step_purpose == PURPOSE_UPDATE) begin
+                  phase_next[i] = PHASE_ATOMIC;
+                  compare_next[i] = step_compare;
+                  swap_next[i] = step_swap;
+                end else begin
+                  finish(i[1:0], `DZ_FAULT_NONE, 1'b1);
+                end
+              end else begin
+                phase_next[i] = PHASE_READ;
+                gstage_next[i] = 1'b1;
+                g_level_next[i] = g_walk_level;
+                addr_next[i] = g_walk_addr;
+              end
+            end
+            default: begin
+              finish(i[1:0], step_fault, step_fill);
+            end
+          endcase
+        end
+      end
+
+      // Issue read or atomic
+      if (read_fire && (read_index == i[1:0])) phase_next[i] = PHASE_READ_WAIT;
+      if (atomic_fire && (atomic_index == i[1:0])) phase_next[i] = PHASE_ATOMIC_WAIT;
+
+      // Capture PTE data
+      if (s_rdrsp_valid && (s_rdrsp_id == i[1:0])) begin
+        phase_next[i] = read_bypass ? PHASE_STEP : PHASE_QUEUED;
+        event_next[i] = EVENT_PTE;
+        pte_next[i]   = s_rdrsp_data;
+        err_next[i]   = s_rdrsp_err;
+      end
+      if (s_amorsp_valid && (s_amorsp_id == i[1:0])) begin
+        phase_next[i] = PHASE_QUEUED;
+        event_next[i] = EVENT_PTE;
+        pte_next[i]   = (s_amorsp_err || atomic_lost) ? s_amorsp_data : swap_reg[i];
+        err_next[i]   = s_amorsp_err;
+      end
+
+      // Record the first fence that marks the walk
+      if (mark_hit[i] && !marked_reg[i]) begin
+        marked_next[i]  = 1'b1;
+        ordinal_next[i] = mark_count;
+      end
+
+      // Release completion
+      if (done_fire && (done_index == i[1:0])) begin
+        phase_next[i]  = PHASE_IDLE;
+        marked_next[i] = 1'b0;
+      end
+    end
+  end
+
+  // Registers
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < CONTEXTS; i = i + 1) begin
+        phase_reg[i]  <= PHASE_IDLE;
+        marked_reg[i] <= 1'b0;
+      end
+    end else begin
+      for (i = 0; i < CONTEXTS; i = i + 1) begin
+        phase_reg[i]  <= phase_next[i];
+        marked_reg[i] <= marked_next[i];
+      end
+    end
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      event_reg[i] <= event_next[i];
+      ordinal_reg[i] <= ordinal_next[i];
+      mshr_reg[i] <= mshr_next[i];
+      vpn_reg[i] <= vpn_next[i];
+      access_reg[i] <= access_next[i];
+      priv_reg[i] <= priv_next[i];
+      virt_reg[i] <= virt_next[i];
+      nofill_reg[i] <= nofill_next[i];
+      snapshot_reg[i] <= snapshot_next[i];
+      pte_reg[i] <= pte_next[i];
+      err_reg[i] <= err_next[i];
+      gstage_reg[i] <= gstage_next[i];
+      s1_level_reg[i] <= s1_level_next[i];
+      s1_pte_reg[i] <= s1_pte_next[i];
+      s1_addr_reg[i] <= s1_addr_next[i];
+      s1_global_reg[i] <= s1_global_next[i];
+      g_level_reg[i] <= g_level_next[i];
+      g_gpa_reg[i] <= g_gpa_next[i];
+      g_purpose_reg[i] <= g_purpose_next[i];
+      addr_reg[i] <= addr_next[i];
+      compare_reg[i] <= compare_next[i];
+      swap_reg[i] <= swap_next[i];
+      fault_reg[i] <= fault_next[i];
+      gpa_reg[i] <= gpa_next[i];
+      implicit_reg[i] <= implicit_next[i];
+      fill_reg[i] <= fill_next[i];
+      ppn_reg[i] <= ppn_next[i];
+      size_reg[i] <= size_next[i];
+      pbmt_reg[i] <= pbmt_next[i];
+      global_reg[i] <= global_next[i];
+      perm_reg[i] <= perm_next[i];
+      gperm_reg[i] <= gperm_next[i];
+      s1_size_reg[i] <= s1_size_next[i];
+    end
+  end
+
+endmodule
