@@ -374,7 +374,7 @@ covers. It prints one line per run and closes with ``formal: N passed, M failed`
 undecided or timed-out run counts as failed. ``make formal-mutants`` applies each deliberate bug of
 ``dv/formal/mutants.txt`` to a copy of ``rtl/`` and passes only when the proof named in its row fails.
 
-Each proof takes the L1 TLB at two entries, a two-bit tag, one slice and its four miss slots, in the
+Each proof takes the L1 TLB at two entries, one slice and its four miss slots, in the
 harness ``dv/formal/l1_tlb/dz_l1_tlb_fv.sv``. The harness drives every input of the unit freely
 within the assumptions below. The slice side is an unconstrained responder that obeys the
 return-bus rules, and the fence side sends any legal phase-2 descriptor in any cycle.
@@ -396,7 +396,7 @@ return-bus rules, and the fence side sends any legal phase-2 descriptor in any c
      - passes
    * - ``a_response_has_request``: every response answers an accepted request that has no answer
        yet, so no request is answered twice
-     - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
+     - ``dz_l1_tlb``, 2 entries, 1 slice, 3-bit tag
      - abc bmc3
      - 12 cycles, bounded
      - passes
@@ -478,9 +478,9 @@ reachable. Each must be reached for its run to pass.
      - bound
      - the watched request misses and is answered from its slot
 
-``c_hold_full`` was not reached within the cover depth of 12 cycles, so the cover run of the
-response proof fails until that depth is raised. Every other cover was reached, at step 10 or
-earlier.
+The response proof uses a three-bit tag. With two bits only four requests can be open, so a fifth
+miss can never wait in the holding register and ``c_hold_full`` is unreachable. Every cover is
+reached, at step 10 or earlier.
 
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
 the bound proof never sees all four slots busy or a request waiting in the holding register. A run

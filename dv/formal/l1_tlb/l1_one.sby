@@ -17,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . dz_l1_array.v dz_l1_tlb.v dz_l1_tlb_fv.sv --top dz_l1_tlb_fv -G CHECK=1
+read_slang -D FORMAL -I . dz_l1_array.v dz_l1_tlb.v dz_l1_tlb_fv.sv --top dz_l1_tlb_fv -G CHECK=1 -G TAG_W=3
 prep -top dz_l1_tlb_fv
 memory_map
 opt -fast
