@@ -153,3 +153,17 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
      - Medium
      - None needed: the guard bounds the marks. The run confirms it.
      - ``make model`` ``no_starvation_guard``, ``top_review_e``, ``top_model_starve``
+   * - Broadcast tree: the hubs register each L1's starvation flag, so the sequencer sees it one
+       cycle late and can accept one more fence, which marks the slot once more.
+     - Low
+     - None needed beyond the stated bound: every fence accepted in that cycle is one of the at most
+       ``NUM_CORES`` fences held, so a slot is still marked at most the limit plus ``NUM_CORES``
+       times. The protocol models do not contain the hubs and were not rerun.
+     - ``unit_shootdown_seed1`` (no accept in the cycle after a raised flag), ``top_model_starve``
+   * - Broadcast tree: children of one hub acknowledge the same descriptor in different cycles, so
+       a hub that ORed the pulses would pass up an acknowledgement before its slowest child.
+     - High
+     - Each hub counts every child's pulses and passes one up only when every child has
+       acknowledged the next descriptor.
+     - ``unit_shootdown_seed1`` (children acknowledging at 4%), bound hub checker
+       (``count_never_underflows``)
