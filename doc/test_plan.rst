@@ -507,9 +507,10 @@ finish within 15 minutes on the development machine.
      - ``a_response_in_bound``
      - fails at step 20
 
-Each property also runs as concurrent SVA in simulation, in the checker
-``dv/checkers/dz_l1_tlb_prop_chk.sv``, which is bound into every L1 TLB of the unit testbench and
-of the top-level testbench. There the fence property keeps every translation returned by a slice
+Each property is also written as concurrent SVA for simulation, in the checker
+``dv/checkers/dz_l1_tlb_prop_chk.sv``. It is not yet bound into any testbench, because at the top
+level its fence property fires at the first fence of ``top_basic`` and that alarm has not been
+analyzed. In simulation the fence property keeps every translation returned by a slice
 with the cycle of the first covering fence after its miss was sent, and fails a response whose every
 candidate translation was removed by a fence acknowledged before it. The bound property uses
 ``RET_BOUND`` 16 and ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer

@@ -35,7 +35,7 @@ across the cluster in bounded time.
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
 | walkers | four per slice on one datapath, Sv39, Sv48, Sv39x4 and Sv48x4 with the full nested walk, Svnapot, Svpbmt, Svadu by AtomicCompare with retry |
 | walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB |
-| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, as an ordered descriptor stream in three phases with drain, A/D settle and a starvation guard |
+| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, as an ordered descriptor stream in three phases with drain, A/D settle and a starvation guard, broadcast over a registered hub tree that counts acknowledgements (two cores or two slices per hub by default) |
 | sweeps | per-slice set sweeps with a four-entry pending-invalidation filter |
 | control | per-core context registers with ASID domains, APB4 registers, counters, parity log, register header in sw/ |
 | build options | `HYP_EN`, `SVADU_EN`, `SVNAPOT_EN` and `PARITY_EN`, each removable |
@@ -48,6 +48,7 @@ across the cluster in bounded time.
 | doc/architecture.rst | units, pipelines and budgets |
 | doc/design_review.rst | failing cases found in the plan, their fixes and the tests that cover them |
 | doc/protocol_models.rst | the Rumur models of the fence, fill and drain protocol |
+| doc/test_plan.rst | directed, random and measurement tests, cover points and formal properties |
 | sw/dz_tlb_regs.h | register header for software |
 
 ## Layout
@@ -55,14 +56,15 @@ across the cluster in bounded time.
 | folder | content |
 | --- | --- |
 | rtl/ | Verilog-2005 RTL, one module per file, and the file lists (rtl/dz_top.f, rtl/builds/*.f) |
-| dv/ | bound checkers, unit testbenches, reference model, BFMs, top-level testbench, test inputs |
+| dv/ | bound checkers, unit testbenches, reference model, BFMs, top-level testbench, cover modules, formal harnesses, gate-level testbench, test inputs |
 | model/ | Rumur protocol models |
 | syn/ | synthesis and layout configuration for ASAP7 |
-| scripts/ | test runner scripts |
+| scripts/ | build, test, coverage, mutant and flow-report scripts |
 
 ## Using it
 
-You need Verilator 5.052, slang and Yosys with `read_slang` on your PATH.
+You need Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on your PATH. The test
+scripts use ccache when it is installed.
 
 | command | what it does |
 | --- | --- |
@@ -70,9 +72,14 @@ You need Verilator 5.052, slang and Yosys with `read_slang` on your PATH.
 | `make test` | every unit and top-level test; ends with `test: N passed, M failed` |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table against the unit tests that passed in the last `make test` |
+| `make formal` | the SymbiYosys proofs and their reachability covers; `make formal-mutants` checks that each proof fails on its deliberate bug |
+| `make coverage` | line, branch and cover-point coverage of rtl/ over the CI tests against dv/cover/goals.txt (not part of CI) |
+| `make regress` | the seeds of dv/tb/regress.txt (not part of CI) |
 | `make isa` | the reference model against Spike (needs gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package spike) |
 | `make model` | the Rumur protocol models (needs the Debian package rumur; not part of CI) |
 | `make synth`, `make pnr` | the ASAP7 flow on the full block and on the reduced two-core, two-slice build of rtl/builds/pnr.f (not part of CI) |
+| `make -C syn synth-pnr`, `make -C syn pnr-unit UNIT=... PARAMS=...` | synthesis and pre-placement timing of the reduced build, and layout of one unit from the same configuration and SDC (not part of CI) |
+| `make gate` | gate-level runs of the synthesized reduced build: a reset from unknown state in Icarus and the `basic` test in Verilator (not part of CI) |
 
 `make test FILTER=regex` runs the matching tests only. Top-level tests run at eight cores and four
 slices (`default`), at one core and one slice (`c1s1`), and with each build option removed at two
@@ -90,6 +97,20 @@ in its window, exactly one response per request, and the fence contract. Bound c
 carry the concurrent assertions of every unit and are bound in every simulation. Top-level tests run
 at eight cores and four slices, at one core and one slice, and with each build option removed at two
 cores and two slices.
+
+The random test draws requests over seven address spaces (Sv48, Sv39, global pages, Sv48 over
+Sv48x4, Sv39 over Sv39x4, G-stage only and VS-stage only) with every page size in both stages, more
+4 KiB pages than the L2 holds, AXI errors on VS-stage and G-stage PTE reads, PTE edits racing
+AtomicCompares, APB traffic, fences and resets in mid-traffic. CI runs ten seeds at eight cores and
+four slices and two on each other configuration; `make regress` runs 50 more at the default build and
+ten on each other. doc/test_plan.rst lists every test and its knobs.
+
+`make formal` runs three bounded SymbiYosys proofs on the L1 TLB at small sizes: no response
+carries a translation covered by an acknowledged fence, including one returned by a walk in flight;
+every response answers exactly one open request; and a request is answered within a stated bound
+when the slice answers within its own. Each has reachability covers, a deliberate bug that makes it
+fail (`make formal-mutants`). Their concurrent SVA twins (dv/checkers/dz_l1_tlb_prop_chk.sv) are
+not yet bound in simulation, as the known issues say.
 
 The reference model is cross-checked against Spike on 324 single-stage and two-stage cases by
 `make isa` (dv/isa/). Spike comes from the PyPI package `spike`, which ships a simulator binary,
@@ -124,10 +145,15 @@ make target that measured it.
 
 | issue | reason |
 | --- | --- |
-| `make synth` (full block) and `make pnr` (reduced build) have not been run | one slice alone takes 22 to 46 minutes to synthesize on the development machine; only `make -C syn synth-slice` and unit synthesis have run |
-| timing of the L1 lookup, the walker's same-cycle PTE step and the slice's stage 2 after placement is not shown | only pre-placement timing of one slice exists; the slice's worst path runs from the superpage compare to the MSHR state |
-| the synthesized netlist has not passed a top-level test or an Icarus run from X | it needs `make synth` first |
-| `make coverage` and `make formal` do not exist yet | the coverage goals, cover points and SymbiYosys proofs are not built |
-| the L2 splinter clear (an address HFENCE.VVMA clearing splintered ways) has no test | the L1 part is tested by `unit_l1_tlb` (`splinter`) |
-| the four protocol-model counterexamples are tested in the slice testbench, not by directed top-level tests | `unit_l2_slice` runs `marked_replay`, `epoch_refill` and `sweep_race`, and `unit_mem_port` the atomic response order |
-| CI takes longer than the ten minutes aimed at (1,625 s for `bash .ci/run` on an eight-core machine) | the C++ compile of each top-level testbench configuration takes about five minutes, and configurations are built one after another |
+| under the live fence load (16 ports missing on cold host and guest pages, memory latency 50 to 70 cycles) requests go unanswered for more than 20,000 cycles before any fence is issued, so `top_perf_fence_burst`, `top_perf_fence_serial` and `top_perf_fence_b2b` fail and give no figures | a hang or starvation under cold-page load, not yet isolated; the fence rows above come from `top_perf_fence`, whose fences match no live state |
+| the L1 property checker (dv/checkers/dz_l1_tlb_prop_chk.sv), the simulation twin of the formal properties, is not bound in simulation | bound at the top level it fires `a_no_stale_after_fence` at the first fence of `top_basic`; the alarm has not been analyzed |
+| the formal proofs are bounded (12 cycles for the fence and response properties, 24 for the response bound) and cover the L1 TLB only | abc pdr did not close in ten minutes and deeper runs did not finish; a slice fence property and a top-level response bound are not built |
+| `make coverage` has not been run over the CI tests, and it is not part of CI | the line, branch and cover-point figures are not known |
+| `make synth` of the full block has not finished | with the unit hierarchy kept and identical units merged, mapping had reached the walk caches after an hour; no per-unit cell counts or timing of the full block exist |
+| the reduced two-core, two-slice build is 261,801 cells (`make -C syn synth-pnr`), far more than routes on the development machine, so `make pnr` has not been run | layout has to go unit by unit or at smaller sizes |
+| the reduced build misses the 300 ps pre-placement setup margin at the slow corner, worst -132.9 ps, and the fast corner shows -1.7 ps of hold to a RAM data pin (`make -C syn synth-pnr`) | the path runs from the L2 stage-2 set index through the 256-way valid-bit select, the tag compare, the filter check and the permission check to MSHR allocation; reading the set's valid bits in stage 1 or registering the stage-2 outcome before the MSHR decision would cut it |
+| the placed 48-entry DTLB has +146.2 ps setup slack at the slow corner after detailed placement but has not been routed (`make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"`) | clock-tree hold repair found 2,947 violations (worst -323 ps) because the 20 ps minimum input delay meets a clock that arrives about 300 ps late, and the run was stopped; the SDC does not yet model the clock latency at the ports |
+| the L1 lookup is deeper than one compare level, one one-hot select and the permission check | the PPN is masked by the selected size after the select, the ASID and stage-1-Bare inputs pass a mux on V before the compare, and the OR of all hits feeds the slot state in the same cycle |
+| the gate-level `basic` test on the synthesized netlist has not completed | its Verilator build did not finish; the Icarus run from X passes (`make gate`, every control output known after reset) |
+| the context snapshot is stored in full (203 bits) in every L1 miss slot, ingress entry, MSHR and walk context | narrowing it to the fields a walk reads (134 bits, about 21,000 flops fewer at default sizes) is not done |
+| the protocol models do not contain the broadcast tree's hubs or the one-cycle delay of the starvation flag, and were not rerun after the tree was added | doc/protocol_models.rst gives the argument why their results still hold |
