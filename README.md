@@ -126,8 +126,8 @@ runs the test named in its row. A build error or a wall-clock time-out does not 
 
 ## Measured results
 
-Figures from the default build (eight cores, four slices) in simulation, seed 1. Each row names the
-make target that measured it.
+Simulation figures come from the default build (eight cores, four slices), seed 1, and layout
+figures from the ASAP7 flow. Each row names the make target that measured it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -137,16 +137,23 @@ make target that measured it.
 | L2 hit, unloaded | at most 8 cycles | 7 cycles | `make test FILTER=top_perf_l2` |
 | L2 hit, 16 ports missing once per 20 cycles, 99th percentile | at most 14 cycles | 8 cycles | `make test FILTER=top_perf_l2_load` |
 | walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles | `make test FILTER=top_perf_walk` |
-| single-address fence, eight cores at once under load, beyond drain | at most 32 cycles | 21 cycles | `make test FILTER=top_perf_fence` |
-| ASID-wide and VMID-wide fence, same conditions, beyond drain | at most 300 cycles | 21 cycles | `make test FILTER=top_perf_fence` |
+| single-address fence, eight cores at once under L2-hit load, beyond drain, fences matching no live state | at most 32 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
+| ASID-wide and VMID-wide fence, same conditions, beyond drain | at most 300 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
+| back-to-back ASID-wide fences from every core under the live cold-page load, beyond drain, maximum | at most 300 cycles | 13,758 cycles (missed) | `make test FILTER=top_perf_fence_b2b` |
 | one full-size slice, pre-placement, ASAP7 slow corner at 450 MHz | no negative slack | +148 ps worst setup slack | `make -C syn synth-slice` (hierarchical) |
+| 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +635.7 / +1096.5 ps, hold +28.5 / +15.6 ps, 57,513 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
+| 48-entry DTLB after detailed placement, slow corner | no negative slack | setup +146.2 ps, hold +29.5 ps (fast corner) | same run, stopped in clock-tree hold repair |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup -132.9 / +809.0 ps, hold +25.5 / -1.7 ps, 261,801 cells and 8 macros (missed) | `make -C syn synth-pnr` |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| under the live fence load (16 ports missing on cold host and guest pages, memory latency 50 to 70 cycles) requests go unanswered for more than 20,000 cycles before any fence is issued, so `top_perf_fence_burst`, `top_perf_fence_serial` and `top_perf_fence_b2b` fail and give no figures | a hang or starvation under cold-page load, not yet isolated; the fence rows above come from `top_perf_fence`, whose fences match no live state |
-| the L1 property checker (dv/checkers/dz_l1_tlb_prop_chk.sv), the simulation twin of the formal properties, is not bound in simulation | bound at the top level it fires `a_no_stale_after_fence` at the first fence of `top_basic`; the alarm has not been analyzed |
+| under the live fence load (16 ports missing every 20 cycles on cold host and guest pages, memory latency 50 to 70 cycles) requests wait more than 20,000 cycles; `top_perf_fence_burst` and `top_perf_fence_serial` end at the cycle watchdog with 1,024 requests open and give no figures, and `top_perf_fence_b2b` answers every request but measures back-to-back ASID-wide fences at up to 13,758 cycles beyond drain | by reasoning the offered walk load (0.8 misses per cycle, each several PTE reads of 50 to 70 cycles) exceeds what 16 walkers serve, so queues grow without bound; a deadlock has not been ruled out, and a live load that mostly hits the L2 is still to be measured |
+| `top_perf_fence_b2b_c1s1` measures back-to-back ASID-wide fences at up to 1,082 cycles beyond drain at one core and one slice | not analyzed |
+| `top_fence_leaf_race` stops at the cycle watchdog after its first variant with nothing outstanding | the test waits on a condition it never sees; not analyzed, so the fence between a walk's last PTE read and its fill is tested at the top level only by `top_fence_race` and in the slice testbench |
+| `top_random_9` (three resets) fails the random test's check that every page size was seen | the stimulus spread falls short after the resets; the scoreboard passes every response |
+| the L1 property checker (dv/checkers/dz_l1_tlb_prop_chk.sv), the simulation twin of the formal properties, is not bound in simulation | bound at the top level it fires `a_no_stale_after_fence` at the first fence of `top_basic`, while the scoreboard passes that test; the alarm has not been analyzed |
 | the formal proofs are bounded (12 cycles for the fence and response properties, 24 for the response bound) and cover the L1 TLB only | abc pdr did not close in ten minutes and deeper runs did not finish; a slice fence property and a top-level response bound are not built |
 | `make coverage` has not been run over the CI tests, and it is not part of CI | the line, branch and cover-point figures are not known |
 | `make synth` of the full block has not finished | with the unit hierarchy kept and identical units merged, mapping had reached the walk caches after an hour; no per-unit cell counts or timing of the full block exist |
