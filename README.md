@@ -164,3 +164,4 @@ figures from the ASAP7 flow. Each row names the make target that measured it.
 | the gate-level `basic` test on the synthesized netlist has not completed | its Verilator build did not finish; the Icarus run from X passes (`make gate`, every control output known after reset) |
 | the context snapshot is stored in full (203 bits) in every L1 miss slot, ingress entry, MSHR and walk context | narrowing it to the fields a walk reads (134 bits, about 21,000 flops fewer at default sizes) is not done |
 | the protocol models do not contain the broadcast tree's hubs or the one-cycle delay of the starvation flag, and were not rerun after the tree was added | doc/protocol_models.rst gives the argument why their results still hold |
+| `bash .ci/run` has not been timed end to end on an idle machine, and not on two cores | in separate runs on eight cores its stages took 42 s (lint), 100 s (elab), about 19 minutes (test, 17 of them building), 293 s (mutants), under a minute (formal) and 75 s (isa) |
