@@ -92,9 +92,67 @@ answers and fills at most one of them per cycle. A fill first invalidates every 
 overlaps the new page in the same address space, so no lookup can hit two entries. Victims are chosen
 invalid first, then not recently used.
 
-A slot compares its satp, vsatp and hgatp snapshot with the core's current context each time it sends
-its miss. If they differ, it sends the miss with the nofill flag, and the whole path answers from a
-private walk that fills nothing.
+The snapshot holds only the fields that the miss's translation reads, and the L1 builds it from the
+core's context when it accepts the request. The stage-1 fields come from satp at V=0 and from vsatp at
+V=1. The G-stage fields come from hgatp at V=1 and are zero at V=0. The status bits are folded by V the
+way the walk reads them, so the stage-1 MXR bit is the OR of vsstatus.MXR and sstatus.MXR at V=1. The
+layout is defined once in ``rtl/include/dz_defs.vh`` as the ``DZ_SNAP_`` fields, and the same 134 bits
+travel through the request network, the MSHRs and the walk contexts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Source at V=0
+     - Source at V=1
+   * - ``S1_ATP``
+     - 64
+     - satp (mode, ASID, root PPN)
+     - vsatp (mode, ASID, root PPN)
+   * - ``G_ROOT``
+     - 42
+     - zero
+     - hgatp PPN[43:2], the 16 KiB-aligned root
+   * - ``G_VMID``
+     - 14
+     - zero
+     - hgatp VMID
+   * - ``G_MODE``
+     - 4
+     - zero
+     - hgatp MODE
+   * - ``S1_SUM``
+     - 1
+     - sstatus.SUM
+     - vsstatus.SUM
+   * - ``S1_MXR``
+     - 1
+     - sstatus.MXR
+     - vsstatus.MXR or sstatus.MXR
+   * - ``G_MXR``
+     - 1
+     - zero
+     - sstatus.MXR
+   * - ``S1_ADUE``, ``S1_PBMTE``
+     - 2
+     - menvcfg.ADUE, menvcfg.PBMTE
+     - henvcfg.ADUE, henvcfg.PBMTE
+   * - ``G_ADUE``, ``G_PBMTE``
+     - 2
+     - zero
+     - menvcfg.ADUE, menvcfg.PBMTE
+   * - ``DOMAIN``
+     - 3
+     - ASID domain of the core
+     - ASID domain of the core
+
+A slot compares the address-translation fields of its snapshot (``S1_ATP``, ``G_ROOT``, ``G_VMID``
+and ``G_MODE``) with the same fields built from the core's current context for the slot's V, each time
+it sends its miss. If they differ, it sends the miss with the nofill flag, and the whole path answers
+from a private walk that fills nothing. A change to an address-translation register that the miss does
+not use (vsatp or hgatp for a V=0 miss, satp for a V=1 miss) leaves the miss free to fill, since no
+field that tags or walks its translation has changed.
 
 A fence descriptor is applied in one cycle by match on address, ASID, VMID and V as its type requires.
 An address-specific HFENCE.VVMA compares V=1 entries at their VS-stage leaf size, because a guest may

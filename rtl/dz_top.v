@@ -157,7 +157,7 @@ module dz_top #(
   wire [   NUM_PORTS*`DZ_ACC_W-1:0]  miss_access;
   wire [  NUM_PORTS*`DZ_PRIV_W-1:0]  miss_priv;
   wire [              NUM_PORTS-1:0] miss_virt;
-  wire [   NUM_PORTS*`DZ_CTX_W-1:0]  miss_ctx;
+  wire [   NUM_PORTS*`DZ_SNAP_W-1:0]  miss_ctx;
   wire [              NUM_PORTS-1:0] miss_nofill;
   wire [NUM_PORTS*`DZ_EPOCH_W-1:0] miss_epoch;
   wire [           NUM_PORTS*S-1:0]  miss_credit;
@@ -172,7 +172,7 @@ module dz_top #(
   wire [ S*`DZ_ACC_W-1:0] req_access;
   wire [S*`DZ_PRIV_W-1:0] req_priv;
   wire [           S-1:0] req_virt;
-  wire [ S*`DZ_CTX_W-1:0] req_ctx;
+  wire [ S*`DZ_SNAP_W-1:0] req_ctx;
   wire [           S-1:0] req_nofill;
   wire [        S*`DZ_EPOCH_W-1:0] req_epoch;
   wire [           S-1:0] release_valid;
@@ -274,7 +274,7 @@ module dz_top #(
           .m_miss_access(miss_access[2*core*`DZ_ACC_W+:`DZ_ACC_W]),
           .m_miss_priv(miss_priv[2*core*`DZ_PRIV_W+:`DZ_PRIV_W]),
           .m_miss_virt(miss_virt[2*core]),
-          .m_miss_ctx(miss_ctx[2*core*`DZ_CTX_W+:`DZ_CTX_W]),
+          .m_miss_ctx(miss_ctx[2*core*`DZ_SNAP_W+:`DZ_SNAP_W]),
           .m_miss_nofill(miss_nofill[2*core]),
           .m_miss_epoch(miss_epoch[2*core*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
           .m_miss_credit(miss_credit[2*core*S+:S]),
@@ -338,7 +338,7 @@ module dz_top #(
           .m_miss_access(miss_access[(2*core+1)*`DZ_ACC_W+:`DZ_ACC_W]),
           .m_miss_priv(miss_priv[(2*core+1)*`DZ_PRIV_W+:`DZ_PRIV_W]),
           .m_miss_virt(miss_virt[2*core+1]),
-          .m_miss_ctx(miss_ctx[(2*core+1)*`DZ_CTX_W+:`DZ_CTX_W]),
+          .m_miss_ctx(miss_ctx[(2*core+1)*`DZ_SNAP_W+:`DZ_SNAP_W]),
           .m_miss_nofill(miss_nofill[2*core+1]),
           .m_miss_epoch(miss_epoch[(2*core+1)*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
           .m_miss_credit(miss_credit[(2*core+1)*S+:S]),
@@ -442,7 +442,7 @@ module dz_top #(
           .s_req_access(req_access[slice*`DZ_ACC_W+:`DZ_ACC_W]),
           .s_req_priv(req_priv[slice*`DZ_PRIV_W+:`DZ_PRIV_W]),
           .s_req_virt(req_virt[slice]),
-          .s_req_ctx(req_ctx[slice*`DZ_CTX_W+:`DZ_CTX_W]),
+          .s_req_ctx(req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W]),
           .s_req_nofill(req_nofill[slice]),
           .s_req_epoch(req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
           .s_release_valid(release_valid[slice]),

@@ -43,7 +43,7 @@ module dz_l1_tlb #(
     output wire [  `DZ_ACC_W-1:0] m_miss_access,
     output wire [ `DZ_PRIV_W-1:0] m_miss_priv,
     output wire                   m_miss_virt,
-    output wire [  `DZ_CTX_W-1:0] m_miss_ctx,
+    output wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
     output wire                   m_miss_nofill,
     output wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
     input  wire [ NUM_SLICES-1:0] m_miss_credit,
@@ -84,8 +84,8 @@ module dz_l1_tlb #(
   localparam integer NUM_SLOTS = 1 << `DZ_SLOT_W;
   localparam integer COUNT_W = $clog2(STARVE_LIMIT + 1);
   localparam integer VA_KEEP_W = `DZ_GPA_W;
-  localparam integer ATP_W = 3 * `DZ_XLEN;
   localparam integer SLICE_CODES = 1 << `DZ_SLICE_W;
+  localparam integer SNAP_G_W = `DZ_SNAP_G_MODE_HI - `DZ_SNAP_G_ROOT_LO + 1;
 
   // Slot states
   localparam [1:0] SLOT_FREE = 2'd0;
@@ -93,10 +93,10 @@ module dz_l1_tlb #(
   localparam [1:0] SLOT_SENT = 2'd2;
   localparam [1:0] SLOT_RETURNED = 2'd3;
 
-  // Miss request word: {va[49:0], access, priv, virt, tag, ctx, slice}
+  // Miss request word: {va[49:0], access, priv, virt, tag, snapshot, slice}
   localparam integer REQ_SLICE_LO = 0;
-  localparam integer REQ_CTX_LO = REQ_SLICE_LO + `DZ_SLICE_W;
-  localparam integer REQ_TAG_LO = REQ_CTX_LO + `DZ_CTX_W;
+  localparam integer REQ_SNAP_LO = REQ_SLICE_LO + `DZ_SLICE_W;
+  localparam integer REQ_TAG_LO = REQ_SNAP_LO + `DZ_SNAP_W;
   localparam integer REQ_VIRT = REQ_TAG_LO + TAG_W;
   localparam integer REQ_PRIV_LO = REQ_VIRT + 1;
   localparam integer REQ_ACCESS_LO = REQ_PRIV_LO + `DZ_PRIV_W;
@@ -138,6 +138,8 @@ module dz_l1_tlb #(
   wire [ `DZ_ASID_W-1:0] satp_asid;
   wire [ `DZ_ASID_W-1:0] vsatp_asid;
   wire [ `DZ_VMID_W-1:0] hgatp_vmid;
+  wire [ `DZ_SNAP_W-1:0] snapshot_v0;
+  wire [ `DZ_SNAP_W-1:0] snapshot_v1;
   wire                   satp_supported;
   wire                   vsatp_supported;
   wire                   hgatp_supported;
@@ -155,6 +157,7 @@ module dz_l1_tlb #(
   wire                   req_gpa_bad;
   wire                   req_pa_bad;
   wire                   req_s1bare;
+  wire [ `DZ_SNAP_W-1:0] req_snapshot;
   wire [      REQ_W-1:0] req_word;
   reg                    local_answer;
   reg  [`DZ_FAULT_W-1:0] local_fault;
@@ -245,7 +248,7 @@ module dz_l1_tlb #(
   reg  [  `DZ_ACC_W-1:0] miss_access_reg;
   reg  [ `DZ_PRIV_W-1:0] miss_priv_reg;
   reg                    miss_virt_reg;
-  reg  [  `DZ_CTX_W-1:0] miss_ctx_reg;
+  reg  [ `DZ_SNAP_W-1:0] miss_ctx_reg;
   reg                    miss_nofill_reg;
   reg  [`DZ_EPOCH_W-1:0] miss_epoch_reg;
 
@@ -267,6 +270,41 @@ module dz_l1_tlb #(
   assign satp_asid = ctx[`DZ_CTX_SATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO];
   assign vsatp_asid = ctx[`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_LO];
   assign hgatp_vmid = ctx[`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO];
+
+  // Build the snapshot a miss carries at V=0
+  assign snapshot_v0[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO] = ctx[`DZ_CTX_SATP_HI:`DZ_CTX_SATP_LO];
+  assign snapshot_v0[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_ROOT_LO] = {SNAP_G_W{1'b0}};
+  assign snapshot_v0[`DZ_SNAP_S1_SUM] = ctx[`DZ_CTX_SUM];
+  assign snapshot_v0[`DZ_SNAP_S1_MXR] = ctx[`DZ_CTX_MXR];
+  assign snapshot_v0[`DZ_SNAP_G_MXR] = 1'b0;
+  assign snapshot_v0[`DZ_SNAP_S1_ADUE] = ctx[`DZ_CTX_MADUE];
+  assign snapshot_v0[`DZ_SNAP_S1_PBMTE] = ctx[`DZ_CTX_MPBMTE];
+  assign snapshot_v0[`DZ_SNAP_G_ADUE] = 1'b0;
+  assign snapshot_v0[`DZ_SNAP_G_PBMTE] = 1'b0;
+  assign snapshot_v0[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO] = ctx[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO];
+
+  // Drop reserved hgatp bits and the two low root bits, zero for a 16 KiB-aligned root
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_hgatp = ^{
+    ctx[`DZ_CTX_HGATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI+1],
+    ctx[`DZ_CTX_HGATP_LO+`DZ_ATP_PPN_LO+1:`DZ_CTX_HGATP_LO+`DZ_ATP_PPN_LO]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Build the snapshot a miss carries at V=1
+  assign snapshot_v1[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO] = ctx[`DZ_CTX_VSATP_HI:`DZ_CTX_VSATP_LO];
+  assign snapshot_v1[`DZ_SNAP_G_ROOT_HI:`DZ_SNAP_G_ROOT_LO] =
+      ctx[`DZ_CTX_HGATP_LO+`DZ_ATP_PPN_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_PPN_LO+2];
+  assign snapshot_v1[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO] = hgatp_vmid;
+  assign snapshot_v1[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO] = hgatp_mode;
+  assign snapshot_v1[`DZ_SNAP_S1_SUM] = ctx[`DZ_CTX_VSUM];
+  assign snapshot_v1[`DZ_SNAP_S1_MXR] = ctx[`DZ_CTX_VMXR] || ctx[`DZ_CTX_MXR];
+  assign snapshot_v1[`DZ_SNAP_G_MXR] = ctx[`DZ_CTX_MXR];
+  assign snapshot_v1[`DZ_SNAP_S1_ADUE] = ctx[`DZ_CTX_HADUE];
+  assign snapshot_v1[`DZ_SNAP_S1_PBMTE] = ctx[`DZ_CTX_HPBMTE];
+  assign snapshot_v1[`DZ_SNAP_G_ADUE] = ctx[`DZ_CTX_MADUE];
+  assign snapshot_v1[`DZ_SNAP_G_PBMTE] = ctx[`DZ_CTX_MPBMTE];
+  assign snapshot_v1[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO] = ctx[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO];
 
   // Classify the request
   assign req_accept = s_req_valid && s_req_ready;
@@ -316,8 +354,15 @@ module dz_l1_tlb #(
 
   assign req_lookup = req_accept && !local_answer;
   assign req_miss = req_lookup && !lookup_hit;
+  assign req_snapshot = s_req_virt ? snapshot_v1 : snapshot_v0;
   assign req_word = {
-    s_req_va[VA_KEEP_W-1:0], s_req_access, s_req_priv, s_req_virt, s_req_tag, ctx, req_slice
+    s_req_va[VA_KEEP_W-1:0],
+    s_req_access,
+    s_req_priv,
+    s_req_virt,
+    s_req_tag,
+    req_snapshot,
+    req_slice
   };
 
   // Entry array
@@ -413,7 +458,8 @@ module dz_l1_tlb #(
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
       slot_free[k] = slot_state_reg[k] == SLOT_FREE;
       slot_returned[k] = slot_state_reg[k] == SLOT_RETURNED;
-      slot_stale[k] = slot_req_reg[k][REQ_CTX_LO+:ATP_W] != ctx[ATP_W-1:0];
+      slot_stale[k] = slot_req_reg[k][REQ_SNAP_LO+:`DZ_SNAP_ATP_W] !=
+          (slot_req_reg[k][REQ_VIRT] ? snapshot_v1[`DZ_SNAP_ATP_W-1:0] : snapshot_v0[`DZ_SNAP_ATP_W-1:0]);
     end
   end
 
@@ -491,12 +537,10 @@ module dz_l1_tlb #(
   assign answer_req = slot_req_reg[answer_slot];
   assign answer_ret = slot_ret_reg[answer_slot];
   assign answer_virt = answer_req[REQ_VIRT];
-  assign answer_asid = answer_virt ?
-      answer_req[REQ_CTX_LO+`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W] :
-      answer_req[REQ_CTX_LO+`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
-  assign answer_vmid = answer_req[REQ_CTX_LO+`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO+:`DZ_VMID_W];
+  assign answer_asid = answer_req[REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+  assign answer_vmid = answer_req[REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
   assign answer_s1bare = answer_virt &&
-      (answer_req[REQ_CTX_LO+`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
+      (answer_req[REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
   assign answer_fault = answer_ret[RET_FAULT_LO+:`DZ_FAULT_W];
   assign answer_ok = answer_fault == `DZ_FAULT_NONE;
   assign answer_gpa = answer_ret[RET_IMPLICIT] ? answer_ret[RET_GPA_LO+:`DZ_GPA_W] : {
@@ -642,7 +686,7 @@ module dz_l1_tlb #(
       miss_access_reg <= slot_req_reg[send_slot][REQ_ACCESS_LO+:`DZ_ACC_W];
       miss_priv_reg   <= slot_req_reg[send_slot][REQ_PRIV_LO+:`DZ_PRIV_W];
       miss_virt_reg   <= slot_req_reg[send_slot][REQ_VIRT];
-      miss_ctx_reg    <= slot_req_reg[send_slot][REQ_CTX_LO+:`DZ_CTX_W];
+      miss_ctx_reg    <= slot_req_reg[send_slot][REQ_SNAP_LO+:`DZ_SNAP_W];
       miss_nofill_reg <= slot_stale[send_slot];
       miss_epoch_reg  <= epoch_next;
     end

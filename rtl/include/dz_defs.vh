@@ -108,7 +108,7 @@
 `define DZ_GPERM_X 2
 `define DZ_GPERM_D 3
 
-// Context snapshot carried with every miss
+// Context of a core, from the context channel
 `define DZ_CTX_SATP_LO 0
 `define DZ_CTX_SATP_HI 63
 `define DZ_CTX_VSATP_LO 64
@@ -126,6 +126,29 @@
 `define DZ_CTX_DOMAIN_LO 200
 `define DZ_CTX_DOMAIN_HI 202
 `define DZ_CTX_W 203
+
+// Context snapshot carried with every miss, holding only the fields its translation reads
+// The stage-1 address translation register is satp at V=0 and vsatp at V=1, the G-stage fields are
+// zero at V=0, and the low DZ_SNAP_ATP_W bits are those of the address translation registers.
+`define DZ_SNAP_S1_ATP_LO 0
+`define DZ_SNAP_S1_ATP_HI 63
+`define DZ_SNAP_G_ROOT_LO 64
+`define DZ_SNAP_G_ROOT_HI 105
+`define DZ_SNAP_G_VMID_LO 106
+`define DZ_SNAP_G_VMID_HI 119
+`define DZ_SNAP_G_MODE_LO 120
+`define DZ_SNAP_G_MODE_HI 123
+`define DZ_SNAP_S1_SUM 124
+`define DZ_SNAP_S1_MXR 125
+`define DZ_SNAP_G_MXR 126
+`define DZ_SNAP_S1_ADUE 127
+`define DZ_SNAP_S1_PBMTE 128
+`define DZ_SNAP_G_ADUE 129
+`define DZ_SNAP_G_PBMTE 130
+`define DZ_SNAP_DOMAIN_LO 131
+`define DZ_SNAP_DOMAIN_HI 133
+`define DZ_SNAP_W 134
+`define DZ_SNAP_ATP_W 124
 
 // Fence types
 `define DZ_FENCE_TYPE_W 2

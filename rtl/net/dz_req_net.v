@@ -18,7 +18,7 @@ module dz_req_net #(
     input  wire [  NUM_PORTS*`DZ_ACC_W-1:0] s_miss_access,
     input  wire [ NUM_PORTS*`DZ_PRIV_W-1:0] s_miss_priv,
     input  wire [            NUM_PORTS-1:0] s_miss_virt,
-    input  wire [  NUM_PORTS*`DZ_CTX_W-1:0] s_miss_ctx,
+    input  wire [ NUM_PORTS*`DZ_SNAP_W-1:0] s_miss_ctx,
     input  wire [            NUM_PORTS-1:0] s_miss_nofill,
     input  wire [NUM_PORTS*`DZ_EPOCH_W-1:0] s_miss_epoch,
     output wire [ NUM_PORTS*NUM_SLICES-1:0] s_miss_credit,
@@ -33,7 +33,7 @@ module dz_req_net #(
     output wire [     NUM_SLICES*`DZ_ACC_W-1:0] m_req_access,
     output wire [    NUM_SLICES*`DZ_PRIV_W-1:0] m_req_priv,
     output wire [               NUM_SLICES-1:0] m_req_virt,
-    output wire [     NUM_SLICES*`DZ_CTX_W-1:0] m_req_ctx,
+    output wire [    NUM_SLICES*`DZ_SNAP_W-1:0] m_req_ctx,
     output wire [               NUM_SLICES-1:0] m_req_nofill,
     output wire [   NUM_SLICES*`DZ_EPOCH_W-1:0] m_req_epoch,
 
@@ -52,7 +52,7 @@ module dz_req_net #(
     output wire [NUM_PORTS*NUM_SLICES-1:0] m_ret_valid
 );
 
-  localparam integer PAYLOAD_W = `DZ_SLOT_W + `DZ_VPN_W + `DZ_ACC_W + `DZ_PRIV_W + `DZ_CTX_W +
+  localparam integer PAYLOAD_W = `DZ_SLOT_W + `DZ_VPN_W + `DZ_ACC_W + `DZ_PRIV_W + `DZ_SNAP_W +
       `DZ_EPOCH_W + 2;
   localparam integer ENTRY_W = `DZ_PORT_W + 1;
 
@@ -68,7 +68,7 @@ module dz_req_net #(
       assign miss_payload[port*PAYLOAD_W+:PAYLOAD_W] = {
         s_miss_epoch[port*`DZ_EPOCH_W+:`DZ_EPOCH_W],
         s_miss_nofill[port],
-        s_miss_ctx[port*`DZ_CTX_W+:`DZ_CTX_W],
+        s_miss_ctx[port*`DZ_SNAP_W+:`DZ_SNAP_W],
         s_miss_virt[port],
         s_miss_priv[port*`DZ_PRIV_W+:`DZ_PRIV_W],
         s_miss_access[port*`DZ_ACC_W+:`DZ_ACC_W],
@@ -124,7 +124,7 @@ module dz_req_net #(
       assign {
         m_req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W],
         m_req_nofill[slice],
-        m_req_ctx[slice*`DZ_CTX_W+:`DZ_CTX_W],
+        m_req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W],
         m_req_virt[slice],
         m_req_priv[slice*`DZ_PRIV_W+:`DZ_PRIV_W],
         m_req_access[slice*`DZ_ACC_W+:`DZ_ACC_W],

@@ -26,7 +26,7 @@ module dz_l2_issue #(
     input  wire [  `DZ_ACC_W-1:0] s_req_access,
     input  wire [ `DZ_PRIV_W-1:0] s_req_priv,
     input  wire                   s_req_virt,
-    input  wire [  `DZ_CTX_W-1:0] s_req_ctx,
+    input  wire [ `DZ_SNAP_W-1:0] s_req_ctx,
     input  wire                   s_req_nofill,
     input  wire [`DZ_EPOCH_W-1:0] s_req_epoch,
 
@@ -57,7 +57,7 @@ module dz_l2_issue #(
     input  wire [ `DZ_ACC_W-1:0] s_replay_access,
     input  wire [`DZ_PRIV_W-1:0] s_replay_priv,
     input  wire                  s_replay_virt,
-    input  wire [ `DZ_CTX_W-1:0] s_replay_ctx,
+    input  wire [`DZ_SNAP_W-1:0] s_replay_ctx,
     input  wire                  s_replay_nofill,
 
     // Miss handler: entry of a walk completion
@@ -68,7 +68,7 @@ module dz_l2_issue #(
     input  wire [  `DZ_ACC_W-1:0] done_access,
     input  wire [ `DZ_PRIV_W-1:0] done_priv,
     input  wire                   done_virt,
-    input  wire [  `DZ_CTX_W-1:0] done_ctx,
+    input  wire [ `DZ_SNAP_W-1:0] done_ctx,
     input  wire                   done_nofill,
     input  wire [`DZ_EPOCH_W-1:0] done_epoch,
 
@@ -94,7 +94,7 @@ module dz_l2_issue #(
     output reg [`DZ_ACC_W-1:0] p2_access_reg,
     output reg [`DZ_PRIV_W-1:0] p2_priv_reg,
     output reg p2_virt_reg,
-    output reg [`DZ_CTX_W-1:0] p2_ctx_reg,
+    output reg [`DZ_SNAP_W-1:0] p2_ctx_reg,
     output reg p2_nofill_reg,
     output reg [`DZ_EPOCH_W-1:0] p2_epoch_reg,
     output reg [MSHR_W-1:0] p2_mshr_reg,
@@ -169,7 +169,7 @@ module dz_l2_issue #(
   reg [`DZ_ACC_W-1:0] s1_access;
   reg [`DZ_PRIV_W-1:0] s1_priv;
   reg s1_virt;
-  reg [`DZ_CTX_W-1:0] s1_ctx;
+  reg [`DZ_SNAP_W-1:0] s1_ctx;
   reg s1_nofill;
   always @(*) begin
     s1_op = OP_REQ;

@@ -40,10 +40,9 @@ module dz_l2_lookup #(
     input wire                  lookup,
     input wire [ `DZ_ACC_W-1:0] access,
     input wire [`DZ_PRIV_W-1:0] priv,
-    input wire                  sum,
-    input wire                  mxr,
-    input wire                  vsum,
-    input wire                  vmxr,
+    input wire                  s1_sum,
+    input wire                  s1_mxr,
+    input wire                  g_mxr,
 
     // Sweep filter matches
     input wire [3:0] check_way_match,
@@ -314,10 +313,9 @@ module dz_l2_lookup #(
       .priv   (priv),
       .virt   (key_virt),
       .s1bare (key_s1bare),
-      .sum    (sum),
-      .mxr    (mxr),
-      .vsum   (vsum),
-      .vmxr   (vmxr),
+      .s1_sum (s1_sum),
+      .s1_mxr (s1_mxr),
+      .g_mxr  (g_mxr),
       .perm   (hit_perm),
       .gperm  (hit_gperm),
       .allowed(allowed)

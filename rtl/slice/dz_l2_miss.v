@@ -40,7 +40,7 @@ module dz_l2_miss #(
     input wire [  `DZ_ACC_W-1:0] alloc_access,
     input wire [ `DZ_PRIV_W-1:0] alloc_priv,
     input wire                   alloc_virt,
-    input wire [  `DZ_CTX_W-1:0] alloc_ctx,
+    input wire [ `DZ_SNAP_W-1:0] alloc_ctx,
     input wire                   alloc_nofill,
     input wire [`DZ_EPOCH_W-1:0] alloc_epoch,
 
@@ -67,7 +67,7 @@ module dz_l2_miss #(
     output wire [ `DZ_ACC_W-1:0] m_replay_access,
     output wire [`DZ_PRIV_W-1:0] m_replay_priv,
     output wire                  m_replay_virt,
-    output wire [ `DZ_CTX_W-1:0] m_replay_ctx,
+    output wire [`DZ_SNAP_W-1:0] m_replay_ctx,
     output wire                  m_replay_nofill,
 
     // Entry read for a walk completion
@@ -78,7 +78,7 @@ module dz_l2_miss #(
     output wire [  `DZ_ACC_W-1:0] done_access,
     output wire [ `DZ_PRIV_W-1:0] done_priv,
     output wire                   done_virt,
-    output wire [  `DZ_CTX_W-1:0] done_ctx,
+    output wire [ `DZ_SNAP_W-1:0] done_ctx,
     output wire                   done_nofill,
     output wire [`DZ_EPOCH_W-1:0] done_epoch,
 
@@ -159,7 +159,7 @@ module dz_l2_miss #(
   wire [`DZ_ACC_W-1:0] start_access;
   wire [`DZ_PRIV_W-1:0] start_priv;
   wire start_virt;
-  wire [`DZ_CTX_W-1:0] start_ctx;
+  wire [`DZ_SNAP_W-1:0] start_ctx;
   wire start_nofill;
 
   // Memory port links

@@ -7,10 +7,9 @@ module dz_l2_perm (
     input  wire [ `DZ_PRIV_W-1:0] priv,
     input  wire                   virt,
     input  wire                   s1bare,
-    input  wire                   sum,
-    input  wire                   mxr,
-    input  wire                   vsum,
-    input  wire                   vmxr,
+    input  wire                   s1_sum,
+    input  wire                   s1_mxr,
+    input  wire                   g_mxr,
     input  wire [ `DZ_PERM_W-1:0] perm,
     input  wire [`DZ_GPERM_W-1:0] gperm,
     output wire                   allowed
@@ -19,10 +18,6 @@ module dz_l2_perm (
   wire fetch = access == `DZ_ACC_FETCH;
   wire load = access == `DZ_ACC_LOAD;
   wire write = (access == `DZ_ACC_STORE) || (access == `DZ_ACC_AMO);
-
-  // Stage-1 bits in effect at V=1
-  wire s1_sum = virt ? vsum : sum;
-  wire s1_mxr = virt ? (vmxr || mxr) : mxr;
 
   // Check stage-1 privilege and access
   wire user_page = perm[`DZ_PERM_U];
@@ -34,7 +29,7 @@ module dz_l2_perm (
 
   // Check G-stage access
   wire g_ok = !virt || (fetch && gperm[`DZ_GPERM_X]) ||
-      (load && (gperm[`DZ_GPERM_R] || (mxr && gperm[`DZ_GPERM_X]))) ||
+      (load && (gperm[`DZ_GPERM_R] || (g_mxr && gperm[`DZ_GPERM_X]))) ||
       (write && gperm[`DZ_GPERM_W_BIT] && gperm[`DZ_GPERM_D]);
 
   assign allowed = s1_ok && g_ok;

@@ -25,7 +25,7 @@ module dz_l2_pipe #(
     input  wire [  `DZ_ACC_W-1:0] s_req_access,
     input  wire [ `DZ_PRIV_W-1:0] s_req_priv,
     input  wire                   s_req_virt,
-    input  wire [  `DZ_CTX_W-1:0] s_req_ctx,
+    input  wire [ `DZ_SNAP_W-1:0] s_req_ctx,
     input  wire                   s_req_nofill,
     input  wire [`DZ_EPOCH_W-1:0] s_req_epoch,
 
@@ -98,7 +98,7 @@ module dz_l2_pipe #(
     input  wire [ `DZ_ACC_W-1:0] s_replay_access,
     input  wire [`DZ_PRIV_W-1:0] s_replay_priv,
     input  wire                  s_replay_virt,
-    input  wire [ `DZ_CTX_W-1:0] s_replay_ctx,
+    input  wire [`DZ_SNAP_W-1:0] s_replay_ctx,
     input  wire                  s_replay_nofill,
 
     // Miss handler: entry of a walk completion
@@ -109,7 +109,7 @@ module dz_l2_pipe #(
     input  wire [  `DZ_ACC_W-1:0] done_access,
     input  wire [ `DZ_PRIV_W-1:0] done_priv,
     input  wire                   done_virt,
-    input  wire [  `DZ_CTX_W-1:0] done_ctx,
+    input  wire [ `DZ_SNAP_W-1:0] done_ctx,
     input  wire                   done_nofill,
     input  wire [`DZ_EPOCH_W-1:0] done_epoch,
 
@@ -135,7 +135,7 @@ module dz_l2_pipe #(
     output wire [  `DZ_ACC_W-1:0] alloc_access,
     output wire [ `DZ_PRIV_W-1:0] alloc_priv,
     output wire                   alloc_virt,
-    output wire [  `DZ_CTX_W-1:0] alloc_ctx,
+    output wire [ `DZ_SNAP_W-1:0] alloc_ctx,
     output wire                   alloc_nofill,
     output wire [`DZ_EPOCH_W-1:0] alloc_epoch,
     output wire                   requeue_valid,
@@ -227,7 +227,7 @@ module dz_l2_pipe #(
   wire [`DZ_ACC_W-1:0] p2_access;
   wire [`DZ_PRIV_W-1:0] p2_priv;
   wire p2_virt;
-  wire [`DZ_CTX_W-1:0] p2_ctx;
+  wire [`DZ_SNAP_W-1:0] p2_ctx;
   wire p2_nofill;
   wire [`DZ_EPOCH_W-1:0] p2_epoch;
   wire [MSHR_W-1:0] p2_mshr;
@@ -351,14 +351,12 @@ module dz_l2_pipe #(
   );
 
   // Derive the address space of stage 2
-  wire [`DZ_ASID_W-1:0] key_asid = p2_virt ?
-      p2_ctx[`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_LO] :
-      p2_ctx[`DZ_CTX_SATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO];
-  wire [`DZ_VMID_W-1:0] key_vmid =
-      p2_ctx[`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO];
+  wire [`DZ_ASID_W-1:0] key_asid =
+      p2_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO];
+  wire [`DZ_VMID_W-1:0] key_vmid = p2_ctx[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO];
   wire key_s1bare = p2_virt &&
-      (p2_ctx[`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_HI:`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_LO] == MODE_BARE);
-  wire [`DZ_DOMAIN_W-1:0] key_domain = p2_ctx[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO];
+      (p2_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO] == MODE_BARE);
+  wire [`DZ_DOMAIN_W-1:0] key_domain = p2_ctx[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO];
   wire [TAG_W-1:0] key_tag = p2_vpn[`DZ_VPN_W-1:TAG_LO];
 
   wire is_fence = p2_valid && p2_op == OP_FENCE;
@@ -460,10 +458,9 @@ module dz_l2_pipe #(
       .lookup           (is_lookup),
       .access           (p2_access),
       .priv             (p2_priv),
-      .sum              (p2_ctx[`DZ_CTX_SUM]),
-      .mxr              (p2_ctx[`DZ_CTX_MXR]),
-      .vsum             (p2_ctx[`DZ_CTX_VSUM]),
-      .vmxr             (p2_ctx[`DZ_CTX_VMXR]),
+      .s1_sum           (p2_ctx[`DZ_SNAP_S1_SUM]),
+      .s1_mxr           (p2_ctx[`DZ_SNAP_S1_MXR]),
+      .g_mxr            (p2_ctx[`DZ_SNAP_G_MXR]),
       .check_way_match  (check_way_match),
       .clear_all        (clear_all),
       .clear_splinter   (clear_splinter),

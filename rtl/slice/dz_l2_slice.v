@@ -33,7 +33,7 @@ module dz_l2_slice #(
     input  wire [  `DZ_ACC_W-1:0] s_req_access,
     input  wire [ `DZ_PRIV_W-1:0] s_req_priv,
     input  wire                   s_req_virt,
-    input  wire [  `DZ_CTX_W-1:0] s_req_ctx,
+    input  wire [ `DZ_SNAP_W-1:0] s_req_ctx,
     input  wire                   s_req_nofill,
     input  wire [`DZ_EPOCH_W-1:0] s_req_epoch,
 
@@ -140,7 +140,7 @@ module dz_l2_slice #(
   wire [`DZ_ACC_W-1:0] replay_access;
   wire [`DZ_PRIV_W-1:0] replay_priv;
   wire replay_virt;
-  wire [`DZ_CTX_W-1:0] replay_ctx;
+  wire [`DZ_SNAP_W-1:0] replay_ctx;
   wire replay_nofill;
   wire [MSHR_W-1:0] done_index;
   wire [`DZ_PORT_W-1:0] done_port;
@@ -149,7 +149,7 @@ module dz_l2_slice #(
   wire [`DZ_ACC_W-1:0] done_access;
   wire [`DZ_PRIV_W-1:0] done_priv;
   wire done_virt;
-  wire [`DZ_CTX_W-1:0] done_ctx;
+  wire [`DZ_SNAP_W-1:0] done_ctx;
   wire done_nofill;
   wire [`DZ_EPOCH_W-1:0] done_epoch;
   wire [`DZ_EPOCH_W-1:0] epoch;
@@ -172,7 +172,7 @@ module dz_l2_slice #(
   wire [`DZ_ACC_W-1:0] alloc_access;
   wire [`DZ_PRIV_W-1:0] alloc_priv;
   wire alloc_virt;
-  wire [`DZ_CTX_W-1:0] alloc_ctx;
+  wire [`DZ_SNAP_W-1:0] alloc_ctx;
   wire alloc_nofill;
   wire [`DZ_EPOCH_W-1:0] alloc_epoch;
   wire requeue_valid;

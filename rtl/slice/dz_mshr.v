@@ -34,7 +34,7 @@ module dz_mshr #(
     input wire [  `DZ_ACC_W-1:0] alloc_access,
     input wire [ `DZ_PRIV_W-1:0] alloc_priv,
     input wire                   alloc_virt,
-    input wire [  `DZ_CTX_W-1:0] alloc_ctx,
+    input wire [ `DZ_SNAP_W-1:0] alloc_ctx,
     input wire                   alloc_nofill,
     input wire [`DZ_EPOCH_W-1:0] alloc_epoch,
 
@@ -61,7 +61,7 @@ module dz_mshr #(
     output wire [ `DZ_ACC_W-1:0] m_replay_access,
     output wire [`DZ_PRIV_W-1:0] m_replay_priv,
     output wire                  m_replay_virt,
-    output wire [ `DZ_CTX_W-1:0] m_replay_ctx,
+    output wire [`DZ_SNAP_W-1:0] m_replay_ctx,
     output wire                  m_replay_nofill,
 
     // Entry read for a walk completion
@@ -72,7 +72,7 @@ module dz_mshr #(
     output wire [  `DZ_ACC_W-1:0] done_access,
     output wire [ `DZ_PRIV_W-1:0] done_priv,
     output wire                   done_virt,
-    output wire [  `DZ_CTX_W-1:0] done_ctx,
+    output wire [ `DZ_SNAP_W-1:0] done_ctx,
     output wire                   done_nofill,
     output wire [`DZ_EPOCH_W-1:0] done_epoch,
 
@@ -84,7 +84,7 @@ module dz_mshr #(
     output wire [ `DZ_ACC_W-1:0] m_start_access,
     output wire [`DZ_PRIV_W-1:0] m_start_priv,
     output wire                  m_start_virt,
-    output wire [ `DZ_CTX_W-1:0] m_start_ctx,
+    output wire [`DZ_SNAP_W-1:0] m_start_ctx,
     output wire                  m_start_nofill,
 
     // Status
@@ -120,7 +120,7 @@ module dz_mshr #(
   reg [`DZ_ACC_W-1:0] access_reg[MSHR_ENTRIES];
   reg [`DZ_PRIV_W-1:0] priv_reg[MSHR_ENTRIES];
   reg virt_reg[MSHR_ENTRIES];
-  reg [`DZ_CTX_W-1:0] ctx_reg[MSHR_ENTRIES];
+  reg [`DZ_SNAP_W-1:0] ctx_reg[MSHR_ENTRIES];
   reg nofill_reg[MSHR_ENTRIES];
   reg [`DZ_EPOCH_W-1:0] epoch_reg[MSHR_ENTRIES];
 
@@ -152,9 +152,9 @@ module dz_mshr #(
       merge_hits[a] = primary && !nofill_reg[a] && (epoch_reg[a] == epoch) &&
           (vpn_reg[a] == search_vpn) &&
           (virt_reg[a] == search_virt) &&
-          (!search_virt || ctx_reg[a][`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO] == search_vmid) &&
-          ((virt_reg[a] && ctx_reg[a][`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_HI:`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_LO] == MODE_BARE) == search_s1bare) &&
-          (ctx_reg[a][`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO] == search_domain) &&
+          (!search_virt || ctx_reg[a][`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO] == search_vmid) &&
+          ((virt_reg[a] && ctx_reg[a][`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO] == MODE_BARE) == search_s1bare) &&
+          (ctx_reg[a][`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO] == search_domain) &&
           !(search_self_valid && search_self == a[MSHR_W-1:0]);
     end
     for (a = MSHR_ENTRIES - 1; a >= 0; a = a - 1) begin

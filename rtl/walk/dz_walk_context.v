@@ -17,7 +17,7 @@ module dz_walk_context #(
     input wire [ `DZ_ACC_W-1:0] start_access,
     input wire [`DZ_PRIV_W-1:0] start_priv,
     input wire                  start_virt,
-    input wire [ `DZ_CTX_W-1:0] start_ctx,
+    input wire [`DZ_SNAP_W-1:0] start_ctx,
     input wire                  start_nofill,
 
     // Phases
@@ -41,7 +41,7 @@ module dz_walk_context #(
     output wire [`DZ_PRIV_W-1:0] pick_priv,
     output wire                  pick_virt,
     output wire                  pick_nofill,
-    output wire [ `DZ_CTX_W-1:0] pick_snapshot,
+    output wire [`DZ_SNAP_W-1:0] pick_snapshot,
     output wire [           1:0] pick_s1_level,
     output wire [  `DZ_XLEN-1:0] pick_s1_pte,
     output wire [  `DZ_PA_W-1:0] pick_s1_addr,
@@ -189,8 +189,8 @@ module dz_walk_context #(
   reg virt_next[0:CONTEXTS-1];
   reg nofill_reg[0:CONTEXTS-1];
   reg nofill_next[0:CONTEXTS-1];
-  reg [`DZ_CTX_W-1:0] snapshot_reg[0:CONTEXTS-1];
-  reg [`DZ_CTX_W-1:0] snapshot_next[0:CONTEXTS-1];
+  reg [`DZ_SNAP_W-1:0] snapshot_reg[0:CONTEXTS-1];
+  reg [`DZ_SNAP_W-1:0] snapshot_next[0:CONTEXTS-1];
 
   // Walk position
   reg [`DZ_XLEN-1:0] pte_reg[0:CONTEXTS-1];
@@ -288,8 +288,8 @@ module dz_walk_context #(
   reg [`DZ_VMID_W-1:0] context_vmid;
   always @* begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
-      context_asid = snapshot_reg[i][`DZ_CTX_SATP_LO+`DZ_ATP_ASID_HI:`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO];
-      context_vmid = snapshot_reg[i][`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO];
+      context_asid = snapshot_reg[i][`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO];
+      context_vmid = snapshot_reg[i][`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO];
       case (s_mark_type)
         `DZ_FENCE_SFENCE:
         mark_hit[i] = !virt_reg[i] && (s_mark_asid_all || (s_mark_asid == context_asid));

@@ -26,7 +26,7 @@ module dz_walk_step #(
     input wire                  s_nofill,
     // hgatp bits 59:58 are reserved and its PPN bits 1:0 read as zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ `DZ_CTX_W-1:0] s_snapshot,
+    input wire [`DZ_SNAP_W-1:0] s_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [           1:0] s_s1_level,
     input wire [  `DZ_XLEN-1:0] s_s1_pte,
@@ -128,27 +128,25 @@ module dz_walk_step #(
   endfunction
 
   // Context fields
-  wire [`DZ_XLEN-1:0] satp = s_snapshot[`DZ_CTX_SATP_HI:`DZ_CTX_SATP_LO];
-  wire [`DZ_XLEN-1:0] vsatp = s_snapshot[`DZ_CTX_VSATP_HI:`DZ_CTX_VSATP_LO];
-  wire [`DZ_MODE_W-1:0] g_mode = s_snapshot[`DZ_CTX_HGATP_LO+`DZ_ATP_MODE_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_MODE_LO];
-  wire [`DZ_VMID_W-1:0] vmid = s_snapshot[`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_HI:`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO];
+  wire [`DZ_XLEN-1:0] s1_atp = s_snapshot[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO];
+  wire [`DZ_MODE_W-1:0] g_mode = s_snapshot[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO];
+  wire [`DZ_VMID_W-1:0] vmid = s_snapshot[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO];
 
   // Take the 16 KiB-aligned G-stage root, whose two low PPN bits read as zero
-  wire [`DZ_PPN_W-3:0] g_root = s_snapshot[`DZ_CTX_HGATP_LO+`DZ_ATP_PPN_HI:`DZ_CTX_HGATP_LO+2];
-  wire [`DZ_XLEN-1:0] s1_atp = s_virt ? vsatp : satp;
+  wire [`DZ_PPN_W-3:0] g_root = s_snapshot[`DZ_SNAP_G_ROOT_HI:`DZ_SNAP_G_ROOT_LO];
   wire [`DZ_MODE_W-1:0] s1_mode = s1_atp[`DZ_ATP_MODE_HI:`DZ_ATP_MODE_LO];
   wire s1_sv48 = (s1_mode == `DZ_MODE_SV48);
   wire s1_paged = (s1_mode == `DZ_MODE_SV39) || s1_sv48;
   wire g_sv48 = (g_mode == `DZ_MODE_SV48);
   wire g_paged = (HYP_EN != 0) && s_virt && ((g_mode == `DZ_MODE_SV39) || g_sv48);
   wire [`DZ_ASID_W-1:0] asid = s1_atp[`DZ_ATP_ASID_HI:`DZ_ATP_ASID_LO];
-  wire [`DZ_DOMAIN_W-1:0] domain = s_snapshot[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO];
-  wire mxr = s_snapshot[`DZ_CTX_MXR];
-  wire s1_sum = s_virt ? s_snapshot[`DZ_CTX_VSUM] : s_snapshot[`DZ_CTX_SUM];
-  wire s1_mxr = s_virt ? (s_snapshot[`DZ_CTX_VMXR] | mxr) : mxr;
-  wire s1_pbmte = s_virt ? s_snapshot[`DZ_CTX_HPBMTE] : s_snapshot[`DZ_CTX_MPBMTE];
-  wire s1_adue = (SVADU_EN != 0) && (s_virt ? s_snapshot[`DZ_CTX_HADUE] : s_snapshot[`DZ_CTX_MADUE]);
-  wire g_adue = (SVADU_EN != 0) && s_snapshot[`DZ_CTX_MADUE];
+  wire [`DZ_DOMAIN_W-1:0] domain = s_snapshot[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO];
+  wire mxr = s_snapshot[`DZ_SNAP_G_MXR];
+  wire s1_sum = s_snapshot[`DZ_SNAP_S1_SUM];
+  wire s1_mxr = s_snapshot[`DZ_SNAP_S1_MXR];
+  wire s1_pbmte = s_snapshot[`DZ_SNAP_S1_PBMTE];
+  wire s1_adue = (SVADU_EN != 0) && s_snapshot[`DZ_SNAP_S1_ADUE];
+  wire g_adue = (SVADU_EN != 0) && s_snapshot[`DZ_SNAP_G_ADUE];
   wire store = (s_access == `DZ_ACC_STORE) || (s_access == `DZ_ACC_AMO);
 
   // Walk cache tags
@@ -187,7 +185,7 @@ module dz_walk_step #(
       .user       (g_event || (s_priv == `DZ_PRIV_U)),
       .sum        (!g_event && s1_sum),
       .mxr        (g_event ? mxr : s1_mxr),
-      .pbmte      (g_event ? s_snapshot[`DZ_CTX_MPBMTE] : s1_pbmte),
+      .pbmte      (g_event ? s_snapshot[`DZ_SNAP_G_PBMTE] : s1_pbmte),
       .malformed  (check_malformed),
       .leaf       (check_leaf),
       .permitted  (check_permitted),

@@ -22,7 +22,7 @@ module dz_walker #(
     input  wire [ `DZ_ACC_W-1:0] s_start_access,
     input  wire [`DZ_PRIV_W-1:0] s_start_priv,
     input  wire                  s_start_virt,
-    input  wire [ `DZ_CTX_W-1:0] s_start_ctx,
+    input  wire [`DZ_SNAP_W-1:0] s_start_ctx,
     input  wire                  s_start_nofill,
 
     // Walk completion into the slice pipeline
@@ -127,7 +127,7 @@ module dz_walker #(
   wire [`DZ_PRIV_W-1:0] pick_priv;
   wire pick_virt;
   wire pick_nofill;
-  wire [`DZ_CTX_W-1:0] pick_snapshot;
+  wire [`DZ_SNAP_W-1:0] pick_snapshot;
   wire [1:0] pick_s1_level;
   wire [`DZ_XLEN-1:0] pick_s1_pte;
   wire [`DZ_PA_W-1:0] pick_s1_addr;

@@ -49,7 +49,7 @@ module l1_tlb_bench
   wire  [    `DZ_ACC_W-1:0] m_miss_access;
   wire  [   `DZ_PRIV_W-1:0] m_miss_priv;
   wire                      m_miss_virt;
-  wire  [    `DZ_CTX_W-1:0] m_miss_ctx;
+  wire  [   `DZ_SNAP_W-1:0] m_miss_ctx;
   wire                      m_miss_nofill;
   wire  [  `DZ_EPOCH_W-1:0] m_miss_epoch;
   logic [   NUM_SLICES-1:0] m_miss_credit;
@@ -604,7 +604,8 @@ module l1_tlb_bench
 
   function automatic bit same_request(slot_t slot, request_t request);
     return slot.vpn == request.va[49:12] && slot.access == request.access &&
-        slot.priv == request.priv && slot.virt == request.virt && slot.ctx == request.ctx;
+        slot.priv == request.priv && slot.virt == request.virt &&
+        snapshot_of(slot.ctx, slot.virt) == snapshot_of(request.ctx, request.virt);
   endfunction
 
   // Clear everything a reset clears
@@ -717,7 +718,9 @@ module l1_tlb_bench
   function automatic void check_miss();
     int k = int'(m_miss_slot);
     int s = int'(m_miss_slice);
-    bit nofill_want = m_miss_ctx[191:0] != previous_ctx[191:0];
+    snap_t current = snapshot_of(previous_ctx, m_miss_virt);
+    bit nofill_want = m_miss_ctx[`DZ_SNAP_ATP_W-1:0] != current[`DZ_SNAP_ATP_W-1:0];
+    ctx_t carried = context_of(m_miss_ctx, m_miss_virt);
     int open_same = 0;
     int slots_same = 0;
     slot_t slot;
@@ -728,7 +731,7 @@ module l1_tlb_bench
     probe.access = m_miss_access;
     probe.priv = m_miss_priv;
     probe.virt = m_miss_virt;
-    probe.ctx = m_miss_ctx;
+    probe.ctx = carried;
     if (s >= NUM_SLICES || s != slice_of(m_miss_vpn, NUM_SLICES)) begin
       fail($sformatf("miss vpn %h to slice %0d", m_miss_vpn, s));
       return;
@@ -753,7 +756,7 @@ module l1_tlb_bench
     slot.access = m_miss_access;
     slot.priv = m_miss_priv;
     slot.virt = m_miss_virt;
-    slot.ctx = m_miss_ctx;
+    slot.ctx = carried;
     slot.nofill = m_miss_nofill;
     slot.sent = cyc;
     slot.returned = 0;
@@ -780,7 +783,7 @@ module l1_tlb_bench
           fail($sformatf("miss vpn %h matches no open request", m_miss_vpn));
       end
     endcase
-    slot.ret = translate(m_miss_vpn, m_miss_access, m_miss_priv, m_miss_virt, m_miss_ctx);
+    slot.ret = translate(m_miss_vpn, m_miss_access, m_miss_priv, m_miss_virt, carried);
     if (m_miss_nofill) slot.ret.fill = force_fill_nofill && slot.ret.fill;
     if (drop_fills && rnd() % 16 == 0) slot.ret.fill = 0;
     slots[k]   = slot;

@@ -5,6 +5,7 @@
 package l1_tlb_ref_pkg;
 
   typedef bit [`DZ_CTX_W-1:0] ctx_t;
+  typedef bit [`DZ_SNAP_W-1:0] snap_t;
 
   // Response as the core sees it
   typedef struct packed {
@@ -103,6 +104,57 @@ package l1_tlb_ref_pkg;
     ctx[`DZ_CTX_MXR] = mxr;
     ctx[`DZ_CTX_VSUM] = vsum;
     ctx[`DZ_CTX_VMXR] = vmxr;
+    return ctx;
+  endfunction
+
+  // Snapshot a miss carries: the stage-1 register of its V, and the G stage at V=1 only
+  function automatic snap_t snapshot_of(ctx_t ctx, bit virt);
+    snap_t snap = '0;
+    bit [63:0] hgatp = hgatp_of(ctx);
+    snap[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO] = virt ? vsatp_of(ctx) : satp_of(ctx);
+    if (virt) begin
+      snap[`DZ_SNAP_G_ROOT_HI:`DZ_SNAP_G_ROOT_LO] = hgatp[43:2];
+      snap[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO] = vmid_of(hgatp);
+      snap[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO] = mode_of(hgatp);
+      snap[`DZ_SNAP_G_MXR] = ctx[`DZ_CTX_MXR];
+      snap[`DZ_SNAP_G_ADUE] = ctx[`DZ_CTX_MADUE];
+      snap[`DZ_SNAP_G_PBMTE] = ctx[`DZ_CTX_MPBMTE];
+    end
+    snap[`DZ_SNAP_S1_SUM] = virt ? ctx[`DZ_CTX_VSUM] : ctx[`DZ_CTX_SUM];
+    snap[`DZ_SNAP_S1_MXR] = virt ? (ctx[`DZ_CTX_VMXR] || ctx[`DZ_CTX_MXR]) : ctx[`DZ_CTX_MXR];
+    snap[`DZ_SNAP_S1_ADUE] = virt ? ctx[`DZ_CTX_HADUE] : ctx[`DZ_CTX_MADUE];
+    snap[`DZ_SNAP_S1_PBMTE] = virt ? ctx[`DZ_CTX_HPBMTE] : ctx[`DZ_CTX_MPBMTE];
+    snap[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO] = ctx[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO];
+    return snap;
+  endfunction
+
+  // Context with the fields of a snapshot and every other field zero
+  function automatic ctx_t context_of(snap_t snap, bit virt);
+    ctx_t ctx = '0;
+    if (virt) begin
+      ctx[`DZ_CTX_VSATP_HI:`DZ_CTX_VSATP_LO] = snap[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO];
+      ctx[`DZ_CTX_HGATP_HI:`DZ_CTX_HGATP_LO] = {
+        snap[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO],
+        2'b00,
+        snap[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO],
+        snap[`DZ_SNAP_G_ROOT_HI:`DZ_SNAP_G_ROOT_LO],
+        2'b00
+      };
+      ctx[`DZ_CTX_VSUM] = snap[`DZ_SNAP_S1_SUM];
+      ctx[`DZ_CTX_VMXR] = snap[`DZ_SNAP_S1_MXR];
+      ctx[`DZ_CTX_MXR] = snap[`DZ_SNAP_G_MXR];
+      ctx[`DZ_CTX_HADUE] = snap[`DZ_SNAP_S1_ADUE];
+      ctx[`DZ_CTX_HPBMTE] = snap[`DZ_SNAP_S1_PBMTE];
+      ctx[`DZ_CTX_MADUE] = snap[`DZ_SNAP_G_ADUE];
+      ctx[`DZ_CTX_MPBMTE] = snap[`DZ_SNAP_G_PBMTE];
+    end else begin
+      ctx[`DZ_CTX_SATP_HI:`DZ_CTX_SATP_LO] = snap[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO];
+      ctx[`DZ_CTX_SUM] = snap[`DZ_SNAP_S1_SUM];
+      ctx[`DZ_CTX_MXR] = snap[`DZ_SNAP_S1_MXR];
+      ctx[`DZ_CTX_MADUE] = snap[`DZ_SNAP_S1_ADUE];
+      ctx[`DZ_CTX_MPBMTE] = snap[`DZ_SNAP_S1_PBMTE];
+    end
+    ctx[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO] = snap[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO];
     return ctx;
   endfunction
 

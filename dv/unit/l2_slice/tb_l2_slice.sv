@@ -33,7 +33,7 @@ module tb_l2_slice;
   logic [        `DZ_ACC_W-1:0] req_access;
   logic [       `DZ_PRIV_W-1:0] req_priv;
   logic                         req_virt;
-  logic [        `DZ_CTX_W-1:0] req_ctx;
+  logic [       `DZ_SNAP_W-1:0] req_ctx;
   logic                         req_nofill;
   logic [      `DZ_EPOCH_W-1:0] req_epoch;
   wire                          release_valid;
@@ -304,22 +304,23 @@ module tb_l2_slice;
     end
   endfunction
 
-  // Context snapshot bits
-  function automatic logic [`DZ_CTX_W-1:0] ctx_bits(ref_ctx_t c, int domain);
-    logic [`DZ_CTX_W-1:0] bits;
-    bits = '0;
-    bits[`DZ_CTX_SATP_HI:`DZ_CTX_SATP_LO] = c.satp;
-    bits[`DZ_CTX_VSATP_HI:`DZ_CTX_VSATP_LO] = c.vsatp;
-    bits[`DZ_CTX_HGATP_HI:`DZ_CTX_HGATP_LO] = c.hgatp;
-    bits[`DZ_CTX_SUM] = c.sum;
-    bits[`DZ_CTX_MXR] = c.mxr;
-    bits[`DZ_CTX_VSUM] = c.vsum;
-    bits[`DZ_CTX_VMXR] = c.vmxr;
-    bits[`DZ_CTX_MADUE] = c.madue;
-    bits[`DZ_CTX_MPBMTE] = c.mpbmte;
-    bits[`DZ_CTX_HADUE] = c.hadue;
-    bits[`DZ_CTX_HPBMTE] = c.hpbmte;
-    bits[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO] = domain[`DZ_DOMAIN_W-1:0];
+  // Snapshot a miss carries: the stage-1 register of its V, and the G stage at V=1 only
+  function automatic logic [`DZ_SNAP_W-1:0] snapshot_bits(ref_ctx_t c, bit virt, int domain);
+    logic [`DZ_SNAP_W-1:0] bits = '0;
+    bits[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO] = virt ? c.vsatp : c.satp;
+    if (virt) begin
+      bits[`DZ_SNAP_G_ROOT_HI:`DZ_SNAP_G_ROOT_LO] = c.hgatp[43:2];
+      bits[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO] = c.hgatp[57:44];
+      bits[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO] = c.hgatp[63:60];
+      bits[`DZ_SNAP_G_MXR] = c.mxr;
+      bits[`DZ_SNAP_G_ADUE] = c.madue;
+      bits[`DZ_SNAP_G_PBMTE] = c.mpbmte;
+    end
+    bits[`DZ_SNAP_S1_SUM] = virt ? c.vsum : c.sum;
+    bits[`DZ_SNAP_S1_MXR] = virt ? (c.vmxr | c.mxr) : c.mxr;
+    bits[`DZ_SNAP_S1_ADUE] = virt ? c.hadue : c.madue;
+    bits[`DZ_SNAP_S1_PBMTE] = virt ? c.hpbmte : c.mpbmte;
+    bits[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO] = 3'(domain);
     return bits;
   endfunction
 
@@ -450,7 +451,7 @@ module tb_l2_slice;
         req_access <= t.req.access[`DZ_ACC_W-1:0];
         req_priv <= t.req.priv[`DZ_PRIV_W-1:0];
         req_virt <= t.req.virt;
-        req_ctx <= ctx_bits(t.ctx, t.domain);
+        req_ctx <= snapshot_bits(t.ctx, t.req.virt, t.domain);
         req_nofill <= t.nofill;
         req_epoch <= t.epoch[`DZ_EPOCH_W-1:0];
       end

@@ -35,7 +35,7 @@ module req_net_bench #(
   reg  [   NUM_PORTS*`DZ_ACC_W-1:0] s_miss_access;
   reg  [  NUM_PORTS*`DZ_PRIV_W-1:0] s_miss_priv;
   reg  [             NUM_PORTS-1:0] s_miss_virt;
-  reg  [   NUM_PORTS*`DZ_CTX_W-1:0] s_miss_ctx;
+  reg  [   NUM_PORTS*`DZ_SNAP_W-1:0] s_miss_ctx;
   reg  [             NUM_PORTS-1:0] s_miss_nofill;
   reg  [ NUM_PORTS*`DZ_EPOCH_W-1:0] s_miss_epoch;
   wire [  NUM_PORTS*NUM_SLICES-1:0] s_miss_credit;
@@ -48,7 +48,7 @@ module req_net_bench #(
   wire [  NUM_SLICES*`DZ_ACC_W-1:0] m_req_access;
   wire [ NUM_SLICES*`DZ_PRIV_W-1:0] m_req_priv;
   wire [            NUM_SLICES-1:0] m_req_virt;
-  wire [  NUM_SLICES*`DZ_CTX_W-1:0] m_req_ctx;
+  wire [  NUM_SLICES*`DZ_SNAP_W-1:0] m_req_ctx;
   wire [            NUM_SLICES-1:0] m_req_nofill;
   wire [NUM_SLICES*`DZ_EPOCH_W-1:0] m_req_epoch;
   reg  [            NUM_SLICES-1:0] s_release_valid;
@@ -111,7 +111,7 @@ module req_net_bench #(
   bit [`DZ_ACC_W-1:0] txn_access[MAX_TXN];
   bit [`DZ_PRIV_W-1:0] txn_priv[MAX_TXN];
   bit txn_virt[MAX_TXN];
-  bit [`DZ_CTX_W-1:0] txn_ctx[MAX_TXN];
+  bit [`DZ_SNAP_W-1:0] txn_ctx[MAX_TXN];
   bit txn_nofill[MAX_TXN];
   bit [`DZ_EPOCH_W-1:0] txn_epoch[MAX_TXN];
 
@@ -204,7 +204,7 @@ module req_net_bench #(
         txn_access[id] = $urandom;
         txn_priv[id] = $urandom;
         txn_virt[id] = $urandom;
-        for (int word = 0; word < `DZ_CTX_W; word += 32) begin
+        for (int word = 0; word < `DZ_SNAP_W; word += 32) begin
           txn_ctx[id][word+:32] = $urandom;
         end
         txn_nofill[id] = $urandom;
@@ -216,7 +216,7 @@ module req_net_bench #(
         s_miss_access[port*`DZ_ACC_W+:`DZ_ACC_W] = txn_access[id];
         s_miss_priv[port*`DZ_PRIV_W+:`DZ_PRIV_W] = txn_priv[id];
         s_miss_virt[port] = txn_virt[id];
-        s_miss_ctx[port*`DZ_CTX_W+:`DZ_CTX_W] = txn_ctx[id];
+        s_miss_ctx[port*`DZ_SNAP_W+:`DZ_SNAP_W] = txn_ctx[id];
         s_miss_nofill[port] = txn_nofill[id];
         s_miss_epoch[port*`DZ_EPOCH_W+:`DZ_EPOCH_W] = txn_epoch[id];
         sent++;
@@ -279,7 +279,7 @@ module req_net_bench #(
               m_req_access[slice*`DZ_ACC_W+:`DZ_ACC_W] == txn_access[expected] &&
               m_req_priv[slice*`DZ_PRIV_W+:`DZ_PRIV_W] == txn_priv[expected] &&
               m_req_virt[slice] == txn_virt[expected] &&
-              m_req_ctx[slice*`DZ_CTX_W+:`DZ_CTX_W] == txn_ctx[expected] &&
+              m_req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W] == txn_ctx[expected] &&
               m_req_nofill[slice] == txn_nofill[expected] &&
               m_req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W] == txn_epoch[expected],
             $sformatf(

@@ -28,7 +28,7 @@ module tb_walker;
   logic [`DZ_ACC_W-1:0] s_start_access = '0;
   logic [`DZ_PRIV_W-1:0] s_start_priv = '0;
   logic s_start_virt = 1'b0;
-  logic [`DZ_CTX_W-1:0] s_start_ctx = '0;
+  logic [`DZ_SNAP_W-1:0] s_start_ctx = '0;
   logic s_start_nofill = 1'b0;
   wire m_done_valid;
   logic m_done_ready = 1'b0;
@@ -481,20 +481,23 @@ module tb_walker;
     return c;
   endfunction
 
-  function automatic logic [`DZ_CTX_W-1:0] pack_ctx(ref_ctx_t c, int domain);
-    logic [`DZ_CTX_W-1:0] bits = '0;
-    bits[`DZ_CTX_SATP_HI:`DZ_CTX_SATP_LO] = c.satp;
-    bits[`DZ_CTX_VSATP_HI:`DZ_CTX_VSATP_LO] = c.vsatp;
-    bits[`DZ_CTX_HGATP_HI:`DZ_CTX_HGATP_LO] = c.hgatp;
-    bits[`DZ_CTX_SUM] = c.sum;
-    bits[`DZ_CTX_MXR] = c.mxr;
-    bits[`DZ_CTX_VSUM] = c.vsum;
-    bits[`DZ_CTX_VMXR] = c.vmxr;
-    bits[`DZ_CTX_MADUE] = c.madue;
-    bits[`DZ_CTX_MPBMTE] = c.mpbmte;
-    bits[`DZ_CTX_HADUE] = c.hadue;
-    bits[`DZ_CTX_HPBMTE] = c.hpbmte;
-    bits[`DZ_CTX_DOMAIN_HI:`DZ_CTX_DOMAIN_LO] = 3'(domain);
+  // Snapshot a miss carries: the stage-1 register of its V, and the G stage at V=1 only
+  function automatic logic [`DZ_SNAP_W-1:0] snapshot_bits(ref_ctx_t c, bit virt, int domain);
+    logic [`DZ_SNAP_W-1:0] bits = '0;
+    bits[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO] = virt ? c.vsatp : c.satp;
+    if (virt) begin
+      bits[`DZ_SNAP_G_ROOT_HI:`DZ_SNAP_G_ROOT_LO] = c.hgatp[43:2];
+      bits[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO] = c.hgatp[57:44];
+      bits[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO] = c.hgatp[63:60];
+      bits[`DZ_SNAP_G_MXR] = c.mxr;
+      bits[`DZ_SNAP_G_ADUE] = c.madue;
+      bits[`DZ_SNAP_G_PBMTE] = c.mpbmte;
+    end
+    bits[`DZ_SNAP_S1_SUM] = virt ? c.vsum : c.sum;
+    bits[`DZ_SNAP_S1_MXR] = virt ? (c.vmxr | c.mxr) : c.mxr;
+    bits[`DZ_SNAP_S1_ADUE] = virt ? c.hadue : c.madue;
+    bits[`DZ_SNAP_S1_PBMTE] = virt ? c.hpbmte : c.mpbmte;
+    bits[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO] = 3'(domain);
     return bits;
   endfunction
 
@@ -516,7 +519,7 @@ module tb_walker;
     s_start_access = 2'(w.req.access);
     s_start_priv = 2'(w.req.priv);
     s_start_virt = w.req.virt;
-    s_start_ctx = pack_ctx(w.ctx, w.domain);
+    s_start_ctx = snapshot_bits(w.ctx, w.req.virt, w.domain);
     s_start_nofill = w.nofill;
     while (!s_start_ready) @(negedge clk);
     @(negedge clk);
