@@ -159,7 +159,7 @@ module dz_top #(
   wire [   NUM_PORTS*`DZ_ACC_W-1:0]  miss_access;
   wire [  NUM_PORTS*`DZ_PRIV_W-1:0]  miss_priv;
   wire [              NUM_PORTS-1:0] miss_virt;
-  wire [   NUM_PORTS*`DZ_CTX_W-1:0]  miss_ctx;
+  wire [  NUM_PORTS*`DZ_SNAP_W-1:0]  miss_ctx;
   wire [              NUM_PORTS-1:0] miss_nofill;
   wire [NUM_PORTS*`DZ_EPOCH_W-1:0] miss_epoch;
   wire [           NUM_PORTS*S-1:0]  miss_credit;
@@ -174,7 +174,7 @@ module dz_top #(
   wire [ S*`DZ_ACC_W-1:0] req_access;
   wire [S*`DZ_PRIV_W-1:0] req_priv;
   wire [           S-1:0] req_virt;
-  wire [ S*`DZ_CTX_W-1:0] req_ctx;
+  wire [S*`DZ_SNAP_W-1:0] req_ctx;
   wire [           S-1:0] req_nofill;
   wire [        S*`DZ_EPOCH_W-1:0] req_epoch;
   wire [           S-1:0] release_valid;
@@ -328,7 +328,7 @@ module dz_top #(
             .m_miss_access(miss_access[PORT*`DZ_ACC_W+:`DZ_ACC_W]),
             .m_miss_priv(miss_priv[PORT*`DZ_PRIV_W+:`DZ_PRIV_W]),
             .m_miss_virt(miss_virt[PORT]),
-            .m_miss_ctx(miss_ctx[PORT*`DZ_CTX_W+:`DZ_CTX_W]),
+            .m_miss_ctx(miss_ctx[PORT*`DZ_SNAP_W+:`DZ_SNAP_W]),
             .m_miss_nofill(miss_nofill[PORT]),
             .m_miss_epoch(miss_epoch[PORT*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
             .m_miss_credit(miss_credit[PORT*S+:S]),
@@ -433,7 +433,7 @@ module dz_top #(
           .s_req_access(req_access[slice*`DZ_ACC_W+:`DZ_ACC_W]),
           .s_req_priv(req_priv[slice*`DZ_PRIV_W+:`DZ_PRIV_W]),
           .s_req_virt(req_virt[slice]),
-          .s_req_ctx(req_ctx[slice*`DZ_CTX_W+:`DZ_CTX_W]),
+          .s_req_ctx(req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W]),
           .s_req_nofill(req_nofill[slice]),
           .s_req_epoch(req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
           .s_release_valid(release_valid[slice]),

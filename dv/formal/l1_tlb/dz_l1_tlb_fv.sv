@@ -111,7 +111,7 @@ module dz_l1_tlb_fv #(
   wire [`DZ_ACC_W-1:0] m_miss_access;
   wire [`DZ_PRIV_W-1:0] m_miss_priv;
   wire m_miss_virt;
-  wire [`DZ_CTX_W-1:0] m_miss_ctx;
+  wire [`DZ_SNAP_W-1:0] m_miss_ctx;
   wire m_miss_nofill;
   wire [`DZ_EPOCH_W-1:0] m_miss_epoch;
   wire fence_ack;
@@ -257,12 +257,10 @@ module dz_l1_tlb_fv #(
   end
 
   // Address space of a miss as sent
-  wire [`DZ_ASID_W-1:0] miss_asid = m_miss_virt ?
-      m_miss_ctx[`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W] :
-      m_miss_ctx[`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
-  wire [`DZ_VMID_W-1:0] miss_vmid = m_miss_ctx[`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO+:`DZ_VMID_W];
+  wire [`DZ_ASID_W-1:0] miss_asid = m_miss_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+  wire [`DZ_VMID_W-1:0] miss_vmid = m_miss_ctx[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
   wire miss_s1bare = m_miss_virt &&
-      (m_miss_ctx[`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
+      (m_miss_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
 
   // Coverage by the watched fence for each global bit and match size
   reg [2*SIZES-1:0] miss_cover;
