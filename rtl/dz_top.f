@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/lib/dz_ram_sp.v
 rtl/core/dz_l1_array.v
+rtl/core/dz_l1_slots.v
 rtl/core/dz_l1_tlb.v
 rtl/ctrl/dz_apb_regs.v
 rtl/ctrl/dz_ctrl.v

@@ -37,8 +37,12 @@ module dz_l1_tlb_chk #(
     input wire [ENTRIES-1:0] lookup_match,
     input wire               answer_valid,
     input wire               fill_valid,
+    input wire               hold_full,
     input wire               hold_valid_reg,
     input wire [        1:0] slot_state_reg[4],
+    input wire               pend_miss_reg,
+    input wire               pend_hold_reg,
+    input wire [        1:0] pend_slot_reg,
 
     // Entry array
     input wire [   ENTRIES-1:0] entry_valid,
@@ -51,6 +55,7 @@ module dz_l1_tlb_chk #(
     input wire [`DZ_VMID_W-1:0] entry_vmid  [ENTRIES]
 );
 
+  localparam logic [1:0] SLOT_FREE = 2'd0;
   localparam logic [1:0] SLOT_SENT = 2'd2;
   localparam integer TAGS = 1 << TAG_W;
 
@@ -134,7 +139,15 @@ module dz_l1_tlb_chk #(
   a_one_response_source :
   assert property (@(posedge clk) disable iff (rst) !(answer_valid && req_accept));
   a_ready_low_while_held :
-  assert property (@(posedge clk) disable iff (rst) hold_valid_reg |-> !s_req_ready);
+  assert property (@(posedge clk) disable iff (rst) hold_full |-> !s_req_ready);
+
+  // Lookup results applied one cycle late
+  a_claimed_slot_free :
+  assert property (@(posedge clk) disable iff (rst)
+                   pend_miss_reg && !pend_hold_reg |-> slot_state_reg[pend_slot_reg] == SLOT_FREE);
+  a_claimed_hold_empty :
+  assert property (@(posedge clk) disable iff (rst)
+                   pend_miss_reg && pend_hold_reg |-> !hold_valid_reg);
   a_single_match :
   assert property (@(posedge clk) disable iff (rst) req_lookup |-> $onehot0(lookup_match));
   a_no_overlapping_entries :
@@ -190,8 +203,12 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .lookup_match(lookup_match),
     .answer_valid(answer_valid),
     .fill_valid(fill_valid),
-    .hold_valid_reg(hold_valid_reg),
-    .slot_state_reg(slot_state_reg),
+    .hold_full(hold_full),
+    .hold_valid_reg(slots.hold_valid_reg),
+    .slot_state_reg(slots.slot_state_reg),
+    .pend_miss_reg(slots.pend_miss_reg),
+    .pend_hold_reg(slots.pend_hold_reg),
+    .pend_slot_reg(slots.pend_slot_reg),
     .entry_valid(array.valid_reg),
     .entry_virt(array.virt_reg),
     .entry_global(array.global_reg),

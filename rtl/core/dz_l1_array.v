@@ -13,9 +13,10 @@ module dz_l1_array #(
     input  wire                  lookup_valid,
     input  wire [ `DZ_VPN_W-1:0] lookup_vpn,
     input  wire                  lookup_virt,
-    input  wire [`DZ_ASID_W-1:0] lookup_asid,
+    input  wire [`DZ_ASID_W-1:0] lookup_asid_v0,
+    input  wire [`DZ_ASID_W-1:0] lookup_asid_v1,
     input  wire [`DZ_VMID_W-1:0] lookup_vmid,
-    input  wire                  lookup_s1bare,
+    input  wire                  lookup_s1bare_v1,
     input  wire                  lookup_need_x,
     input  wire                  lookup_need_r,
     input  wire                  lookup_need_wd,
@@ -105,13 +106,16 @@ module dz_l1_array #(
   reg  [`DZ_GPERM_W-1:0] gperm_reg         [0:ENTRIES-1];
 
   // Lookup results
+  reg  [    ENTRIES-1:0] vpn_hit;
+  reg  [    ENTRIES-1:0] key_v0_hit;
+  reg  [    ENTRIES-1:0] key_v1_hit;
   reg  [    ENTRIES-1:0] match;
   reg  [    ENTRIES-1:0] allowed;
   wire [    ENTRIES-1:0] hit_vector;
-  reg  [  `DZ_PPN_W-1:0] hit_base;
+  reg  [  `DZ_PPN_W-1:0] entry_ppn         [0:ENTRIES-1];
+  reg  [  `DZ_PPN_W-1:0] hit_ppn;
   reg  [ `DZ_SIZE_W-1:0] hit_size;
   reg  [ `DZ_PBMT_W-1:0] hit_pbmt;
-  wire [  PAGE_BITS-1:0] hit_mask;
 
   // Fill results
   wire [  PAGE_BITS-1:0] fill_mask;
@@ -126,14 +130,26 @@ module dz_l1_array #(
   wire                   fence_two_blocks;
   wire                   fence_every_page;
 
-  // Match every entry
+  // Compare every entry against both context keys
+  // Pick by V only after the compare, so the V input never reaches the tag comparators.
   always @* begin : match_entries
     integer i;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      match[i] = valid_reg[i] && (virt_reg[i] == lookup_virt) &&
-          vpn_equal(vpn_reg[i], lookup_vpn, page_mask(size_reg[i])) &&
-          (global_reg[i] || (asid_reg[i] == lookup_asid)) &&
-          (!lookup_virt || ((vmid_reg[i] == lookup_vmid) && (s1bare_reg[i] == lookup_s1bare)));
+      vpn_hit[i] = valid_reg[i] && vpn_equal(vpn_reg[i], lookup_vpn, page_mask(size_reg[i]));
+      key_v0_hit[i] = !virt_reg[i] && (global_reg[i] || (asid_reg[i] == lookup_asid_v0));
+      key_v1_hit[i] = virt_reg[i] && (global_reg[i] || (asid_reg[i] == lookup_asid_v1)) &&
+          (vmid_reg[i] == lookup_vmid) && (s1bare_reg[i] == lookup_s1bare_v1);
+      match[i] = vpn_hit[i] && (lookup_virt ? key_v1_hit[i] : key_v0_hit[i]);
+    end
+  end
+
+  // Merge the page offset into every entry's PPN
+  // Do it beside the compare with each entry's own size, so the select is the last step.
+  always @* begin : merge_offsets
+    integer i;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      entry_ppn[i] = ppn_reg[i] | {{(`DZ_PPN_W - PAGE_BITS) {1'b0}},
+                                   lookup_vpn[PAGE_BITS-1:0] & page_mask(size_reg[i])};
     end
   end
 
@@ -158,24 +174,23 @@ module dz_l1_array #(
 
   assign hit_vector = match & allowed;
 
-  // Select the hit entry
-  always @* begin : select_hit
+  // Select the matching entry
+  // Select by the match alone, which is one-hot, and leave the permission check to the hit bit.
+  always @* begin : select_match
     integer i;
-    hit_base = {`DZ_PPN_W{1'b0}};
+    hit_ppn  = {`DZ_PPN_W{1'b0}};
     hit_size = {`DZ_SIZE_W{1'b0}};
     hit_pbmt = {`DZ_PBMT_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      hit_base = hit_base | ({`DZ_PPN_W{hit_vector[i]}} & ppn_reg[i]);
-      hit_size = hit_size | ({`DZ_SIZE_W{hit_vector[i]}} & size_reg[i]);
-      hit_pbmt = hit_pbmt | ({`DZ_PBMT_W{hit_vector[i]}} & pbmt_reg[i]);
+      hit_ppn  = hit_ppn | ({`DZ_PPN_W{match[i]}} & entry_ppn[i]);
+      hit_size = hit_size | ({`DZ_SIZE_W{match[i]}} & size_reg[i]);
+      hit_pbmt = hit_pbmt | ({`DZ_PBMT_W{match[i]}} & pbmt_reg[i]);
     end
   end
 
-  // Rebuild the granule PPN
-  assign hit_mask = page_mask(hit_size);
   assign lookup_match = match;
   assign lookup_hit = |hit_vector;
-  assign lookup_ppn = hit_base | {{(`DZ_PPN_W - PAGE_BITS) {1'b0}}, lookup_vpn[PAGE_BITS-1:0] & hit_mask};
+  assign lookup_ppn = hit_ppn;
   assign lookup_size = hit_size;
   assign lookup_pbmt = hit_pbmt;
 

@@ -81,41 +81,7 @@ module dz_l1_tlb #(
     output wire event_hit
 );
 
-  localparam integer NUM_SLOTS = 1 << `DZ_SLOT_W;
-  localparam integer COUNT_W = $clog2(STARVE_LIMIT + 1);
-  localparam integer VA_KEEP_W = `DZ_GPA_W;
-  localparam integer SLICE_CODES = 1 << `DZ_SLICE_W;
   localparam integer SNAP_G_W = `DZ_SNAP_G_MODE_HI - `DZ_SNAP_G_ROOT_LO + 1;
-
-  // Slot states
-  localparam [1:0] SLOT_FREE = 2'd0;
-  localparam [1:0] SLOT_WAIT = 2'd1;
-  localparam [1:0] SLOT_SENT = 2'd2;
-  localparam [1:0] SLOT_RETURNED = 2'd3;
-
-  // Miss request word: {va[49:0], access, priv, virt, tag, snapshot, slice}
-  localparam integer REQ_SLICE_LO = 0;
-  localparam integer REQ_SNAP_LO = REQ_SLICE_LO + `DZ_SLICE_W;
-  localparam integer REQ_TAG_LO = REQ_SNAP_LO + `DZ_SNAP_W;
-  localparam integer REQ_VIRT = REQ_TAG_LO + TAG_W;
-  localparam integer REQ_PRIV_LO = REQ_VIRT + 1;
-  localparam integer REQ_ACCESS_LO = REQ_PRIV_LO + `DZ_PRIV_W;
-  localparam integer REQ_VA_LO = REQ_ACCESS_LO + `DZ_ACC_W;
-  localparam integer REQ_W = REQ_VA_LO + VA_KEEP_W;
-
-  // Returned word: {fault, ppn, size, pbmt, gpa, implicit, fill, global, perm, gperm, s1_size}
-  localparam integer RET_S1_SIZE_LO = 0;
-  localparam integer RET_GPERM_LO = RET_S1_SIZE_LO + `DZ_SIZE_W;
-  localparam integer RET_PERM_LO = RET_GPERM_LO + `DZ_GPERM_W;
-  localparam integer RET_GLOBAL = RET_PERM_LO + `DZ_PERM_W;
-  localparam integer RET_FILL = RET_GLOBAL + 1;
-  localparam integer RET_IMPLICIT = RET_FILL + 1;
-  localparam integer RET_GPA_LO = RET_IMPLICIT + 1;
-  localparam integer RET_PBMT_LO = RET_GPA_LO + `DZ_GPA_W;
-  localparam integer RET_SIZE_LO = RET_PBMT_LO + `DZ_PBMT_W;
-  localparam integer RET_PPN_LO = RET_SIZE_LO + `DZ_SIZE_W;
-  localparam integer RET_FAULT_LO = RET_PPN_LO + `DZ_PPN_W;
-  localparam integer RET_W = RET_FAULT_LO + `DZ_FAULT_W;
 
   // The shared helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
@@ -156,13 +122,10 @@ module dz_l1_tlb #(
   wire                   req_noncanonical;
   wire                   req_gpa_bad;
   wire                   req_pa_bad;
-  wire                   req_s1bare;
   wire [ `DZ_SNAP_W-1:0] req_snapshot;
-  wire [      REQ_W-1:0] req_word;
   reg                    local_answer;
   reg  [`DZ_FAULT_W-1:0] local_fault;
   wire                   req_lookup;
-  wire                   req_miss;
 
   // Array lookup
   wire                   lookup_hit;
@@ -176,58 +139,31 @@ module dz_l1_tlb #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Miss slots
-  reg  [            1:0] slot_state_reg    [ 0:NUM_SLOTS-1];
-  reg  [            1:0] slot_state_next   [ 0:NUM_SLOTS-1];
-  reg  [    COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
-  reg  [    COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
-  reg  [  NUM_SLOTS-1:0] slot_marked_reg;
-  reg  [  NUM_SLOTS-1:0] slot_marked_next;
-  reg  [  NUM_SLOTS-1:0] slot_nofill_reg;
-  reg  [  NUM_SLOTS-1:0] slot_nofill_next;
-  reg  [      REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
-  reg  [      RET_W-1:0] slot_ret_reg      [ 0:NUM_SLOTS-1];
-  reg  [  NUM_SLOTS-1:0] slot_free;
-  reg  [  NUM_SLOTS-1:0] slot_returned;
-  reg  [  NUM_SLOTS-1:0] slot_stale;
-  reg  [  NUM_SLOTS-1:0] slot_sendable;
-
-  // Holding register
-  reg                    hold_valid_reg;
-  reg                    hold_valid_next;
-  reg  [      REQ_W-1:0] hold_req_reg;
-
-  // Returns by slot
-  reg  [      RET_W-1:0] ret_word          [0:NUM_SLICES-1];
-  reg  [  NUM_SLOTS-1:0] ret_arrive;
-  reg  [      RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
-
-  // Slot selection
-  reg                    alloc_valid;
-  reg  [ `DZ_SLOT_W-1:0] alloc_slot;
-  reg                    any_free;
-  reg  [ `DZ_SLOT_W-1:0] free_slot;
-  wire [      REQ_W-1:0] alloc_req;
-  reg  [SLICE_CODES-1:0] credit_free;
-  reg                    send_valid;
-  reg  [ `DZ_SLOT_W-1:0] send_slot;
-  reg  [ `DZ_SLOT_W-1:0] send_index;
-  reg  [ `DZ_SLOT_W-1:0] send_pointer_reg;
-  reg  [ `DZ_SLOT_W-1:0] send_pointer_next;
-  reg                    answer_valid;
-  reg  [ `DZ_SLOT_W-1:0] answer_slot;
-
-  // Returned answer
-  wire [      REQ_W-1:0] answer_req;
-  wire [      RET_W-1:0] answer_ret;
+  wire                   hold_full;
+  wire                   any_returned;
+  wire                   answer_valid;
+  wire [      TAG_W-1:0] answer_tag;
   wire [`DZ_FAULT_W-1:0] answer_fault;
-  wire                   answer_ok;
-  wire [ `DZ_ASID_W-1:0] answer_asid;
-  wire [ `DZ_VMID_W-1:0] answer_vmid;
-  wire                   answer_s1bare;
-  wire                   answer_virt;
+  wire [  `DZ_PPN_W-1:0] answer_ppn;
+  wire [ `DZ_SIZE_W-1:0] answer_size;
+  wire [ `DZ_PBMT_W-1:0] answer_pbmt;
   wire [  `DZ_GPA_W-1:0] answer_gpa;
+  wire                   answer_implicit;
+
+  // Fill of the answered miss
   wire                   fill_valid;
+  wire [  `DZ_VPN_W-1:0] fill_vpn;
   wire [ `DZ_SIZE_W-1:0] fill_size;
+  wire                   fill_virt;
+  wire [ `DZ_ASID_W-1:0] fill_asid;
+  wire [ `DZ_VMID_W-1:0] fill_vmid;
+  wire                   fill_s1bare;
+  wire                   fill_global;
+  wire [  `DZ_PPN_W-1:0] fill_ppn;
+  wire [ `DZ_PBMT_W-1:0] fill_pbmt;
+  wire [ `DZ_PERM_W-1:0] fill_perm;
+  wire [`DZ_GPERM_W-1:0] fill_gperm;
+  wire [ `DZ_SIZE_W-1:0] fill_s1_size;
 
   // Response register
   reg                    rsp_valid_reg;
@@ -240,26 +176,8 @@ module dz_l1_tlb #(
   reg  [  `DZ_GPA_W-1:0] rsp_gpa_reg;
   reg                    rsp_implicit_reg;
 
-  // Miss register
-  reg                    miss_valid_reg;
-  reg  [`DZ_SLICE_W-1:0] miss_slice_reg;
-  reg  [ `DZ_SLOT_W-1:0] miss_slot_reg;
-  reg  [  `DZ_VPN_W-1:0] miss_vpn_reg;
-  reg  [  `DZ_ACC_W-1:0] miss_access_reg;
-  reg  [ `DZ_PRIV_W-1:0] miss_priv_reg;
-  reg                    miss_virt_reg;
-  reg  [ `DZ_SNAP_W-1:0] miss_ctx_reg;
-  reg                    miss_nofill_reg;
-  reg  [`DZ_EPOCH_W-1:0] miss_epoch_reg;
-
-  // Phase-2 fences applied, counted modulo the epoch width
-  reg  [`DZ_EPOCH_W-1:0] epoch_reg;
-  wire [`DZ_EPOCH_W-1:0] epoch_next;
-
   // Status registers
   reg                    fence_ack_reg;
-  reg                    starve_reg;
-  reg                    starve_next;
   reg                    event_lookup_reg;
   reg                    event_hit_reg;
 
@@ -329,7 +247,6 @@ module dz_l1_tlb #(
       ((hgatp_mode == `DZ_MODE_SV48) &&
       (s_req_va[`DZ_VA_W-1:`DZ_GPA_W] != {(`DZ_VA_W - `DZ_GPA_W) {1'b0}})));
   assign req_pa_bad = s_req_va[`DZ_VA_W-1:`DZ_PA_W] != {(`DZ_VA_W - `DZ_PA_W) {1'b0}};
-  assign req_s1bare = s_req_virt && (vsatp_mode == `DZ_MODE_BARE);
 
   // Answer locally when nothing translates or the address is out of range
   always @* begin
@@ -352,18 +269,8 @@ module dz_l1_tlb #(
     end
   end
 
-  assign req_lookup = req_accept && !local_answer;
-  assign req_miss = req_lookup && !lookup_hit;
+  assign req_lookup   = req_accept && !local_answer;
   assign req_snapshot = s_req_virt ? snapshot_v1 : snapshot_v0;
-  assign req_word = {
-    s_req_va[VA_KEEP_W-1:0],
-    s_req_access,
-    s_req_priv,
-    s_req_virt,
-    s_req_tag,
-    req_snapshot,
-    req_slice
-  };
 
   // Entry array
   dz_l1_array #(
@@ -375,16 +282,17 @@ module dz_l1_tlb #(
       .lookup_valid(req_lookup),
       .lookup_vpn(req_vpn),
       .lookup_virt(s_req_virt),
-      .lookup_asid(s_req_virt ? vsatp_asid : satp_asid),
+      .lookup_asid_v0(satp_asid),
+      .lookup_asid_v1(vsatp_asid),
       .lookup_vmid(hgatp_vmid),
-      .lookup_s1bare(req_s1bare),
+      .lookup_s1bare_v1(vsatp_mode == `DZ_MODE_BARE),
       .lookup_need_x(s_req_access == `DZ_ACC_FETCH),
       .lookup_need_r(s_req_access == `DZ_ACC_LOAD),
       .lookup_need_wd((s_req_access == `DZ_ACC_STORE) || (s_req_access == `DZ_ACC_AMO)),
       .lookup_mxr(ctx[`DZ_CTX_MXR] || (s_req_virt && ctx[`DZ_CTX_VMXR])),
       .lookup_user(s_req_priv == `DZ_PRIV_U),
       .lookup_sum(s_req_virt ? ctx[`DZ_CTX_VSUM] : ctx[`DZ_CTX_SUM]),
-      .lookup_s1_check(!req_s1bare),
+      .lookup_s1_check(!(s_req_virt && (vsatp_mode == `DZ_MODE_BARE))),
       .lookup_g_check(s_req_virt && (hgatp_mode != `DZ_MODE_BARE)),
       .lookup_gmxr(ctx[`DZ_CTX_MXR]),
       .lookup_match(lookup_match),
@@ -393,18 +301,18 @@ module dz_l1_tlb #(
       .lookup_size(lookup_size),
       .lookup_pbmt(lookup_pbmt),
       .fill_valid(fill_valid),
-      .fill_vpn(answer_req[REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W]),
+      .fill_vpn(fill_vpn),
       .fill_size(fill_size),
-      .fill_virt(answer_virt),
-      .fill_asid(answer_asid),
-      .fill_vmid(answer_vmid),
-      .fill_s1bare(answer_s1bare),
-      .fill_global(answer_ret[RET_GLOBAL]),
-      .fill_ppn(answer_ret[RET_PPN_LO+:`DZ_PPN_W]),
-      .fill_pbmt(answer_ret[RET_PBMT_LO+:`DZ_PBMT_W]),
-      .fill_perm(answer_ret[RET_PERM_LO+:`DZ_PERM_W]),
-      .fill_gperm(answer_ret[RET_GPERM_LO+:`DZ_GPERM_W]),
-      .fill_s1_size(answer_ret[RET_S1_SIZE_LO+:`DZ_SIZE_W]),
+      .fill_virt(fill_virt),
+      .fill_asid(fill_asid),
+      .fill_vmid(fill_vmid),
+      .fill_s1bare(fill_s1bare),
+      .fill_global(fill_global),
+      .fill_ppn(fill_ppn),
+      .fill_pbmt(fill_pbmt),
+      .fill_perm(fill_perm),
+      .fill_gperm(fill_gperm),
+      .fill_s1_size(fill_s1_size),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_vpn(fence_vpn),
@@ -416,205 +324,77 @@ module dz_l1_tlb #(
       .fence_vmid_all(fence_vmid_all)
   );
 
-  // Pack each return bus
-  always @* begin : pack_returns
-    integer s;
-    for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      ret_word[s] = {
-        s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W],
-        s_ret_ppn[s*`DZ_PPN_W+:`DZ_PPN_W],
-        s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W],
-        s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W],
-        s_ret_gpa[s*`DZ_GPA_W+:`DZ_GPA_W],
-        s_ret_implicit[s],
-        s_ret_fill[s],
-        s_ret_global[s],
-        s_ret_perm[s*`DZ_PERM_W+:`DZ_PERM_W],
-        s_ret_gperm[s*`DZ_GPERM_W+:`DZ_GPERM_W],
-        s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W]
-      };
-    end
-  end
-
-  // Steer returns to their slots
-  always @* begin : steer_returns
-    integer k;
-    integer s;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      ret_arrive[k] = 1'b0;
-      ret_slot_word[k] = {RET_W{1'b0}};
-      for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        if (s_ret_valid[s] && (s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W] == k[`DZ_SLOT_W-1:0])) begin
-          ret_arrive[k] = 1'b1;
-          ret_slot_word[k] = ret_slot_word[k] | ret_word[s];
-        end
-      end
-    end
-  end
-
-  // Summarize slot states
-  always @* begin : summarize_slots
-    integer k;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      slot_free[k] = slot_state_reg[k] == SLOT_FREE;
-      slot_returned[k] = slot_state_reg[k] == SLOT_RETURNED;
-      slot_stale[k] = slot_req_reg[k][REQ_SNAP_LO+:`DZ_SNAP_ATP_W] !=
-          (slot_req_reg[k][REQ_VIRT] ? snapshot_v1[`DZ_SNAP_ATP_W-1:0] : snapshot_v0[`DZ_SNAP_ATP_W-1:0]);
-    end
-  end
-
-  // Find a free slot
-  always @* begin : find_free_slot
-    integer k;
-    any_free  = 1'b0;
-    free_slot = {`DZ_SLOT_W{1'b0}};
-    for (k = NUM_SLOTS - 1; k >= 0; k = k - 1) begin
-      if (slot_free[k]) begin
-        any_free  = 1'b1;
-        free_slot = k[`DZ_SLOT_W-1:0];
-      end
-    end
-  end
-
-  // Allocate a slot to the held miss or a new one
-  always @* begin
-    alloc_valid = any_free && (hold_valid_reg || req_miss);
-    alloc_slot = free_slot;
-    hold_valid_next = hold_valid_reg;
-    if (hold_valid_reg && any_free) begin
-      hold_valid_next = 1'b0;
-    end else if (req_miss && !any_free) begin
-      hold_valid_next = 1'b1;
-    end
-  end
-
-  assign alloc_req = hold_valid_reg ? hold_req_reg : req_word;
-
-  // Skip a slice sent to last cycle, because its credit does not count that miss yet
-  always @* begin : check_credits
-    integer s;
-    credit_free = {SLICE_CODES{1'b0}};
-    for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      credit_free[s] = m_miss_credit[s] &&
-          !(miss_valid_reg && (miss_slice_reg == s[`DZ_SLICE_W-1:0]));
-    end
-  end
-
-  // Pick a slot to send, round robin
-  always @* begin : pick_send
-    integer k;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      slot_sendable[k] = (slot_state_reg[k] == SLOT_WAIT) &&
-          credit_free[slot_req_reg[k][REQ_SLICE_LO+:`DZ_SLICE_W]];
-    end
-    send_valid = 1'b0;
-    send_slot  = {`DZ_SLOT_W{1'b0}};
-    send_index = {`DZ_SLOT_W{1'b0}};
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      send_index = send_pointer_reg + k[`DZ_SLOT_W-1:0];
-      if (!send_valid && slot_sendable[send_index]) begin
-        send_valid = 1'b1;
-        send_slot  = send_index;
-      end
-    end
-    send_pointer_next = send_valid ? (send_slot + 1'b1) : send_pointer_reg;
-  end
-
-  // Pick a returned slot to answer; a fence this cycle discards every return instead
-  always @* begin : pick_answer
-    integer k;
-    answer_valid = 1'b0;
-    answer_slot  = {`DZ_SLOT_W{1'b0}};
-    for (k = NUM_SLOTS - 1; k >= 0; k = k - 1) begin
-      if (slot_returned[k]) begin
-        answer_valid = !fence_valid;
-        answer_slot  = k[`DZ_SLOT_W-1:0];
-      end
-    end
-  end
-
-  // Unpack the answered slot
-  assign answer_req = slot_req_reg[answer_slot];
-  assign answer_ret = slot_ret_reg[answer_slot];
-  assign answer_virt = answer_req[REQ_VIRT];
-  assign answer_asid = answer_req[REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
-  assign answer_vmid = answer_req[REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
-  assign answer_s1bare = answer_virt &&
-      (answer_req[REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
-  assign answer_fault = answer_ret[RET_FAULT_LO+:`DZ_FAULT_W];
-  assign answer_ok = answer_fault == `DZ_FAULT_NONE;
-  assign answer_gpa = answer_ret[RET_IMPLICIT] ? answer_ret[RET_GPA_LO+:`DZ_GPA_W] : {
-    answer_ret[RET_GPA_LO+`DZ_OFFSET_W+:`DZ_GPA_W-`DZ_OFFSET_W],
-    answer_req[REQ_VA_LO+:`DZ_OFFSET_W]
-  };
-
-  // Fill only a clean, fresh translation
-  assign fill_valid = answer_valid && answer_ok && answer_ret[RET_FILL] &&
-      !slot_nofill_reg[answer_slot];
-
-  // Store a 64 KiB page as 4 KiB on a build without Svnapot
-  assign fill_size = ((SVNAPOT_EN == 0) &&
-      (answer_ret[RET_SIZE_LO+:`DZ_SIZE_W] == `DZ_SIZE_64K)) ?
-      `DZ_SIZE_4K : answer_ret[RET_SIZE_LO+:`DZ_SIZE_W];
-
-  // Advance every slot
-  // A fence marks a sent slot so that its answer is dropped on return, and sends a returned slot
-  // back to wait, because either answer may predate the fence.
-  always @* begin : advance_slots
-    integer k;
-    slot_marked_next = slot_marked_reg;
-    slot_nofill_next = slot_nofill_reg;
-    starve_next = 1'b0;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      slot_state_next[k] = slot_state_reg[k];
-      slot_count_next[k] = slot_count_reg[k];
-      case (slot_state_reg[k])
-        SLOT_FREE: begin
-          if (alloc_valid && (alloc_slot == k[`DZ_SLOT_W-1:0])) begin
-            slot_state_next[k]  = SLOT_WAIT;
-            slot_count_next[k]  = {COUNT_W{1'b0}};
-            slot_marked_next[k] = 1'b0;
-          end
-        end
-        SLOT_WAIT: begin
-          if (send_valid && (send_slot == k[`DZ_SLOT_W-1:0])) begin
-            slot_state_next[k]  = SLOT_SENT;
-            slot_nofill_next[k] = slot_stale[k];
-          end
-        end
-        SLOT_SENT: begin
-          if (ret_arrive[k]) begin
-            slot_state_next[k]  = (slot_marked_reg[k] || fence_valid) ? SLOT_WAIT : SLOT_RETURNED;
-            slot_marked_next[k] = 1'b0;
-          end else if (fence_valid) begin
-            slot_marked_next[k] = 1'b1;
-          end
-          if (fence_valid && (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0])) begin
-            slot_count_next[k] = slot_count_reg[k] + 1'b1;
-          end
-        end
-        default: begin
-          if (fence_valid) begin
-            slot_state_next[k] = SLOT_WAIT;
-            if (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0]) begin
-              slot_count_next[k] = slot_count_reg[k] + 1'b1;
-            end
-          end else if (answer_valid && (answer_slot == k[`DZ_SLOT_W-1:0])) begin
-            slot_state_next[k] = SLOT_FREE;
-            slot_count_next[k] = {COUNT_W{1'b0}};
-          end
-        end
-      endcase
-      if (slot_count_next[k] == STARVE_LIMIT[COUNT_W-1:0]) begin
-        starve_next = 1'b1;
-      end
-    end
-  end
-
-  // Count applied fences
-  // A miss sent in the cycle of a fence already finds every slice past that fence's phase 1,
-  // so it carries the count that includes it.
-  assign epoch_next = epoch_reg + {{(`DZ_EPOCH_W - 1) {1'b0}}, fence_valid};
+  // Miss slots and holding register
+  dz_l1_slots #(
+      .TAG_W(TAG_W),
+      .NUM_SLICES(NUM_SLICES),
+      .SVNAPOT_EN(SVNAPOT_EN),
+      .STARVE_LIMIT(STARVE_LIMIT)
+  ) slots (
+      .clk(clk),
+      .rst(rst),
+      .req_accept(req_accept),
+      .req_lookup(req_lookup),
+      .lookup_hit(lookup_hit),
+      .req_va(s_req_va[`DZ_GPA_W-1:0]),
+      .req_access(s_req_access),
+      .req_priv(s_req_priv),
+      .req_virt(s_req_virt),
+      .req_tag(s_req_tag),
+      .req_snapshot(req_snapshot),
+      .req_slice(req_slice),
+      .current_atp_v0(snapshot_v0[`DZ_SNAP_ATP_W-1:0]),
+      .current_atp_v1(snapshot_v1[`DZ_SNAP_ATP_W-1:0]),
+      .hold_full(hold_full),
+      .any_returned(any_returned),
+      .answer_valid(answer_valid),
+      .answer_tag(answer_tag),
+      .answer_fault(answer_fault),
+      .answer_ppn(answer_ppn),
+      .answer_size(answer_size),
+      .answer_pbmt(answer_pbmt),
+      .answer_gpa(answer_gpa),
+      .answer_implicit(answer_implicit),
+      .fill_valid(fill_valid),
+      .fill_vpn(fill_vpn),
+      .fill_size(fill_size),
+      .fill_virt(fill_virt),
+      .fill_asid(fill_asid),
+      .fill_vmid(fill_vmid),
+      .fill_s1bare(fill_s1bare),
+      .fill_global(fill_global),
+      .fill_ppn(fill_ppn),
+      .fill_pbmt(fill_pbmt),
+      .fill_perm(fill_perm),
+      .fill_gperm(fill_gperm),
+      .fill_s1_size(fill_s1_size),
+      .m_miss_valid(m_miss_valid),
+      .m_miss_slice(m_miss_slice),
+      .m_miss_slot(m_miss_slot),
+      .m_miss_vpn(m_miss_vpn),
+      .m_miss_access(m_miss_access),
+      .m_miss_priv(m_miss_priv),
+      .m_miss_virt(m_miss_virt),
+      .m_miss_ctx(m_miss_ctx),
+      .m_miss_nofill(m_miss_nofill),
+      .m_miss_epoch(m_miss_epoch),
+      .m_miss_credit(m_miss_credit),
+      .s_ret_valid(s_ret_valid),
+      .s_ret_slot(s_ret_slot),
+      .s_ret_fault(s_ret_fault),
+      .s_ret_ppn(s_ret_ppn),
+      .s_ret_size(s_ret_size),
+      .s_ret_pbmt(s_ret_pbmt),
+      .s_ret_gpa(s_ret_gpa),
+      .s_ret_implicit(s_ret_implicit),
+      .s_ret_fill(s_ret_fill),
+      .s_ret_global(s_ret_global),
+      .s_ret_perm(s_ret_perm),
+      .s_ret_gperm(s_ret_gperm),
+      .s_ret_s1_size(s_ret_s1_size),
+      .fence_valid(fence_valid),
+      .fence_starve(fence_starve)
+  );
 
   // Load the response register
   always @* begin
@@ -627,68 +407,17 @@ module dz_l1_tlb #(
   end
 
   // Registers
-  always @(posedge clk) begin : update_registers
-    integer k;
+  always @(posedge clk) begin
     if (rst) begin
-      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-        slot_state_reg[k] <= SLOT_FREE;
-        slot_count_reg[k] <= {COUNT_W{1'b0}};
-      end
-      slot_marked_reg <= {NUM_SLOTS{1'b0}};
-      slot_nofill_reg <= {NUM_SLOTS{1'b0}};
-      hold_valid_reg <= 1'b0;
-      send_pointer_reg <= {`DZ_SLOT_W{1'b0}};
       rsp_valid_reg <= 1'b0;
-      miss_valid_reg <= 1'b0;
       fence_ack_reg <= 1'b0;
-      epoch_reg <= {`DZ_EPOCH_W{1'b0}};
-      starve_reg <= 1'b0;
       event_lookup_reg <= 1'b0;
       event_hit_reg <= 1'b0;
     end else begin
-      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-        slot_state_reg[k] <= slot_state_next[k];
-        slot_count_reg[k] <= slot_count_next[k];
-      end
-      slot_marked_reg <= slot_marked_next;
-      slot_nofill_reg <= slot_nofill_next;
-      hold_valid_reg <= hold_valid_next;
-      send_pointer_reg <= send_pointer_next;
       rsp_valid_reg <= rsp_valid_next;
-      miss_valid_reg <= send_valid;
       fence_ack_reg <= fence_valid;
-      epoch_reg <= epoch_next;
-      starve_reg <= starve_next;
       event_lookup_reg <= req_lookup;
       event_hit_reg <= req_lookup && lookup_hit;
-    end
-
-    // Slot and holding register contents
-    // Write them on every acceptance and let the valid bits decide, which keeps the lookup result
-    // off these enables.
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      if (any_free && (free_slot == k[`DZ_SLOT_W-1:0]) && (hold_valid_reg || req_accept)) begin
-        slot_req_reg[k] <= alloc_req;
-      end
-      if (ret_arrive[k]) begin
-        slot_ret_reg[k] <= ret_slot_word[k];
-      end
-    end
-    if (req_accept && !any_free) begin
-      hold_req_reg <= req_word;
-    end
-
-    // Miss register contents
-    if (send_valid) begin
-      miss_slot_reg   <= send_slot;
-      miss_slice_reg  <= slot_req_reg[send_slot][REQ_SLICE_LO+:`DZ_SLICE_W];
-      miss_vpn_reg    <= slot_req_reg[send_slot][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
-      miss_access_reg <= slot_req_reg[send_slot][REQ_ACCESS_LO+:`DZ_ACC_W];
-      miss_priv_reg   <= slot_req_reg[send_slot][REQ_PRIV_LO+:`DZ_PRIV_W];
-      miss_virt_reg   <= slot_req_reg[send_slot][REQ_VIRT];
-      miss_ctx_reg    <= slot_req_reg[send_slot][REQ_SNAP_LO+:`DZ_SNAP_W];
-      miss_nofill_reg <= slot_stale[send_slot];
-      miss_epoch_reg  <= epoch_next;
     end
 
     // Response register contents
@@ -711,18 +440,18 @@ module dz_l1_tlb #(
         rsp_gpa_reg   <= {`DZ_GPA_W{1'b0}};
       end
     end else if (answer_valid) begin
-      rsp_tag_reg      <= answer_req[REQ_TAG_LO+:TAG_W];
+      rsp_tag_reg      <= answer_tag;
       rsp_fault_reg    <= answer_fault;
-      rsp_ppn_reg      <= answer_ok ? answer_ret[RET_PPN_LO+:`DZ_PPN_W] : {`DZ_PPN_W{1'b0}};
-      rsp_size_reg     <= answer_ok ? answer_ret[RET_SIZE_LO+:`DZ_SIZE_W] : `DZ_SIZE_4K;
-      rsp_pbmt_reg     <= answer_ok ? answer_ret[RET_PBMT_LO+:`DZ_PBMT_W] : `DZ_PBMT_PMA;
-      rsp_gpa_reg      <= (answer_fault == `DZ_FAULT_GUEST) ? answer_gpa : {`DZ_GPA_W{1'b0}};
-      rsp_implicit_reg <= (answer_fault == `DZ_FAULT_GUEST) && answer_ret[RET_IMPLICIT];
+      rsp_ppn_reg      <= answer_ppn;
+      rsp_size_reg     <= answer_size;
+      rsp_pbmt_reg     <= answer_pbmt;
+      rsp_gpa_reg      <= answer_gpa;
+      rsp_implicit_reg <= answer_implicit;
     end
   end
 
   // Outputs stay quiet in reset
-  assign s_req_ready = !rst && !hold_valid_reg && (slot_returned == {NUM_SLOTS{1'b0}});
+  assign s_req_ready = !rst && !hold_full && !any_returned;
   assign m_rsp_valid = !rst && rsp_valid_reg;
   assign m_rsp_tag = rsp_tag_reg;
   assign m_rsp_fault = rsp_fault_reg;
@@ -732,19 +461,7 @@ module dz_l1_tlb #(
   assign m_rsp_gpa = rsp_gpa_reg;
   assign m_rsp_implicit = rsp_implicit_reg;
 
-  assign m_miss_valid = !rst && miss_valid_reg;
-  assign m_miss_slice = miss_slice_reg;
-  assign m_miss_slot = miss_slot_reg;
-  assign m_miss_vpn = miss_vpn_reg;
-  assign m_miss_access = miss_access_reg;
-  assign m_miss_priv = miss_priv_reg;
-  assign m_miss_virt = miss_virt_reg;
-  assign m_miss_ctx = miss_ctx_reg;
-  assign m_miss_nofill = miss_nofill_reg;
-  assign m_miss_epoch = miss_epoch_reg;
-
   assign fence_ack = !rst && fence_ack_reg;
-  assign fence_starve = !rst && starve_reg;
   assign event_lookup = !rst && event_lookup_reg;
   assign event_hit = !rst && event_hit_reg;
 

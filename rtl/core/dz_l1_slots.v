@@ -1,0 +1,523 @@
+// L1 TLB miss slots
+
+`include "dz_defs.vh"
+
+module dz_l1_slots #(
+    parameter integer TAG_W = 6,
+    parameter integer NUM_SLICES = 4,
+    parameter integer SVNAPOT_EN = 1,
+    parameter integer STARVE_LIMIT = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    // Accepted request and its lookup result
+    input wire                   req_accept,
+    input wire                   req_lookup,
+    input wire                   lookup_hit,
+    input wire [  `DZ_GPA_W-1:0] req_va,
+    input wire [  `DZ_ACC_W-1:0] req_access,
+    input wire [ `DZ_PRIV_W-1:0] req_priv,
+    input wire                   req_virt,
+    input wire [      TAG_W-1:0] req_tag,
+    input wire [ `DZ_SNAP_W-1:0] req_snapshot,
+    input wire [`DZ_SLICE_W-1:0] req_slice,
+
+    // Current address translation registers, by V
+    input wire [`DZ_SNAP_ATP_W-1:0] current_atp_v0,
+    input wire [`DZ_SNAP_ATP_W-1:0] current_atp_v1,
+
+    // Ready state
+    output wire hold_full,
+    output wire any_returned,
+
+    // Returned miss answered this cycle
+    output wire                   answer_valid,
+    output wire [      TAG_W-1:0] answer_tag,
+    output wire [`DZ_FAULT_W-1:0] answer_fault,
+    output wire [  `DZ_PPN_W-1:0] answer_ppn,
+    output wire [ `DZ_SIZE_W-1:0] answer_size,
+    output wire [ `DZ_PBMT_W-1:0] answer_pbmt,
+    output wire [  `DZ_GPA_W-1:0] answer_gpa,
+    output wire                   answer_implicit,
+
+    // Fill of the answered miss
+    output wire                   fill_valid,
+    output wire [  `DZ_VPN_W-1:0] fill_vpn,
+    output wire [ `DZ_SIZE_W-1:0] fill_size,
+    output wire                   fill_virt,
+    output wire [ `DZ_ASID_W-1:0] fill_asid,
+    output wire [ `DZ_VMID_W-1:0] fill_vmid,
+    output wire                   fill_s1bare,
+    output wire                   fill_global,
+    output wire [  `DZ_PPN_W-1:0] fill_ppn,
+    output wire [ `DZ_PBMT_W-1:0] fill_pbmt,
+    output wire [ `DZ_PERM_W-1:0] fill_perm,
+    output wire [`DZ_GPERM_W-1:0] fill_gperm,
+    output wire [ `DZ_SIZE_W-1:0] fill_s1_size,
+
+    // Miss to the request network
+    output wire                   m_miss_valid,
+    output wire [`DZ_SLICE_W-1:0] m_miss_slice,
+    output wire [ `DZ_SLOT_W-1:0] m_miss_slot,
+    output wire [  `DZ_VPN_W-1:0] m_miss_vpn,
+    output wire [  `DZ_ACC_W-1:0] m_miss_access,
+    output wire [ `DZ_PRIV_W-1:0] m_miss_priv,
+    output wire                   m_miss_virt,
+    output wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
+    output wire                   m_miss_nofill,
+    output wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
+    input  wire [ NUM_SLICES-1:0] m_miss_credit,
+
+    // Return buses, one per slice, valid already decoded for this port
+    input wire [            NUM_SLICES-1:0] s_ret_valid,
+    input wire [ NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
+    input wire [NUM_SLICES*`DZ_FAULT_W-1:0] s_ret_fault,
+    input wire [  NUM_SLICES*`DZ_PPN_W-1:0] s_ret_ppn,
+    input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_size,
+    input wire [ NUM_SLICES*`DZ_PBMT_W-1:0] s_ret_pbmt,
+    input wire [  NUM_SLICES*`DZ_GPA_W-1:0] s_ret_gpa,
+    input wire [            NUM_SLICES-1:0] s_ret_implicit,
+    input wire [            NUM_SLICES-1:0] s_ret_fill,
+    input wire [            NUM_SLICES-1:0] s_ret_global,
+    input wire [ NUM_SLICES*`DZ_PERM_W-1:0] s_ret_perm,
+    input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
+    input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
+
+    // Phase-2 fence applied this cycle
+    input  wire fence_valid,
+    output wire fence_starve
+);
+
+  localparam integer NUM_SLOTS = 1 << `DZ_SLOT_W;
+  localparam integer COUNT_W = $clog2(STARVE_LIMIT + 1);
+  localparam integer VA_KEEP_W = `DZ_GPA_W;
+  localparam integer SLICE_CODES = 1 << `DZ_SLICE_W;
+
+  // Slot states
+  localparam [1:0] SLOT_FREE = 2'd0;
+  localparam [1:0] SLOT_WAIT = 2'd1;
+  localparam [1:0] SLOT_SENT = 2'd2;
+  localparam [1:0] SLOT_RETURNED = 2'd3;
+
+  // Miss request word: {va[49:0], access, priv, virt, tag, snapshot, slice}
+  localparam integer REQ_SLICE_LO = 0;
+  localparam integer REQ_SNAP_LO = REQ_SLICE_LO + `DZ_SLICE_W;
+  localparam integer REQ_TAG_LO = REQ_SNAP_LO + `DZ_SNAP_W;
+  localparam integer REQ_VIRT = REQ_TAG_LO + TAG_W;
+  localparam integer REQ_PRIV_LO = REQ_VIRT + 1;
+  localparam integer REQ_ACCESS_LO = REQ_PRIV_LO + `DZ_PRIV_W;
+  localparam integer REQ_VA_LO = REQ_ACCESS_LO + `DZ_ACC_W;
+  localparam integer REQ_W = REQ_VA_LO + VA_KEEP_W;
+
+  // Returned word: {fault, ppn, size, pbmt, gpa, implicit, fill, global, perm, gperm, s1_size}
+  localparam integer RET_S1_SIZE_LO = 0;
+  localparam integer RET_GPERM_LO = RET_S1_SIZE_LO + `DZ_SIZE_W;
+  localparam integer RET_PERM_LO = RET_GPERM_LO + `DZ_GPERM_W;
+  localparam integer RET_GLOBAL = RET_PERM_LO + `DZ_PERM_W;
+  localparam integer RET_FILL = RET_GLOBAL + 1;
+  localparam integer RET_IMPLICIT = RET_FILL + 1;
+  localparam integer RET_GPA_LO = RET_IMPLICIT + 1;
+  localparam integer RET_PBMT_LO = RET_GPA_LO + `DZ_GPA_W;
+  localparam integer RET_SIZE_LO = RET_PBMT_LO + `DZ_PBMT_W;
+  localparam integer RET_PPN_LO = RET_SIZE_LO + `DZ_SIZE_W;
+  localparam integer RET_FAULT_LO = RET_PPN_LO + `DZ_PPN_W;
+  localparam integer RET_W = RET_FAULT_LO + `DZ_FAULT_W;
+
+  // Request word
+  wire [      REQ_W-1:0] req_word;
+
+  // Lookup of the last accepted request, resolved in this cycle
+  reg                    pend_miss_reg;
+  reg                    pend_hold_reg;
+  reg  [ `DZ_SLOT_W-1:0] pend_slot_reg;
+  reg  [  NUM_SLOTS-1:0] pend_claim;
+
+  // Miss slots
+  reg  [            1:0] slot_state_reg    [ 0:NUM_SLOTS-1];
+  reg  [            1:0] slot_state        [ 0:NUM_SLOTS-1];
+  reg  [            1:0] slot_state_next   [ 0:NUM_SLOTS-1];
+  reg  [    COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
+  reg  [    COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
+  reg  [  NUM_SLOTS-1:0] slot_marked_reg;
+  reg  [  NUM_SLOTS-1:0] slot_marked_next;
+  reg  [  NUM_SLOTS-1:0] slot_nofill_reg;
+  reg  [  NUM_SLOTS-1:0] slot_nofill_next;
+  reg  [      REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
+  reg  [      RET_W-1:0] slot_ret_reg      [ 0:NUM_SLOTS-1];
+  reg  [  NUM_SLOTS-1:0] slot_free;
+  reg  [  NUM_SLOTS-1:0] slot_returned;
+  reg  [  NUM_SLOTS-1:0] slot_stale;
+  reg  [  NUM_SLOTS-1:0] slot_sendable;
+
+  // Holding register
+  reg                    hold_valid_reg;
+  reg                    hold_valid_next;
+  wire                   hold_valid;
+  reg  [      REQ_W-1:0] hold_req_reg;
+
+  // Returns by slot
+  reg  [      RET_W-1:0] ret_word          [0:NUM_SLICES-1];
+  reg  [  NUM_SLOTS-1:0] ret_arrive;
+  reg  [      RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
+
+  // Slot selection
+  wire                   alloc_valid;
+  reg                    any_free;
+  reg  [ `DZ_SLOT_W-1:0] free_slot;
+  wire [      REQ_W-1:0] alloc_req;
+  reg  [SLICE_CODES-1:0] credit_free;
+  reg                    send_valid;
+  reg  [ `DZ_SLOT_W-1:0] send_slot;
+  reg  [ `DZ_SLOT_W-1:0] send_index;
+  reg  [ `DZ_SLOT_W-1:0] send_pointer_reg;
+  reg  [ `DZ_SLOT_W-1:0] send_pointer_next;
+  reg                    pick_valid;
+  reg  [ `DZ_SLOT_W-1:0] answer_slot;
+
+  // Answered slot
+  wire [      REQ_W-1:0] answer_req;
+  wire [      RET_W-1:0] answer_ret;
+  wire                   answer_ok;
+
+  // Miss register
+  reg                    miss_valid_reg;
+  reg  [`DZ_SLICE_W-1:0] miss_slice_reg;
+  reg  [ `DZ_SLOT_W-1:0] miss_slot_reg;
+  reg  [  `DZ_VPN_W-1:0] miss_vpn_reg;
+  reg  [  `DZ_ACC_W-1:0] miss_access_reg;
+  reg  [ `DZ_PRIV_W-1:0] miss_priv_reg;
+  reg                    miss_virt_reg;
+  reg  [ `DZ_SNAP_W-1:0] miss_ctx_reg;
+  reg                    miss_nofill_reg;
+  reg  [`DZ_EPOCH_W-1:0] miss_epoch_reg;
+
+  // Phase-2 fences applied, counted modulo the epoch width
+  reg  [`DZ_EPOCH_W-1:0] epoch_reg;
+  wire [`DZ_EPOCH_W-1:0] epoch_next;
+
+  // Starvation flag
+  reg                    starve_reg;
+  reg                    starve_next;
+
+  // Pack the request
+  assign req_word = {req_va, req_access, req_priv, req_virt, req_tag, req_snapshot, req_slice};
+
+  // Pack each return bus
+  always @* begin : pack_returns
+    integer s;
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      ret_word[s] = {
+        s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W],
+        s_ret_ppn[s*`DZ_PPN_W+:`DZ_PPN_W],
+        s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W],
+        s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W],
+        s_ret_gpa[s*`DZ_GPA_W+:`DZ_GPA_W],
+        s_ret_implicit[s],
+        s_ret_fill[s],
+        s_ret_global[s],
+        s_ret_perm[s*`DZ_PERM_W+:`DZ_PERM_W],
+        s_ret_gperm[s*`DZ_GPERM_W+:`DZ_GPERM_W],
+        s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W]
+      };
+    end
+  end
+
+  // Steer returns to their slots
+  always @* begin : steer_returns
+    integer k;
+    integer s;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      ret_arrive[k] = 1'b0;
+      ret_slot_word[k] = {RET_W{1'b0}};
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        if (s_ret_valid[s] && (s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W] == k[`DZ_SLOT_W-1:0])) begin
+          ret_arrive[k] = 1'b1;
+          ret_slot_word[k] = ret_slot_word[k] | ret_word[s];
+        end
+      end
+    end
+  end
+
+  // Resolve the last lookup into the slot states
+  // A request takes its slot or the holding register when it is accepted, and its lookup result
+  // is applied one cycle later from a register. Until then the claimed slot reads as waiting, so
+  // the hit never reaches the slot state logic in the cycle of the lookup.
+  always @* begin : resolve_pending
+    integer k;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      pend_claim[k] = pend_miss_reg && !pend_hold_reg && (pend_slot_reg == k[`DZ_SLOT_W-1:0]);
+      slot_state[k] = pend_claim[k] ? SLOT_WAIT : slot_state_reg[k];
+    end
+  end
+
+  assign hold_valid = hold_valid_reg || (pend_miss_reg && pend_hold_reg);
+
+  // Summarize slot states
+  always @* begin : summarize_slots
+    integer k;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      slot_free[k] = slot_state[k] == SLOT_FREE;
+      slot_returned[k] = slot_state[k] == SLOT_RETURNED;
+      slot_stale[k] = slot_req_reg[k][REQ_SNAP_LO+:`DZ_SNAP_ATP_W] !=
+          (slot_req_reg[k][REQ_VIRT] ? current_atp_v1 : current_atp_v0);
+    end
+  end
+
+  // Find a free slot
+  always @* begin : find_free_slot
+    integer k;
+    any_free  = 1'b0;
+    free_slot = {`DZ_SLOT_W{1'b0}};
+    for (k = NUM_SLOTS - 1; k >= 0; k = k - 1) begin
+      if (slot_free[k]) begin
+        any_free  = 1'b1;
+        free_slot = k[`DZ_SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Move the held miss into a free slot
+  // Ready is low while the holding register is full, so no new request competes for the slot.
+  assign alloc_valid = any_free && hold_valid;
+
+  always @* begin
+    hold_valid_next = hold_valid;
+    if (alloc_valid) begin
+      hold_valid_next = 1'b0;
+    end
+  end
+
+  assign alloc_req = hold_valid ? hold_req_reg : req_word;
+
+  // Skip a slice sent to last cycle, because its credit does not count that miss yet
+  always @* begin : check_credits
+    integer s;
+    credit_free = {SLICE_CODES{1'b0}};
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      credit_free[s] = m_miss_credit[s] &&
+          !(miss_valid_reg && (miss_slice_reg == s[`DZ_SLICE_W-1:0]));
+    end
+  end
+
+  // Pick a slot to send, round robin
+  always @* begin : pick_send
+    integer k;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      slot_sendable[k] = (slot_state[k] == SLOT_WAIT) &&
+          credit_free[slot_req_reg[k][REQ_SLICE_LO+:`DZ_SLICE_W]];
+    end
+    send_valid = 1'b0;
+    send_slot  = {`DZ_SLOT_W{1'b0}};
+    send_index = {`DZ_SLOT_W{1'b0}};
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      send_index = send_pointer_reg + k[`DZ_SLOT_W-1:0];
+      if (!send_valid && slot_sendable[send_index]) begin
+        send_valid = 1'b1;
+        send_slot  = send_index;
+      end
+    end
+    send_pointer_next = send_valid ? (send_slot + 1'b1) : send_pointer_reg;
+  end
+
+  // Pick a returned slot to answer; a fence this cycle discards every return instead
+  always @* begin : pick_answer
+    integer k;
+    pick_valid  = 1'b0;
+    answer_slot = {`DZ_SLOT_W{1'b0}};
+    for (k = NUM_SLOTS - 1; k >= 0; k = k - 1) begin
+      if (slot_returned[k]) begin
+        pick_valid  = !fence_valid;
+        answer_slot = k[`DZ_SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign answer_valid = pick_valid;
+
+  // Unpack the answered slot
+  assign answer_req = slot_req_reg[answer_slot];
+  assign answer_ret = slot_ret_reg[answer_slot];
+  assign answer_tag = answer_req[REQ_TAG_LO+:TAG_W];
+  assign answer_fault = answer_ret[RET_FAULT_LO+:`DZ_FAULT_W];
+  assign answer_ok = answer_fault == `DZ_FAULT_NONE;
+  assign answer_ppn = answer_ok ? answer_ret[RET_PPN_LO+:`DZ_PPN_W] : {`DZ_PPN_W{1'b0}};
+  assign answer_size = answer_ok ? answer_ret[RET_SIZE_LO+:`DZ_SIZE_W] : `DZ_SIZE_4K;
+  assign answer_pbmt = answer_ok ? answer_ret[RET_PBMT_LO+:`DZ_PBMT_W] : `DZ_PBMT_PMA;
+  assign answer_implicit = (answer_fault == `DZ_FAULT_GUEST) && answer_ret[RET_IMPLICIT];
+
+  // Complete the guest-physical address of an explicit access with its offset
+  assign answer_gpa = (answer_fault != `DZ_FAULT_GUEST) ? {`DZ_GPA_W{1'b0}} :
+      answer_ret[RET_IMPLICIT] ? answer_ret[RET_GPA_LO+:`DZ_GPA_W] : {
+    answer_ret[RET_GPA_LO+`DZ_OFFSET_W+:`DZ_GPA_W-`DZ_OFFSET_W],
+    answer_req[REQ_VA_LO+:`DZ_OFFSET_W]
+  };
+
+  // Fill only a clean, fresh translation
+  assign fill_valid = answer_valid && answer_ok && answer_ret[RET_FILL] &&
+      !slot_nofill_reg[answer_slot];
+
+  // Store a 64 KiB page as 4 KiB on a build without Svnapot
+  assign fill_size = ((SVNAPOT_EN == 0) &&
+      (answer_ret[RET_SIZE_LO+:`DZ_SIZE_W] == `DZ_SIZE_64K)) ?
+      `DZ_SIZE_4K : answer_ret[RET_SIZE_LO+:`DZ_SIZE_W];
+
+  // Unpack the fill
+  assign fill_vpn = answer_req[REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
+  assign fill_virt = answer_req[REQ_VIRT];
+  assign fill_asid = answer_req[REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+  assign fill_vmid = answer_req[REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
+  assign fill_s1bare = fill_virt &&
+      (answer_req[REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
+  assign fill_global = answer_ret[RET_GLOBAL];
+  assign fill_ppn = answer_ret[RET_PPN_LO+:`DZ_PPN_W];
+  assign fill_pbmt = answer_ret[RET_PBMT_LO+:`DZ_PBMT_W];
+  assign fill_perm = answer_ret[RET_PERM_LO+:`DZ_PERM_W];
+  assign fill_gperm = answer_ret[RET_GPERM_LO+:`DZ_GPERM_W];
+  assign fill_s1_size = answer_ret[RET_S1_SIZE_LO+:`DZ_SIZE_W];
+
+  // Advance every slot
+  // A fence marks a sent slot so that its answer is dropped on return, and sends a returned slot
+  // back to wait, because either answer may predate the fence.
+  always @* begin : advance_slots
+    integer k;
+    slot_marked_next = slot_marked_reg;
+    slot_nofill_next = slot_nofill_reg;
+    starve_next = 1'b0;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      slot_state_next[k] = slot_state[k];
+      slot_count_next[k] = slot_count_reg[k];
+      if (pend_claim[k]) begin
+        slot_count_next[k]  = {COUNT_W{1'b0}};
+        slot_marked_next[k] = 1'b0;
+      end
+      case (slot_state[k])
+        SLOT_FREE: begin
+          if (alloc_valid && (free_slot == k[`DZ_SLOT_W-1:0])) begin
+            slot_state_next[k]  = SLOT_WAIT;
+            slot_count_next[k]  = {COUNT_W{1'b0}};
+            slot_marked_next[k] = 1'b0;
+          end
+        end
+        SLOT_WAIT: begin
+          if (send_valid && (send_slot == k[`DZ_SLOT_W-1:0])) begin
+            slot_state_next[k]  = SLOT_SENT;
+            slot_nofill_next[k] = slot_stale[k];
+          end
+        end
+        SLOT_SENT: begin
+          if (ret_arrive[k]) begin
+            slot_state_next[k]  = (slot_marked_reg[k] || fence_valid) ? SLOT_WAIT : SLOT_RETURNED;
+            slot_marked_next[k] = 1'b0;
+          end else if (fence_valid) begin
+            slot_marked_next[k] = 1'b1;
+          end
+          if (fence_valid && (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0])) begin
+            slot_count_next[k] = slot_count_reg[k] + 1'b1;
+          end
+        end
+        default: begin
+          if (fence_valid) begin
+            slot_state_next[k] = SLOT_WAIT;
+            if (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0]) begin
+              slot_count_next[k] = slot_count_reg[k] + 1'b1;
+            end
+          end else if (answer_valid && (answer_slot == k[`DZ_SLOT_W-1:0])) begin
+            slot_state_next[k] = SLOT_FREE;
+            slot_count_next[k] = {COUNT_W{1'b0}};
+          end
+        end
+      endcase
+      if (slot_count_next[k] == STARVE_LIMIT[COUNT_W-1:0]) begin
+        starve_next = 1'b1;
+      end
+    end
+  end
+
+  // Count applied fences
+  // A miss sent in the cycle of a fence already finds every slice past that fence's phase 1,
+  // so it carries the count that includes it.
+  assign epoch_next = epoch_reg + {{(`DZ_EPOCH_W - 1) {1'b0}}, fence_valid};
+
+  // Registers
+  always @(posedge clk) begin : update_registers
+    integer k;
+    if (rst) begin
+      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+        slot_state_reg[k] <= SLOT_FREE;
+        slot_count_reg[k] <= {COUNT_W{1'b0}};
+      end
+      slot_marked_reg <= {NUM_SLOTS{1'b0}};
+      slot_nofill_reg <= {NUM_SLOTS{1'b0}};
+      pend_miss_reg <= 1'b0;
+      hold_valid_reg <= 1'b0;
+      send_pointer_reg <= {`DZ_SLOT_W{1'b0}};
+      miss_valid_reg <= 1'b0;
+      epoch_reg <= {`DZ_EPOCH_W{1'b0}};
+      starve_reg <= 1'b0;
+    end else begin
+      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+        slot_state_reg[k] <= slot_state_next[k];
+        slot_count_reg[k] <= slot_count_next[k];
+      end
+      slot_marked_reg <= slot_marked_next;
+      slot_nofill_reg <= slot_nofill_next;
+      pend_miss_reg <= req_lookup && !lookup_hit;
+      hold_valid_reg <= hold_valid_next;
+      send_pointer_reg <= send_pointer_next;
+      miss_valid_reg <= send_valid;
+      epoch_reg <= epoch_next;
+      starve_reg <= starve_next;
+    end
+
+    // Place of the last accepted request
+    pend_hold_reg <= !any_free;
+    pend_slot_reg <= free_slot;
+
+    // Slot and holding register contents
+    // Write them on every acceptance and let the valid bits decide, which keeps the lookup result
+    // off these enables.
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      if (any_free && (free_slot == k[`DZ_SLOT_W-1:0]) && (hold_valid || req_accept)) begin
+        slot_req_reg[k] <= alloc_req;
+      end
+      if (ret_arrive[k]) begin
+        slot_ret_reg[k] <= ret_slot_word[k];
+      end
+    end
+    if (req_accept && !any_free) begin
+      hold_req_reg <= req_word;
+    end
+
+    // Miss register contents
+    if (send_valid) begin
+      miss_slot_reg   <= send_slot;
+      miss_slice_reg  <= slot_req_reg[send_slot][REQ_SLICE_LO+:`DZ_SLICE_W];
+      miss_vpn_reg    <= slot_req_reg[send_slot][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
+      miss_access_reg <= slot_req_reg[send_slot][REQ_ACCESS_LO+:`DZ_ACC_W];
+      miss_priv_reg   <= slot_req_reg[send_slot][REQ_PRIV_LO+:`DZ_PRIV_W];
+      miss_virt_reg   <= slot_req_reg[send_slot][REQ_VIRT];
+      miss_ctx_reg    <= slot_req_reg[send_slot][REQ_SNAP_LO+:`DZ_SNAP_W];
+      miss_nofill_reg <= slot_stale[send_slot];
+      miss_epoch_reg  <= epoch_next;
+    end
+  end
+
+  // Outputs stay quiet in reset
+  assign hold_full = hold_valid;
+  assign any_returned = slot_returned != {NUM_SLOTS{1'b0}};
+
+  assign m_miss_valid = !rst && miss_valid_reg;
+  assign m_miss_slice = miss_slice_reg;
+  assign m_miss_slot = miss_slot_reg;
+  assign m_miss_vpn = miss_vpn_reg;
+  assign m_miss_access = miss_access_reg;
+  assign m_miss_priv = miss_priv_reg;
+  assign m_miss_virt = miss_virt_reg;
+  assign m_miss_ctx = miss_ctx_reg;
+  assign m_miss_nofill = miss_nofill_reg;
+  assign m_miss_epoch = miss_epoch_reg;
+
+  assign fence_starve = !rst && starve_reg;
+
+endmodule
