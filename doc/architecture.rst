@@ -88,6 +88,15 @@ A request is matched in the cycle it is accepted and answered from a register in
 hit whose permission or dirty check fails is sent as a miss, so that the walker produces the fault
 with its exact cause and guest-physical address.
 
+The lookup path is one compare, one one-hot select and the permission check. Every entry compares
+its tag against the V=0 key (satp ASID) and the V=1 key (vsatp ASID, VMID and the stage-1 Bare bit)
+at once, and the request's V bit picks between the two results. Beside the compare, every entry
+merges the request's page offset bits into its PPN by its own page size, so the select delivers the
+granule PPN directly. The hit bit goes only into registers. An accepted request writes its miss
+slot or the holding register whether it hits or not, and in the next cycle a registered miss bit
+turns that slot into a waiting slot. The slot can be sent in that same cycle, so a miss loses no
+cycle, and the ready output still depends on registered state only.
+
 A miss takes one of four miss slots and records the context snapshot. A fifth miss waits in a holding
 register, so hits continue while four misses are outstanding. The ready output depends on registered
 state only. It is low while the holding register is full, and for one cycle whenever a returned miss
