@@ -8,28 +8,37 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
-# Count port delays from the clock at one flip-flop of the block
-# The logic around the block sits on the same balanced clock tree as the block's own flip-flops,
-# so its edges arrive with theirs and not at the clock port. Timed from the port, every input
-# would look a whole insertion delay early for hold (about 300 ps after the clock tree), and hold
-# repair would pad every input path. The pin sees the ideal clock before the tree is built, and
-# its propagated arrival at each corner after that.
-set reference_flop [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 0]
-set reference_pin [get_pins -of_objects $reference_flop -filter "direction == input && name == CLK"]
+# Pick the clock pin that the port delays are measured from
+# The logic outside the ports is clocked from the same tree, so its flip-flops see the
+# clock as late as the flip-flops inside do. Measure every port delay from the clock pin
+# of one flip-flop, because its arrival is propagated at each corner once the tree is
+# built, while a delay against the clock port alone starts about 300 ps (slow corner)
+# or 250 ps (fast corner) ahead of the flip-flops on a block of 9,000 sinks. Before the
+# tree exists the clock is ideal and the pin's arrival is zero, so nothing changes there.
+# The pin is the first by name, which write_sdc then fixes for the later layout steps.
+set reference_pins {}
+foreach register [get_cells -hierarchical -filter "ref_name =~ DFF*"] {
+  lappend reference_pins [get_full_name $register]/CLK
+}
+set reference_args {}
+if { [llength $reference_pins] > 0 } {
+  set reference_args [list -reference_pin [get_pins [lindex [lsort $reference_pins] 0]]]
+}
 
-# Give the neighbouring logic 30 percent of the period for late arrival
+# Budget the ports
+# Late arrival and late required time: 30 percent of the period for the logic outside.
 set io_max [expr {$clock_period * 0.3}]
-
-# Expect no data before 20 ps, about the fastest clock-to-output and wire of a neighbouring flop
-set io_min 20
-
-# Delay every data port by both budgets
-# An output must hold for io_min after the edge, which is the hold time it meets outside.
+# Early input arrival: below the fastest clock-to-output of an ASAP7 flip-flop (31 ps at
+# the fast corner), leaving 11 ps for skew between the two trees.
+set input_min 20
+# Early output required time: the hold time of the flip-flop outside, 10 ps at the fast
+# corner and 22 ps at the slow one, with 3 ps for skew.
+set output_min -25
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk -reference_pin $reference_pin $data_inputs
-set_input_delay -min $io_min -clock clk -reference_pin $reference_pin $data_inputs
-set_output_delay -max $io_max -clock clk -reference_pin $reference_pin [all_outputs]
-set_output_delay -min [expr {-$io_min}] -clock clk -reference_pin $reference_pin [all_outputs]
+set_input_delay -max $io_max -clock clk {*}$reference_args $data_inputs
+set_input_delay -min $input_min -clock clk {*}$reference_args $data_inputs
+set_output_delay -max $io_max -clock clk {*}$reference_args [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference_args [all_outputs]
 
 # Drive inputs from a small buffer and load outputs with a short wire and a few gate inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
