@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Check the figures of a synthesis or layout run."""
+"""Check the figures of synthesis or layout runs."""
 
 import argparse
-import glob
 import re
 import sys
 from pathlib import Path
@@ -29,8 +28,17 @@ def figure(text, pattern, name):
     return float(matches[-1])
 
 
+def elapsed(text, name):
+    """Seconds of an ORFS log's closing elapsed-time line."""
+    match = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)", text, re.MULTILINE)
+    if not match:
+        raise CheckError(f"no run time in {name}")
+    hours, minutes, seconds = match[-1]
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+
+
 def synth_figures(run, design):
-    """Pre-placement slack per corner and the cell count of one synthesis run."""
+    """Pre-placement slack per corner, the cell count and the run time of one synthesis run."""
     figures = {}
     for corner in CORNERS:
         text = read(run / f"timing_{corner}.txt")
@@ -40,13 +48,16 @@ def synth_figures(run, design):
     # The last cell count of the statistics is the whole design
     figures["cells"] = figure(
         stat, r"^(?:\[[\d.]+\])?\s*(\d+)\s+[\d.E+-]+\s+cells\s*$", "cell count")
+    logs = run / f"logs/asap7/{run.name}/base"
+    figures["minutes"] = sum(
+        elapsed(read(logs / name), name) for name in ("1_1_yosys_canonicalize.log", "1_2_yosys.log")) / 60
     return figures
 
 
 def port_delays(run, design):
     """Ports of the routed netlist that lack a separate min or max delay."""
     netlist = read(run / f"results/asap7/{run.name}/base/6_final.v")
-    header = re.search(rf"module\s+{design}\s*\((.*?)\);", netlist, re.DOTALL)
+    header = re.search(rf"module\s+{re.escape(design)}\s*\((.*?)\);", netlist, re.DOTALL)
     if not header:
         raise CheckError("no port list in the routed netlist")
     ports = {re.sub(r"[\\\s]", "", name) for name in header.group(1).split(",")}
@@ -67,7 +78,7 @@ def port_delays(run, design):
 
 
 def pnr_figures(run, design):
-    """Routed slack per corner, cells, macros, unrouted nets and router violations."""
+    """Routed slack per corner, cells, macros, unrouted nets, router violations and run time."""
     text = read(run / "signoff.log")
     if "signoff end" not in text:
         raise CheckError("sign-off report is cut short")
@@ -78,55 +89,76 @@ def pnr_figures(run, design):
                 text, rf"^signoff slack {kind} {corner} {NUMBER}", f"{kind} slack {corner}")
     for name in ("cells", "macros", "unrouted"):
         figures[name] = figure(text, rf"^signoff {name} {NUMBER}", name)
-    route_logs = glob.glob(str(run / f"logs/asap7/{run.name}/base/5_2_route.log"))
-    if not route_logs:
-        raise CheckError("missing detailed route log")
-    figures["drc"] = figure(read(route_logs[0]), rf"Number of violations = {NUMBER}", "router violations")
+    route_log = read(run / f"logs/asap7/{run.name}/base/5_2_route.log")
+    figures["drc"] = figure(route_log, rf"Number of violations = {NUMBER}", "router violations")
     missing, count = port_delays(run, design)
     figures["ports"] = count
     figures["ports without min and max delay"] = len(missing)
     if missing:
-        print("flow_check: ports without separate min and max delays: " + " ".join(missing[:20]))
+        print(f"flow_check: {run.name} ports without separate min and max delays: "
+              + " ".join(missing[:20]))
+    figures["minutes"] = figure(read(run / "elapsed.txt"), rf"^elapsed {NUMBER}", "run time") / 60
     return figures
+
+
+def failures_of(mode, figures, setup_margin):
+    failures = []
+    for corner in CORNERS:
+        least = setup_margin if corner == "WC" else 0.0
+        if figures[f"setup {corner}"] < least:
+            failures.append(f"setup slack at {corner} below {least:g} ps")
+        # Hold is repaired during layout, so only a routed run must hold it
+        if mode == "pnr" and figures[f"hold {corner}"] < 0.0:
+            failures.append(f"negative hold slack at {corner}")
+    if mode == "pnr":
+        for name in ("unrouted", "drc", "ports without min and max delay"):
+            if figures[name] != 0:
+                failures.append(f"{name} is {figures[name]:g}")
+    return failures
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("mode", choices=("synth", "pnr"))
-    parser.add_argument("run", type=Path, help="work folder of the run")
-    parser.add_argument("design", help="top module")
+    parser.add_argument("runs", nargs="+", help="work folder and top of each run, as FOLDER:TOP")
     parser.add_argument("--setup-margin", type=float, default=0.0,
                         help="least setup slack at WC in ps")
+    parser.add_argument("--table", type=Path, help="file for the table of figures")
     args = parser.parse_args()
 
-    print(f"flow_check: reading the {args.mode} reports of {args.run}")
-    try:
-        if args.mode == "synth":
-            figures = synth_figures(args.run, args.design)
-        else:
-            figures = pnr_figures(args.run, args.design)
-    except CheckError as error:
-        print(f"flow_check: FAIL {error}")
-        return 1
+    columns = ["cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC", "drc", "unrouted",
+               "minutes"] if args.mode == "pnr" else [
+               "cells", "setup WC", "hold WC", "setup BC", "hold BC", "minutes"]
+    rows = [f"{'unit':16}" + "".join(f"{name:>10}" for name in columns) + "  result"]
+    failed = 0
+    for spec in args.runs:
+        folder, _, design = spec.partition(":")
+        run = Path(folder)
+        print(f"flow_check: reading the {args.mode} reports of {run}")
+        try:
+            figures = synth_figures(run, design) if args.mode == "synth" else pnr_figures(run, design)
+        except CheckError as error:
+            print(f"flow_check: FAIL {run.name} {error}")
+            rows.append(f"{run.name:16}" + "".join(f"{'-':>10}" for _ in columns) + f"  FAIL {error}")
+            failed += 1
+            continue
+        for name, value in figures.items():
+            print(f"flow_check: {run.name} {name} = {value:g}")
+        failures = failures_of(args.mode, figures, args.setup_margin)
+        for failure in failures:
+            print(f"flow_check: FAIL {run.name} {failure}")
+        print(f"flow_check: {'FAIL' if failures else 'PASS'} {run.name} {design} {args.mode}")
+        rows.append(f"{run.name:16}" + "".join(
+            f"{figures[name]:10.0f}" if name in ("cells", "macros", "drc", "unrouted")
+            else f"{figures[name]:10.1f}" for name in columns)
+                    + f"  {'FAIL ' + '; '.join(failures) if failures else 'PASS'}")
+        failed += bool(failures)
 
-    failures = []
-    for name, value in figures.items():
-        print(f"flow_check: {name} = {value:g}")
-    for corner in CORNERS:
-        least = args.setup_margin if corner == "WC" else 0.0
-        if figures[f"setup {corner}"] < least:
-            failures.append(f"setup slack at {corner} below {least:g} ps")
-        # Hold is repaired during layout, so only a routed run must hold it
-        if args.mode == "pnr" and figures[f"hold {corner}"] < 0.0:
-            failures.append(f"negative hold slack at {corner}")
-    if args.mode == "pnr":
-        for name in ("unrouted", "drc", "ports without min and max delay"):
-            if figures[name] != 0:
-                failures.append(f"{name} is {figures[name]:g}")
-    for failure in failures:
-        print(f"flow_check: FAIL {failure}")
-    print(f"flow_check: {'FAIL' if failures else 'PASS'} {args.design} {args.mode}")
-    return 1 if failures else 0
+    print("\n".join(rows))
+    if args.table:
+        args.table.write_text("\n".join(rows) + "\n")
+    print(f"flow_check: {len(args.runs) - failed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

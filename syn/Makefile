@@ -11,17 +11,20 @@ SHELL := /bin/bash
 # Reduced two-core, two-slice build for layout: the parameters of its file list
 PNR_PARAMS := $(shell sed -n 's/^-G\([A-Z_0-9]*\)=\(.*\)$$/\1 \2/p' $(ROOT)/rtl/builds/pnr.f)
 
+# OpenROAD threads of one run
+OPENROAD_THREADS ?= 3
+
 # Run one flow step: work folder, top, parameters, target
 flow = $(MAKE) -C $(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/$(1) \
-	DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(3)" $(4)
+	DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(3)" NUM_CORES=$(OPENROAD_THREADS) $(4)
 
 # Time a synthesized netlist at one corner
 sta = DZ_LIB_DIR=$(LIB_DIR) DZ_CORNER=$(3) DZ_TOP=$(2) DZ_SDC=$(ROOT)/syn/constraints.sdc \
 	DZ_NETLIST=$(BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
 	sta -no_init -no_splash -exit $(ROOT)/syn/sta.tcl > $(BUILD)/$(1)/timing_$(3).txt
 
-# Check the figures of a run
-check = python3 $(ROOT)/scripts/flow_check.py $(1) $(BUILD)/$(2) $(3) $(4)
+# Check the figures of a run: mode, work folder, top, options
+check = python3 $(ROOT)/scripts/flow_check.py $(1) $(4) $(BUILD)/$(2):$(3)
 
 # Sign off a routed run at every corner
 signoff = $(call flow,$(1),$(2),$(3),run RUN_SCRIPT=$(ROOT)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff) \
@@ -60,11 +63,44 @@ synth-pnr:
 	$(call sta,pnr,dz_top,BC)
 	$(call check,synth,pnr,dz_top,--setup-margin $(SETUP_MARGIN))
 
-# The reduced build through routing, signed off at both corners
+# Units of the reduced build that make pnr takes through layout one at a time, because the
+# build as a whole is far above the size one layout run handles. The walker unit holds its
+# walk caches, and the fence tree holds its hubs and the shootdown sequencer.
+PNR_MODULES := dz_l2_pipe dz_walker dz_req_net dz_l1_tlb dz_mshr dz_fence_tree dz_mem_port \
+	dz_ctrl dz_sweep
+# Layout runs at once, each with one OpenROAD thread
+PNR_JOBS ?= 3
+UNITS_FILE := $(BUILD)/pnr_units.mk
+
+# Every unit through routing, then one check over all of their reports
 pnr:
-	$(call flow,pnr,dz_top,$(PNR_PARAMS),finish)
-	$(call signoff,pnr,dz_top,$(PNR_PARAMS))
-	$(call check,pnr,pnr,dz_top)
+	mkdir -p $(BUILD)
+	cd $(ROOT) && python3 syn/unit_params.py rtl/builds/pnr.f $(PNR_MODULES) > $(UNITS_FILE)
+	$(MAKE) -k -j$(PNR_JOBS) INCLUDE_UNITS=1 OPENROAD_THREADS=1 pnr-units || true
+	$(MAKE) INCLUDE_UNITS=1 pnr-check
+
+ifdef INCLUDE_UNITS
+include $(UNITS_FILE)
+endif
+
+.PHONY: pnr-units pnr-check
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+pnr-check:
+	python3 $(ROOT)/scripts/flow_check.py pnr --table $(BUILD)/pnr_figures.txt \
+	  $(foreach unit,$(PNR_UNITS),$(BUILD)/$(unit):$($(unit)_MODULE))
+
+# One unit of the unit list through routing and sign-off, timed
+pnr-unit-%:
+	@echo "pnr: $* ($($*_MODULE) $($*_PARAMS)) started"
+	rm -rf $(BUILD)/$* && mkdir -p $(BUILD)/$*
+	start=$$(date +%s); \
+	$(call flow,$*,$($*_MODULE),$($*_PARAMS),finish) > $(BUILD)/$*/flow.log 2>&1; \
+	status=$$?; \
+	$(call signoff,$*,$($*_MODULE),$($*_PARAMS)) || status=1; \
+	echo "elapsed $$(( $$(date +%s) - start ))" > $(BUILD)/$*/elapsed.txt; \
+	echo "pnr: $* finished with status $$status in $$(( ($$(date +%s) - start) / 60 )) minutes"; \
+	exit $$status
 
 # One unit through routing, for example UNIT=dz_l1_tlb PARAMS="ENTRIES 48"
 pnr-unit:
