@@ -24,6 +24,10 @@ export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_CANONICALIZE_TCL = $(DZ_ROOT)/syn/dedupe.tcl
 
+# Map the kept modules with ABC in parallel, three processes at a time
+export SYNTH_SCRIPT = $(DZ_ROOT)/syn/synth.tcl
+export DZ_SYNTH_JOBS ?= 3
+
 # Keep every module rather than only those above a size, because the size
 # estimate has no cost for the RAM macros and stops.
 export SYNTH_MINIMUM_KEEP_SIZE =
