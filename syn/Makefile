@@ -40,6 +40,7 @@ synth-unit:
 	$(call flow,$(UNIT),$(UNIT),$(PARAMS),synth)
 	$(call sta,$(UNIT),$(UNIT),WC)
 	$(call sta,$(UNIT),$(UNIT),BC)
+	python3 $(ROOT)/syn/unit_paths.py $(BUILD)/$(UNIT) | tee $(BUILD)/$(UNIT)/unit_paths.txt
 	$(call check,synth,$(UNIT),$(UNIT),--setup-margin $(SETUP_MARGIN))
 
 # One full-size slice
@@ -47,6 +48,7 @@ synth-slice:
 	$(call flow,slice,dz_l2_slice,,synth)
 	$(call sta,slice,dz_l2_slice,WC)
 	$(call sta,slice,dz_l2_slice,BC)
+	python3 $(ROOT)/syn/unit_paths.py $(BUILD)/slice | tee $(BUILD)/slice/unit_paths.txt
 	$(call check,synth,slice,dz_l2_slice,--setup-margin $(SETUP_MARGIN))
 
 # The full-size block
@@ -54,6 +56,7 @@ synth:
 	$(call flow,full,dz_top,,synth)
 	$(call sta,full,dz_top,WC)
 	$(call sta,full,dz_top,BC)
+	python3 $(ROOT)/syn/unit_paths.py $(BUILD)/full | tee $(BUILD)/full/unit_paths.txt
 	$(call check,synth,full,dz_top,--setup-margin $(SETUP_MARGIN))
 
 # The reduced build, synthesized and timed before placement
@@ -61,6 +64,7 @@ synth-pnr:
 	$(call flow,pnr,dz_top,$(PNR_PARAMS),synth)
 	$(call sta,pnr,dz_top,WC)
 	$(call sta,pnr,dz_top,BC)
+	python3 $(ROOT)/syn/unit_paths.py $(BUILD)/pnr | tee $(BUILD)/pnr/unit_paths.txt
 	$(call check,synth,pnr,dz_top,--setup-margin $(SETUP_MARGIN))
 
 # Units of the reduced build that make pnr takes through layout one at a time, because the

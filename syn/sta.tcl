@@ -27,6 +27,42 @@ report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
 
+# Group the endpoints by unit
+# A unit is a child of the top, or of a slice, or of a slice's miss path. Output
+# ports form a group of their own.
+proc unit_of { name } {
+  set parts [lrange [split $name /] 0 end-1]
+  if { [llength $parts] == 0 } {
+    return top
+  }
+  set depth 1
+  if { [string match *u_slice [lindex $parts 0]] } {
+    set depth [expr {[lindex $parts 1] == "u_miss" ? 3 : 2}]
+  }
+  return [join [lrange $parts 0 [expr {$depth - 1}]] /]
+}
+set unit_pins [dict create]
+foreach pin [all_registers -data_pins] {
+  dict lappend unit_pins [unit_of [get_full_name $pin]] $pin
+}
+set macros [get_cells -hierarchical -filter "ref_name == fakeram_256x128"]
+foreach macro_pin [get_pins -of_objects $macros -filter "direction == input"] {
+  if { [get_property $macro_pin name] != "clk" } {
+    dict lappend unit_pins [unit_of [get_full_name $macro_pin]] $macro_pin
+  }
+}
+dict for {unit pins} $unit_pins {
+  group_path -name $unit -to $pins
+}
+group_path -name ports -to [all_outputs]
+
+# Report the worst path of each unit
+puts "unit setup paths"
+report_checks -path_delay max -group_path_count 1 -format summary
+puts "unit hold paths"
+report_checks -path_delay min -group_path_count 1 -format summary
+puts "end of unit paths"
+
 # List every endpoint below the setup margin, for grouping by unit
 set margin [expr {[info exists ::env(DZ_MARGIN)] ? $::env(DZ_MARGIN) : 300}]
 puts "endpoints below $margin ps"
