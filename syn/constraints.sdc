@@ -7,13 +7,13 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Pick the clock pin that the port delays are measured from
-# The logic outside the ports is clocked from the same tree, so its flip-flops see the
-# clock as late as the flip-flops inside do. Measure every port delay from the clock pin
-# of one flip-flop, because its arrival is propagated at each corner once the tree is
-# built, while a delay against the clock port alone starts about 300 ps (slow corner)
-# or 250 ps (fast corner) ahead of the flip-flops on a block of 9,000 sinks. Before the
-# tree exists the clock is ideal and the pin's arrival is zero, so nothing changes there.
-# The pin is the first by name, which write_sdc then fixes for the later layout steps.
+# The logic outside is clocked from the same tree, so its flip-flops see the clock
+# as late as the ones inside. Measure every port delay from one flip-flop's clock
+# pin, whose arrival is propagated at each corner once the tree exists and is zero
+# before. Against the clock port, a 9,000-sink unit saw its flip-flops clocked 350
+# to 400 ps later at the slow corner and 240 to 270 ps later at the fast corner,
+# and a virtual clock's latency can match only one of the two. The pin is the first
+# by name, and write_sdc fixes it for the later layout steps.
 set reference_pins {}
 foreach register [get_cells -hierarchical -filter "ref_name =~ DFF*"] {
   lappend reference_pins [get_full_name $register]/CLK
@@ -23,15 +23,16 @@ if { [llength $reference_pins] > 0 } {
   set reference_args [list -reference_pin [get_pins [lindex [lsort $reference_pins] 0]]]
 }
 
-# Budget the ports
-# Late arrival and late required time: 30 percent of the period for the logic outside.
+# Give the logic outside 30 percent of the period on every port
 set io_max [expr {$clock_period * 0.3}]
-# Early input arrival: below the fastest clock-to-output of an ASAP7 flip-flop (31 ps at
-# the fast corner), leaving 11 ps for skew between the two trees.
+
+# Let inputs change 20 ps after the clock, below the 31 ps fast-corner clock-to-output of an ASAP7 flip-flop
 set input_min 20
-# Early output required time: the hold time of the flip-flop outside, 10 ps at the fast
-# corner and 22 ps at the slow one, with 3 ps for skew.
+
+# Hold outputs 25 ps after the clock, above the 10 to 22 ps hold time of an ASAP7 flip-flop
 set output_min -25
+
+# Constrain every data port at both bounds
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk {*}$reference_args $data_inputs
 set_input_delay -min $input_min -clock clk {*}$reference_args $data_inputs
