@@ -14,8 +14,9 @@ PNR_PARAMS := $(shell sed -n 's/^-G\([A-Z_0-9]*\)=\(.*\)$$/\1 \2/p' $(ROOT)/rtl/
 # OpenROAD threads of one run
 OPENROAD_THREADS ?= 3
 
-# Run one flow step: work folder, top, parameters, target
-flow = $(MAKE) -C $(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/$(1) \
+# Run one flow step: work folder, top, parameters, target. The flow's own make runs
+# serially and stops at an error, whatever the jobs of the make that calls it.
+flow = $(MAKE) -j1 -S -C $(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/$(1) \
 	DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1) VERILOG_TOP_PARAMS="$(3)" NUM_CORES=$(OPENROAD_THREADS) $(4)
 
 # Time a synthesized netlist at one corner
@@ -99,8 +100,8 @@ pnr-unit-%:
 	@echo "pnr: $* ($($*_MODULE) $($*_PARAMS)) started"
 	rm -rf $(BUILD)/$* && mkdir -p $(BUILD)/$*
 	start=$$(date +%s); \
-	$(call flow,$*,$($*_MODULE),$($*_PARAMS),finish) > $(BUILD)/$*/flow.log 2>&1; \
-	status=$$?; \
+	status=0; \
+	$(call flow,$*,$($*_MODULE),$($*_PARAMS),finish) > $(BUILD)/$*/flow.log 2>&1 || status=1; \
 	$(call signoff,$*,$($*_MODULE),$($*_PARAMS)) || status=1; \
 	echo "elapsed $$(( $$(date +%s) - start ))" > $(BUILD)/$*/elapsed.txt; \
 	echo "pnr: $* finished with status $$status in $$(( ($$(date +%s) - start) / 60 )) minutes"; \
