@@ -81,7 +81,7 @@ UNITS_FILE := $(BUILD)/pnr_units.mk
 pnr:
 	mkdir -p $(BUILD)
 	cd $(ROOT) && python3 syn/unit_params.py rtl/builds/pnr.f $(PNR_MODULES) > $(UNITS_FILE)
-	$(MAKE) -k -j$(PNR_JOBS) INCLUDE_UNITS=1 OPENROAD_THREADS=1 pnr-units || true
+	$(MAKE) -k -j$(PNR_JOBS) INCLUDE_UNITS=1 OPENROAD_THREADS=1 DZ_SYNTH_JOBS=1 pnr-units || true
 	$(MAKE) INCLUDE_UNITS=1 pnr-check
 
 ifdef INCLUDE_UNITS
