@@ -54,24 +54,29 @@ else
   status=1
 fi
 
-# Cell models for Verilator: the platform's combinational cells without their
-# sequential primitive tables, which Verilator does not read, and a model of the flip-flop
-vcells=${TMPDIR:-/tmp}/dz_gate_cells
-mkdir -p "$vcells"
-for file in "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v; do
-  sed '/^primitive/,/^endprimitive/d' "$file" >"$vcells/$(basename "$file")"
-done
+# Netlist for Verilator: the cells replaced by their Liberty functions, the units kept
+logic=$bdir/netlist_logic.v
+if [ ! -f "$logic" ] || [ "$netlist" -nt "$logic" ]; then
+  echo "gate: cells of $netlist to logic"
+  libs=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+  DZ_GATE_LIBS="$libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+    $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+    $libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
+    DZ_GATE_RAM=syn/fakeram_256x128_blackbox.v DZ_GATE_NETLIST="$netlist" DZ_GATE_OUT="$logic" \
+    nice -n 10 yosys -q -l "$bdir/logic.log" -c dv/gate/cells_to_logic.tcl >/dev/null 2>&1 ||
+    { echo "FAIL gate_basic (netlist conversion, see $bdir/logic.log)"; tail -5 "$bdir/logic.log"; exit 1; }
+fi
 
 # Top-level test against the netlist: the testbench files without the RTL and its checkers
 grep -v -E '^(-f rtl/|-y rtl/|dv/checkers/)' dv/tb/files.f >"$bdir/files.f"
-if [ ! -x "$bdir/top/Vtb_top" ] || [ "$netlist" -nt "$bdir/top/Vtb_top" ]; then
+if [ ! -x "$bdir/top/Vtb_top" ] || [ "$logic" -nt "$bdir/top/Vtb_top" ]; then
   echo "gate: Verilator build of tb_top on the netlist"
   # shellcheck disable=SC2086
   nice -n 10 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j 2 -O1 \
+    --output-split 20000 --output-split-cfuncs 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --x-assign unique --x-initial unique -Irtl/include -Idv/model -Idv/bfm -Idv/tb \
     --top-module tb_top -Mdir "$bdir/top" $gargs -f "$bdir/files.f" \
-    "$netlist" syn/fakeram_256x128.v dv/gate/asap7_dff.v "$vcells"/*.v "$cells/empty.v" \
-    >"$bdir/top_build.log" 2>&1 ||
+    "$logic" syn/fakeram_256x128.v >"$bdir/top_build.log" 2>&1 ||
     { echo "FAIL gate_basic (build, see $bdir/top_build.log)"; tail -5 "$bdir/top_build.log"; exit 1; }
 fi
 log=$results/gate_basic.log

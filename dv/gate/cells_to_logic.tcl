@@ -1,0 +1,24 @@
+# Netlist cells as logic for Verilator
+
+# Replace every standard cell by the function its Liberty file gives and keep the
+# design's own modules. Verilator then compiles each merged unit once, as plain
+# assignments and flip-flops, instead of a quarter of a million cell instances.
+yosys -import
+foreach lib $::env(DZ_GATE_LIBS) {
+  read_liberty -ignore_miss_func -ignore_miss_dir $lib
+}
+read_verilog -lib $::env(DZ_GATE_RAM)
+read_verilog $::env(DZ_GATE_NETLIST)
+hierarchy -check -top dz_top
+
+# Stop on a clock gate, the one cell family whose Liberty output has no function
+select -assert-none t:ICG*
+
+# Dissolve the cells into their units
+setattr -mod -set keep_hierarchy 1 *
+setattr -mod -unset keep_hierarchy *_ASAP7_75t_R
+flatten
+opt_clean
+select -assert-none t:*_ASAP7_75t_R
+stat
+write_verilog -noattr $::env(DZ_GATE_OUT)
