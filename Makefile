@@ -20,11 +20,15 @@ test:
 regress:
 	@RESULTS_DIR=$(CURDIR)/build/regress scripts/run_tests.sh --top-list dv/tb/regress.txt --no-unit '$(FILTER)'
 
-# Line, branch and cover-point coverage of rtl/ over the CI tests, against dv/cover/goals.txt
+# Unit and top-level tests on coverage builds, then line, branch and cover-point coverage of rtl/
+# against dv/cover/goals.txt; CI runs this in place of make test
 coverage:
 	@scripts/run_tests.sh --coverage '$(FILTER)'; tests=$$?; \
-	echo "coverage: merging $$(ls build/cov/data | wc -l) coverage files"; \
-	verilator_coverage -write build/cov/merged.dat build/cov/data/*.dat || exit 1; \
+	count=$$(ls build/cov/data/*.dat 2>/dev/null | wc -l); \
+	echo "coverage: merging $$count coverage files"; \
+	if [ $$count -eq 0 ]; then echo "coverage: no coverage data"; echo "coverage: 0 passed, 1 failed"; exit 1; fi; \
+	verilator_coverage -write build/cov/merged.dat build/cov/data/*.dat || \
+	  { echo "coverage: merge failed"; echo "coverage: 0 passed, 1 failed"; exit 1; }; \
 	python3 scripts/coverage.py build/cov/merged.dat build/cov/missed.txt; cover=$$?; \
 	echo "coverage: missed lines and branches are listed in build/cov/missed.txt"; \
 	[ $$tests -eq 0 ] && [ $$cover -eq 0 ]

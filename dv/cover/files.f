@@ -1,4 +1,5 @@
 +incdir+dv/cover
+dv/cover/coverage.vlt
 dv/cover/dz_walker_cov.sv
 dv/cover/dz_mshr_cov.sv
 dv/cover/dz_shootdown_cov.sv
