@@ -11,10 +11,7 @@ module dz_walker_cov (
     input logic [            2:0] step_action,
     input logic [            1:0] step_purpose,
     input logic                   step_virt,
-    input logic                   step_gstage,
     input logic [`DZ_FAULT_W-1:0] step_fault,
-    input logic [            1:0] step_s1_level,
-    input logic [            1:0] step_g_level,
     input logic                   step_s1_present,
     input logic [ `DZ_SIZE_W-1:0] step_s1_size,
     input logic                   step_g_present,
@@ -62,28 +59,6 @@ module dz_walker_cov (
     size_by_stage_by_access: cross cp_stage, cp_size, cp_access;
   endgroup
 
-  // Fault kind by level and stage, legal pairs only
-  covergroup cg_walk_fault with function sample (logic [4:0] code);
-    kind_by_level_by_stage: coverpoint code {
-      bins page_s1_level0 = {5'b01_0_00};
-      bins page_s1_level1 = {5'b01_0_01};
-      bins page_s1_level2 = {5'b01_0_10};
-      bins page_s1_level3 = {5'b01_0_11};
-      bins access_s1_level0 = {5'b10_0_00};
-      bins access_s1_level1 = {5'b10_0_01};
-      bins access_s1_level2 = {5'b10_0_10};
-      bins access_s1_level3 = {5'b10_0_11};
-      bins access_g_level0 = {5'b10_1_00};
-      bins access_g_level1 = {5'b10_1_01};
-      bins access_g_level2 = {5'b10_1_10};
-      bins access_g_level3 = {5'b10_1_11};
-      bins guest_g_level0 = {5'b11_1_00};
-      bins guest_g_level1 = {5'b11_1_01};
-      bins guest_g_level2 = {5'b11_1_10};
-      bins guest_g_level3 = {5'b11_1_11};
-    }
-  endgroup
-
   // Walk cache hits that a walk used
   covergroup cg_walk_cache with function sample (logic [1:0] cache);
     hit: coverpoint cache {bins s1_nonleaf = {0}; bins g_nonleaf = {1}; bins nested_tlb = {2};}
@@ -107,7 +82,6 @@ module dz_walker_cov (
   endgroup
 
   cg_walk_leaf leaf_cg = new;
-  cg_walk_fault fault_cg = new;
   cg_walk_cache cache_cg = new;
   cg_walk_axi_error axi_error_cg = new;
   cg_walk_ad_retry ad_retry_cg = new;
@@ -122,10 +96,6 @@ module dz_walker_cov (
       if (step_virt && step_s1_present) leaf_cg.sample(STAGE_VS, step_s1_size, step_access);
       if (step_virt && step_g_present) leaf_cg.sample(STAGE_G, step_g_size, step_access);
     end
-
-    // Sample faults with the level of the stage that raised them
-    if (step_done && step_fault != `DZ_FAULT_NONE)
-      fault_cg.sample({step_fault, step_gstage, step_gstage ? step_g_level : step_s1_level});
 
     // Sample walk cache use
     if (step_used && step_action == ACTION_S1_START && s1wc_use) cache_cg.sample(2'd0);
@@ -155,10 +125,7 @@ bind dz_walker dz_walker_cov u_walker_cov (
     .step_action    (step_action),
     .step_purpose   (step_purpose),
     .step_virt      (u_context.virt_reg[step_ctx]),
-    .step_gstage    (step_gstage),
     .step_fault     (step_fault),
-    .step_s1_level  (step_s1_level),
-    .step_g_level   (step_g_level),
     .step_s1_present(step_s1_present),
     .step_s1_size   (step_s1_size),
     .step_g_present (step_g_present),

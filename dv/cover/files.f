@@ -1,6 +1,7 @@
 +incdir+dv/cover
 dv/cover/coverage.vlt
 dv/cover/dz_walker_cov.sv
+dv/cover/dz_walk_step_cov.sv
 dv/cover/dz_mshr_cov.sv
 dv/cover/dz_shootdown_cov.sv
 dv/cover/dz_sweep_cov.sv
