@@ -7,6 +7,10 @@ localparam int POOL_SUPER = 2;
 localparam int POOL_MISC = 3;
 localparam int POOL_COUNT = 4;
 
+// Superpage regions are drawn by page size first (4K, 64K, 2M, 1G, 512G), so that a size with
+// few regions, such as 512G, is drawn as often as the others
+localparam int SIZE_CLASSES = 5;
+
 // One page of a space: where requests land and what fences name
 typedef struct {
   longint unsigned va;
@@ -25,6 +29,7 @@ typedef struct {
   pt_mode_e gmode;
   ctx_t ctx;
   region_t pool[POOL_COUNT][$];
+  int super_by_size[SIZE_CLASSES][$];
 } space_t;
 
 // Knobs, set from plusargs in test_random
@@ -141,11 +146,15 @@ localparam int MAP_HOST = 0;
 localparam int MAP_G = 1;
 localparam int MAP_VS = 2;
 
-// Error kinds: on the leaf PTE, on the G leaf of the data, on the G leaf of the VS leaf table
+// Error kinds: on the leaf PTE, on the G leaf of the data, on the G leaf of the VS leaf table, and
+// on the G-stage non-leaf PTE of the data at level 1, 2 or 3 (ERROR_G_UPPER plus the level), and
+// on the single-stage or VS non-leaf PTE at level 1, 2 or 3 (ERROR_S1_UPPER plus the level)
 localparam int ERROR_NONE = 0;
 localparam int ERROR_LEAF = 1;
 localparam int ERROR_G_DATA = 2;
 localparam int ERROR_G_TABLE = 3;
+localparam int ERROR_G_UPPER = 3;
+localparam int ERROR_S1_UPPER = 6;
 
 // One mapping to make
 typedef struct {
@@ -280,6 +289,17 @@ function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, r
     m.error = ERROR_LEAF;
     maps.push_back(m);
   end
+
+  // AXI errors on a non-leaf PTE read at each upper level, each under a table entry that no other
+  // mapping uses (a 2M region at level 1, a 1G region at level 2, a 512G region at level 3)
+  for (int level = 1; level < pt_levels(desc.mode); level++) begin
+    longint unsigned va = level == 1 ? 64'h5100_0000 : level == 2 ? 64'h8000_0000 :
+        64'h200_0000_0000;
+    m = map_make(MAP_HOST, va, pa_base + 64'h5100_0000 + 64'h1000 * level, 0, POOL_MISC);
+    m.agent = 1'b0;
+    m.error = ERROR_S1_UPPER + level;
+    maps.push_back(m);
+  end
 endfunction
 
 // List the mappings of a two-stage space: every page size at both stages, in both orders
@@ -355,6 +375,19 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
     maps.push_back(m);
   end
 
+  // VS 512 GiB over G 1 GiB, in Sv48 only, with the first two 1 GiB pages mapped
+  if (desc.mode == PT_SV48) begin
+    longint unsigned gpa = 64'h180_0000_0000;
+    for (int j = 0; j < 2; j++) begin
+      m = map_make(MAP_G, gpa + 64'h4000_0000 * j, pa_base + gpa + 64'h4000_0000 * j, 2, -1);
+      m.agent = j == 0;
+      maps.push_back(m);
+    end
+    m = map_make(MAP_VS, 64'h80_0000_0000, gpa, 3, POOL_SUPER);
+    m.reach = 64'h8000_0000;
+    maps.push_back(m);
+  end
+
   // VS 64 KiB NAPOT over G 4 KiB
   for (int k = 0; k < 4; k++) begin
     longint unsigned gpa = 64'h5_0000_0000 + 64'h1_0000 * k;
@@ -394,6 +427,21 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
     m = map_make(MAP_VS, 64'h1700_0000 + 64'h80_0000 * kind + 64'h1000 * k, gpa, 0, POOL_MISC);
     m.agent = 1'b0;
     m.error = kind == 0 ? ERROR_LEAF : kind == 1 ? ERROR_G_DATA : ERROR_G_TABLE;
+    maps.push_back(m);
+  end
+
+  // AXI errors on a G-stage non-leaf read of the data at each upper level, each in a G-stage
+  // subtree of its own so that no other mapping reads the failing PTE
+  for (int level = 1; level < pt_levels(desc.gmode); level++) begin
+    longint unsigned gpa = (desc.gmode == PT_SV48X4) ? 64'h200_0000_0000 + 64'h80_0000_0000 *
+        (level - 1) : 64'h1c0_0000_0000 + 64'h10_0000_0000 * (level - 1);
+    m = map_make(MAP_G, gpa, pa_base + gpa, 0, -1);
+    m.agent = 1'b0;
+    m.full_access = 1'b1;
+    maps.push_back(m);
+    m = map_make(MAP_VS, 64'h1900_0000 + 64'h1000 * level, gpa, 0, POOL_MISC);
+    m.agent = 1'b0;
+    m.error = ERROR_G_UPPER + level;
     maps.push_back(m);
   end
 endfunction
@@ -519,8 +567,18 @@ function automatic space_t space_new(space_desc_t desc);
       ERROR_G_DATA: mem_set_error(pt_find(g.gmode, g.groot, m.out_addr, 0), MEM_RESP_DECERR);
       ERROR_G_TABLE:
       mem_set_error(pt_find(g.gmode, g.groot, pte_gpa & ~64'hfff, 0), MEM_RESP_SLVERR);
+      ERROR_G_UPPER + 1, ERROR_G_UPPER + 2, ERROR_G_UPPER + 3:
+      mem_set_error(pt_find(g.gmode, g.groot, m.out_addr, m.error - ERROR_G_UPPER),
+                    MEM_RESP_SLVERR);
+      ERROR_S1_UPPER + 1, ERROR_S1_UPPER + 2, ERROR_S1_UPPER + 3:
+      mem_set_error(pt_find(g.vsmode, g.vsroot, m.in_addr, m.error - ERROR_S1_UPPER),
+                    MEM_RESP_DECERR);
       default: ;
     endcase
+    if (m.pool == POOL_SUPER) begin
+      int size_class = m.napot ? 1 : m.level + (m.level > 0);
+      sp.super_by_size[size_class].push_back(sp.pool[POOL_SUPER].size());
+    end
     if (m.pool >= 0)
       sp.pool[m.pool].push_back(region_make(
                                 m.in_addr,
@@ -556,7 +614,18 @@ function automatic region_t pick_region(space_t sp);
   /* verilator no_inline_task */
   int roll = $urandom_range(99);
   int pool = roll < 40 ? POOL_WIDE : roll < 65 ? POOL_HOT : roll < 92 ? POOL_SUPER : POOL_MISC;
+  int size_class;
   for (int n = 0; n < POOL_COUNT && sp.pool[pool].size() == 0; n++) pool = (pool + 1) % POOL_COUNT;
+
+  // Draw a superpage by size first, then a region of that size
+  if (pool == POOL_SUPER) begin
+    size_class = $urandom_range(SIZE_CLASSES - 1);
+    for (int n = 0; n < SIZE_CLASSES && sp.super_by_size[size_class].size() == 0; n++)
+      size_class = (size_class + 1) % SIZE_CLASSES;
+    return sp.pool[POOL_SUPER][sp.super_by_size[size_class][$urandom_range(
+        sp.super_by_size[size_class].size()-1
+    )]];
+  end
   return sp.pool[pool][$urandom_range(sp.pool[pool].size()-1)];
 endfunction
 
@@ -594,18 +663,29 @@ endfunction
 task automatic random_core(int core, space_t spaces[$], int requests);
   int current = $urandom_range(spaces.size() - 1);
   int resets_seen = reset_count;
+  int budget = requests;
+  int issued[$];
   region_t last_region;
   int id;
   core_space[core] = current;
   ctx_push(core, spaces[current].ctx);
   last_region = pick_region(spaces[current]);
-  for (int n = 0; n < requests; n++) begin
+  for (int n = 0; n < budget; n++) begin
     int roll = $urandom_range(99);
 
     // Give the context again after a reset, which returns it to Bare
     if (resets_seen != reset_count) begin
+      int lost = 0;
       resets_seen = reset_count;
       ctx_push(core, spaces[current].ctx);
+
+      // Replace the requests the reset discarded, so that each core still gets its full count
+      // of answered requests and the page-size spread is reached after the reset
+      foreach (issued[i]) if (!reqs.exists(issued[i])) lost++;
+      issued.delete();
+      budget += lost;
+      $display("[%0d] random: core %0d lost %0d requests to the reset and issues them again",
+               cycle, core, lost);
     end
     if (roll < 3) begin
       current = $urandom_range(spaces.size() - 1);
@@ -628,6 +708,7 @@ task automatic random_core(int core, space_t spaces[$], int requests);
       if ($urandom_range(63) == 0) va = va ^ (64'h1 << (40 + $urandom_range(23)));
       if ($urandom_range(127) == 0) virt = !virt;
       issue(core, side, va, access, priv, virt, id);
+      issued.push_back(id);
     end
     if ($urandom_range(3) == 0) tick($urandom_range(3));
   end
