@@ -274,6 +274,9 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
   longint unsigned base = 64'h0000_0000_6800_0000 + 64'h0020_0000 * variant;
   longint unsigned gpa_base = 64'h0000_0001_4000_0000 + 64'h0040_0000 * variant;
   longint unsigned pa_base = 64'h0000_000a_0000_0000 + 64'h0100_0000 * variant;
+
+  // Each variant has new tables, so it takes its own ASID and VMID rather than reuse one unfenced
+  int asid = 1 + variant;
   int delta = -1;
   int attempts = 0;
   bit covered[int];
@@ -284,13 +287,13 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     axi_cfg[s].r_latency_max = latency_read;
   end
   if (guest) begin
-    g = guest_new(PT_SV48, PT_SV48X4, 6, 11);
+    g = guest_new(PT_SV48, PT_SV48X4, 6, asid + 10);
     set_ctx(0, guest_ctx(g));
     if (fence_core != 0) set_ctx(fence_core, guest_ctx(g));
   end else begin
     root = pt_new_root(PT_SV48);
-    set_ctx(0, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
-    if (fence_core != 0) set_ctx(fence_core, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
+    set_ctx(0, ctx_make(pt_atp(PT_SV48, root, asid), 0, 0));
+    if (fence_core != 0) set_ctx(fence_core, ctx_make(pt_atp(PT_SV48, root, asid), 0, 0));
   end
 
   // Step -1 calibrates the cycles from acceptance to the last read's R beat
@@ -331,18 +334,19 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     issue(0, SIDE_D, va, ACC_LOAD, guest ? PRIV_U : PRIV_S, guest, id);
     while (!reqs[id].accepted) tick();
 
-    // Remap the PTE, then present the fence so that it is accepted at the target cycle
+    // Remap the PTE, then present the fence so that it is accepted at the target cycle. The
+    // target is signed, because a negative offset in an unsigned sum wraps to a far cycle.
     if (step >= 0) begin
-      longint unsigned target = reqs[id].accept_cycle + delta + offset;
-      while (cycle + 1 < target) tick();
+      longint target = longint'(reqs[id].accept_cycle) + longint'(delta) + longint'(offset);
+      while (longint'(cycle) + 1 < target) tick();
       case (variant)
         0: begin
           void'(pt_map(PT_SV48, root, va, pa_new, 0, PTE_LEAF_RWX, cycle));
-          fence = fence_make(`DZ_FENCE_SFENCE, va, 0, 1, 1, 0, 0, 0);
+          fence = fence_make(`DZ_FENCE_SFENCE, va, 0, 1, asid, 0, 0, 0);
         end
         1: begin
           void'(pt_map(PT_SV48, root, va, pa_new, 0, PTE_LEAF_RWX, cycle));
-          fence = fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 1, 0, 0, 0);
+          fence = fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, asid, 0, 0, 0);
         end
         2: begin
           void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va, gpa_new, 0, PTE_LEAF_URWX,
