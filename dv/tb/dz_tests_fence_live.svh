@@ -1,12 +1,22 @@
 // Fence measurements on live state, included in tb_top
 
-// Live load shape
+// Load shape
 localparam int LIVE_ASID = 1;
 localparam int LIVE_GUEST_ASID = 2;
 localparam int LIVE_VMID = 5;
-localparam int LIVE_HOST_PAGES = 1024;
-localparam int LIVE_GUEST_PAGES = 512;
+localparam int LIVE_PAGES_MAX = 384;
+localparam int LIVE_COLD_PAGES = 4096;
+localparam int LIVE_COLD_PCT = 5;
 localparam int LIVE_PERIOD = 20;
+localparam int LIVE_WARM_PCT = 90;
+localparam int LIVE_WARM_LIMIT = 40000;
+localparam int LIVE_PLAIN_CYCLES = 4000;
+localparam int LIVE_LATENCY_MIN = 50;
+localparam int LIVE_LATENCY_MAX = 70;
+
+// Address spaces
+localparam int LS_HOST = 0;
+localparam int LS_GUEST = 1;
 
 // Measured fence kinds
 localparam int LK_SINGLE = 0;
@@ -17,33 +27,107 @@ localparam int LK_GVMA_ALL = 4;
 localparam int LK_ASID_B2B = 5;
 localparam int LK_KINDS = 6;
 
-// Live page tables
+// Hang check of the cold-page stress load
+localparam int LIVE_HANG_BASE = 5000;
+localparam int LIVE_HANG_PER_WALK = 400;
+localparam int LIVE_HANG_QUIET = 3000;
+
+// One request of the load
+typedef struct {
+  int space;
+  int page;
+  bit cold;
+  bit warm;
+  longint unsigned leaf;
+} live_meta_t;
+
+// One PTE read seen on the AXI ports
+typedef struct {
+  longint unsigned ar_cycle;
+  longint unsigned r_cycle;
+} live_read_t;
+
+// Page tables
 longint unsigned live_root;
 guest_t live_guest;
-longint unsigned live_host_pa[LIVE_HOST_PAGES];
-longint unsigned live_guest_gpa[LIVE_GUEST_PAGES];
-int live_running = 0;
-int live_requests = 0;
+longint unsigned live_pa[2][LIVE_PAGES_MAX];
+longint unsigned live_gpa[LIVE_PAGES_MAX];
+longint unsigned live_leaf[2][LIVE_PAGES_MAX];
+longint unsigned live_cold_leaf[2][LIVE_COLD_PAGES];
+int live_cold_next[2];
+int live_pages = LIVE_PAGES_MAX;
 int live_drain_max = 0;
+
+// Load state
+int live_running = 0;
+bit live_cold_only = 1'b0;
+int live_requests = 0;
+int live_probes = 0;
+int live_port_recent[32][$];
+live_meta_t live_meta[int];
+int live_open[$];
+int live_answered = 0;
+longint unsigned live_last_answer = 0;
+int live_measured[$];
+bit live_measuring = 1'b0;
+
+// Pages known to be in the L2: answered from a request accepted after the last covering fence
+bit live_warm[2][LIVE_PAGES_MAX];
+longint unsigned live_cool_cycle[2][LIVE_PAGES_MAX];
+int live_warm_count[2];
+longint unsigned live_rewarm_cycles[$];
+
+// Fences pushed and not yet seen done, with the page (or -1 for all) and space each makes cold
+int live_fence_space[int];
+int live_fence_page[int];
+int live_fence_pending[$];
 
 // Remapped pages, read again once their fence is done
 longint unsigned live_probe_va[$];
 bit live_probe_guest[$];
-int live_probes = 0;
 
 // Figures per kind: done minus issue minus the slowest drain, and the wait for acceptance
 int live_figure[LK_KINDS][$];
+int live_after_accept[LK_KINDS][$];
 int live_accept_wait[LK_KINDS][$];
 int live_reads_at_issue[LK_KINDS][$];
 
-// PTE reads in flight, counted on the AXI read channels
+// PTE reads by address, and reads in flight, from the AXI read channels
+live_read_t live_reads[longint unsigned][$];
+longint unsigned live_read_addr[MAX_SLICES][4];
+longint unsigned live_read_start[MAX_SLICES][4];
+bit live_read_open[MAX_SLICES][4];
 int live_reads_out = 0;
+bit live_log_reads = 1'b0;
+
 always @(posedge clk) begin
   if (rst) begin
     live_reads_out <= 0;
+    for (int s = 0; s < MAX_SLICES; s++) for (int i = 0; i < 4; i++) live_read_open[s][i] = 1'b0;
   end else begin
     live_reads_out <= live_reads_out + $countones(m_axi_arvalid & m_axi_arready)
         - $countones(m_axi_rvalid & m_axi_rready);
+    if (live_log_reads) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        int id;
+        live_read_t rec;
+        if (m_axi_rvalid[s] && m_axi_rready[s]) begin
+          id = int'(m_axi_rid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+          if (live_read_open[s][id]) begin
+            rec.ar_cycle = live_read_start[s][id];
+            rec.r_cycle = cycle;
+            live_reads[live_read_addr[s][id]].push_back(rec);
+            live_read_open[s][id] = 1'b0;
+          end
+        end
+        if (m_axi_arvalid[s] && m_axi_arready[s]) begin
+          id = int'(m_axi_arid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+          live_read_addr[s][id] = 64'(m_axi_araddr[s*`DZ_PA_W+:`DZ_PA_W]);
+          live_read_start[s][id] = cycle;
+          live_read_open[s][id] = 1'b1;
+        end
+      end
+    end
   end
 end
 
@@ -66,42 +150,77 @@ function automatic bit live_is_guest(int core);
   return HYP_EN != 0 && NUM_CORES > 1 && core >= NUM_CORES / 2;
 endfunction
 
-// Spread the pages over several 1 GiB regions, so that walks read different tables
-function automatic longint unsigned live_host_va(int k);
-  return 64'h0000_0001_0000_0000 + 64'h4000_0000 * (k % 8) + 64'h1000 * (k / 8);
+function automatic bit live_has_guest();
+  return HYP_EN != 0 && NUM_CORES > 1;
 endfunction
 
-function automatic longint unsigned live_guest_va(int k);
-  return 64'h0000_0002_0000_0000 + 64'h4000_0000 * (k % 4) + 64'h1000 * (k / 4);
+// Working sets are contiguous, so that they spread evenly over slices and sets
+function automatic longint unsigned live_va(int space, int k);
+  return (space == LS_GUEST ? 64'h0000_0002_0000_0000 : 64'h0000_0001_0000_0000) + 64'h1000 * k;
+endfunction
+
+function automatic longint unsigned live_cold_va(int space, int k);
+  return (space == LS_GUEST ? 64'h0000_0004_0000_0000 : 64'h0000_0003_0000_0000) + 64'h1000 * k;
 endfunction
 
 // Each guest page has two GPAs, both backed, so the VS leaf can be moved between them
-function automatic longint unsigned live_guest_gpa_base(int k);
+function automatic longint unsigned live_gpa_base(int k);
   return 64'h0000_0001_0000_0000 + 64'h1000 * k;
 endfunction
 
-function automatic longint unsigned live_guest_gpa_other(longint unsigned gpa);
+function automatic longint unsigned live_gpa_other(longint unsigned gpa);
   return gpa ^ 64'h8000_0000;
 endfunction
 
-// Build the host and guest tables and set every core's context
-task automatic live_setup();
-  live_root  = pt_new_root(PT_SV48);
-  live_guest = guest_new(PT_SV48, PT_SV48X4, LIVE_GUEST_ASID, LIVE_VMID);
-  for (int k = 0; k < LIVE_HOST_PAGES; k++) begin
-    live_host_pa[k] = 64'h0000_0010_0000_0000 + 64'h1000 * k;
-    void'(pt_map(PT_SV48, live_root, live_host_va(k), live_host_pa[k], 0, PTE_LEAF_RWX, cycle));
+// Give every core one ASID domain, so that the cores of one address space share its L2 entries
+task automatic live_share_domain();
+  bit error;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    u_apb.write(12'(`DZ_REG_DOMAIN_BASE + 4 * c), 32'h0, 4'hf, error);
+    check(!error, $sformatf("fence_live: DOMAIN of core %0d written", c));
   end
-  if (HYP_EN != 0) begin
-    for (int k = 0; k < LIVE_GUEST_PAGES; k++) begin
-      longint unsigned gpa = live_guest_gpa_base(k);
-      live_guest_gpa[k] = gpa;
-      void'(pt_map(live_guest.gmode, live_guest.groot, live_guest_gpa_other(gpa),
+endtask
+
+// Build the host and guest tables and set every core's context
+task automatic live_setup(bit cold_only);
+  int cores = live_has_guest() ? NUM_CORES / 2 : NUM_CORES;
+  live_cold_only = cold_only;
+
+  // Size each working set at 96 pages per core that uses it, so it exceeds their L1s
+  live_pages = 96 * cores;
+  if (live_pages < 192) live_pages = 192;
+  if (live_pages > LIVE_PAGES_MAX) live_pages = LIVE_PAGES_MAX;
+  live_root = pt_new_root(PT_SV48);
+  live_guest = guest_new(PT_SV48, PT_SV48X4, LIVE_GUEST_ASID, LIVE_VMID);
+  for (int k = 0; k < live_pages; k++) begin
+    live_pa[LS_HOST][k] = 64'h0000_0010_0000_0000 + 64'h1000 * k;
+    live_leaf[LS_HOST][k] = pt_map(PT_SV48, live_root, live_va(LS_HOST, k), live_pa[LS_HOST][k], 0,
+                                   PTE_LEAF_RWX, cycle);
+  end
+  for (int k = 0; k < LIVE_COLD_PAGES; k++)
+    live_cold_leaf[LS_HOST][k] = pt_map(PT_SV48, live_root, live_cold_va(LS_HOST, k),
+                                        64'h0000_0030_0000_0000 + 64'h1000 * k, 0, PTE_LEAF_RWX,
+                                        cycle);
+  if (live_has_guest()) begin
+    for (int k = 0; k < live_pages; k++) begin
+      longint unsigned gpa = live_gpa_base(k);
+      longint unsigned leaf_gpa;
+      live_gpa[k] = gpa;
+      live_pa[LS_GUEST][k] = 64'h0000_0020_0000_0000 + 64'h1000 * k;
+      void'(pt_map(live_guest.gmode, live_guest.groot, live_gpa_other(gpa),
                    64'h0000_0020_8000_0000 + 64'h1000 * k, 0, PTE_GSTAGE, cycle));
-      void'(guest_map(live_guest, live_guest_va(k), gpa, 0, PTE_LEAF_URWX,
-                      64'h0000_0020_0000_0000 + 64'h1000 * k, 0, PTE_GSTAGE));
+      leaf_gpa = guest_map(live_guest, live_va(LS_GUEST, k), gpa, 0, PTE_LEAF_URWX,
+                           live_pa[LS_GUEST][k], 0, PTE_GSTAGE);
+      live_leaf[LS_GUEST][k] = pt_gpa_to_pa(live_guest.gmode, live_guest.groot, leaf_gpa);
+    end
+    for (int k = 0; k < LIVE_COLD_PAGES; k++) begin
+      longint unsigned leaf_gpa = guest_map(
+          live_guest, live_cold_va(LS_GUEST, k), 64'h0000_0002_0000_0000 + 64'h1000 * k, 0,
+          PTE_LEAF_URWX, 64'h0000_0028_0000_0000 + 64'h1000 * k, 0, PTE_GSTAGE);
+      live_cold_leaf[LS_GUEST][k] = pt_gpa_to_pa(live_guest.gmode, live_guest.groot, leaf_gpa);
     end
   end
+  live_share_domain();
   for (int c = 0; c < NUM_CORES; c++)
     if (live_is_guest(c)) set_ctx(c, guest_ctx(live_guest));
     else set_ctx(c, ctx_make(pt_atp(PT_SV48, live_root, LIVE_ASID), 0, 0));
@@ -110,54 +229,203 @@ task automatic live_setup();
   for (int c = 0; c < NUM_CORES; c++)
     if (drain_delay[c] > live_drain_max) live_drain_max = drain_delay[c];
 
-  // Slow memory keeps walks in flight when the fences arrive
+  // Slow memory keeps the walks of cold pages in flight when the fences arrive
   for (int s = 0; s < NUM_SLICES; s++) begin
-    axi_cfg[s].r_latency_min = 50;
-    axi_cfg[s].r_latency_max = 70;
+    axi_cfg[s].r_latency_min = LIVE_LATENCY_MIN;
+    axi_cfg[s].r_latency_max = LIVE_LATENCY_MAX;
   end
+
+  // Reset the bookkeeping
   for (int k = 0; k < LK_KINDS; k++) begin
     live_figure[k].delete();
+    live_after_accept[k].delete();
     live_accept_wait[k].delete();
     live_reads_at_issue[k].delete();
   end
-  $display("[%0d] fence_live: %0d host pages on ASID %0d, %0d guest pages on VMID %0d, drain %0d",
-           cycle, LIVE_HOST_PAGES, LIVE_ASID, HYP_EN != 0 ? LIVE_GUEST_PAGES : 0, LIVE_VMID,
-           live_drain_max);
+  for (int p = 0; p < 32; p++) live_port_recent[p].delete();
+  for (int space = 0; space < 2; space++) begin
+    live_cold_next[space]  = 0;
+    live_warm_count[space] = 0;
+    for (int k = 0; k < live_pages; k++) begin
+      live_warm[space][k] = 1'b0;
+      live_cool_cycle[space][k] = 0;
+    end
+  end
+  live_meta.delete();
+  live_open.delete();
+  live_fence_pending.delete();
+  live_measured.delete();
+  live_rewarm_cycles.delete();
+  live_reads.delete();
+  live_log_reads = 1'b1;
+  $display(
+      "[%0d] fence_live: %0d host pages on ASID %0d and %0d guest pages on VMID %0d in one ASID domain, %0d cold pages each, memory latency %0d to %0d, slowest drain %0d",
+      cycle, live_pages, LIVE_ASID, live_has_guest() ? live_pages : 0, LIVE_VMID, LIVE_COLD_PAGES,
+      LIVE_LATENCY_MIN, LIVE_LATENCY_MAX, live_drain_max);
 endtask
 
-// One port misses once per period on random pages of its core's address space
+// Pick a working-set page that this port has not used lately, so that it misses its L1
+function automatic int live_pick_page(int port);
+  int depth = 2 * ((port % 2 == SIDE_D) ? DTLB_ENTRIES : ITLB_ENTRIES);
+  int k = $urandom_range(live_pages - 1);
+  for (int tries = 0; tries < 32; tries++) begin
+    bit recent = 1'b0;
+    foreach (live_port_recent[port][i]) if (live_port_recent[port][i] == k) recent = 1'b1;
+    if (!recent) break;
+    k = $urandom_range(live_pages - 1);
+  end
+  live_port_recent[port].push_back(k);
+  while (live_port_recent[port].size() > depth) void'(live_port_recent[port].pop_front());
+  return k;
+endfunction
+
+// Issue one request of the load and remember which page it reads
+task automatic live_issue(int core, int side, int space, int page, bit cold);
+  live_meta_t meta;
+  int id;
+  longint unsigned va = cold ? live_cold_va(space, page) : live_va(space, page);
+  bit guest = space == LS_GUEST;
+  va += 64'h8 * $urandom_range(511);
+  issue(core, side, va, side == SIDE_I ? ACC_FETCH : ACC_LOAD, guest ? PRIV_U : PRIV_S, guest, id);
+  meta.space = space;
+  meta.page = page;
+  meta.cold = cold;
+  meta.warm = live_is_warm();
+  meta.leaf = cold ? live_cold_leaf[space][page] : live_leaf[space][page];
+  live_meta[id] = meta;
+  live_open.push_back(id);
+  if (live_measuring) live_measured.push_back(id);
+  live_requests++;
+endtask
+
+// One port misses once per period, on the working set or now and then on a cold page
 task automatic live_port(int core, int side);
-  bit guest = live_is_guest(core);
+  int space = live_is_guest(core) ? LS_GUEST : LS_HOST;
+  int port = 2 * core + side;
   tick($urandom_range(LIVE_PERIOD - 1));
   while (live_running) begin
-    int id;
-    longint unsigned va;
-    if (guest) va = live_guest_va($urandom_range(LIVE_GUEST_PAGES - 1));
-    else va = live_host_va($urandom_range(LIVE_HOST_PAGES - 1));
-    va += 64'h8 * $urandom_range(511);
-    issue(core, side, va, side == SIDE_I ? ACC_FETCH : ACC_LOAD, guest ? PRIV_U : PRIV_S, guest,
-          id);
-    live_requests++;
+    if (live_cold_only || $urandom_range(99) < LIVE_COLD_PCT) begin
+      int page = live_cold_next[space];
+      live_cold_next[space] = (page + 1) % LIVE_COLD_PAGES;
+      live_issue(core, side, space, page, 1'b1);
+    end else begin
+      live_issue(core, side, space, live_pick_page(port), 1'b0);
+    end
     tick(LIVE_PERIOD);
   end
 endtask
 
+// Mark a page warm once a request accepted after its last covering fence is answered
+function automatic void live_note_answer(int id);
+  live_meta_t meta = live_meta[id];
+  if (meta.cold || reqs[id].fault != `DZ_FAULT_NONE) return;
+  if (reqs[id].accept_cycle <= live_cool_cycle[meta.space][meta.page]) return;
+  if (!live_warm[meta.space][meta.page]) begin
+    live_warm[meta.space][meta.page] = 1'b1;
+    live_warm_count[meta.space]++;
+  end
+endfunction
+
+task automatic live_track();
+  while (live_running || live_open.size() > 0 || live_fence_pending.size() > 0) begin
+    tick(4);
+    for (int i = 0; i < live_fence_pending.size(); i++) begin
+      int id = live_fence_pending[i];
+      if (fences.exists(id) && fences[id].done) begin
+        live_fence_done(id);
+        live_fence_pending.delete(i);
+        i--;
+      end
+    end
+    for (int i = 0; i < live_open.size(); i++) begin
+      int id = live_open[i];
+      if (!reqs.exists(id) || reqs[id].answered) begin
+        if (reqs.exists(id)) live_note_answer(id);
+        live_answered++;
+        live_last_answer = cycle;
+        live_open.delete(i);
+        i--;
+      end
+    end
+  end
+endtask
+
+// A fence that covers a page makes it cold until it is read again
+function automatic void live_cool(int space, int k, longint unsigned done_cycle);
+  live_cool_cycle[space][k] = done_cycle;
+  if (live_warm[space][k]) begin
+    live_warm[space][k] = 1'b0;
+    live_warm_count[space]--;
+  end
+endfunction
+
+function automatic void live_cool_all(int space, longint unsigned done_cycle);
+  for (int k = 0; k < live_pages; k++) live_cool(space, k, done_cycle);
+endfunction
+
+function automatic bit live_is_warm();
+  bit host_ok = live_warm_count[LS_HOST] * 100 >= LIVE_WARM_PCT * live_pages;
+  bit guest_ok = !live_has_guest() || live_warm_count[LS_GUEST] * 100 >= LIVE_WARM_PCT * live_pages;
+  return host_ok && guest_ok;
+endfunction
+
+// Wait until the load hits the L2 again on most of its working set
+task automatic live_wait_warm();
+  longint unsigned start = cycle;
+  while (!live_is_warm() && cycle - start < LIVE_WARM_LIMIT) tick(4);
+  check(live_is_warm(), $sformatf(
+        "fence_live: %0d%% of the working set back in the L2 within %0d cycles (host %0d, guest %0d of %0d pages)",
+        LIVE_WARM_PCT, LIVE_WARM_LIMIT, live_warm_count[LS_HOST], live_warm_count[LS_GUEST],
+        live_pages));
+  live_rewarm_cycles.push_back(cycle - start);
+endtask
+
+// One of the cores that run an address space
+function automatic int live_core_of(int space, int n);
+  int half = NUM_CORES / 2;
+  if (!live_has_guest()) return n % NUM_CORES;
+  return space == LS_GUEST ? half + n % half : n % half;
+endfunction
+
+// Touch every working-set page from its own cores, then start every port and the tracker
 task automatic live_start();
-  live_running  = 1;
+  int ids[$];
+  live_running = 1;
   live_requests = 0;
-  live_probes   = 0;
+  live_probes = 0;
   live_probe_va.delete();
   live_probe_guest.delete();
+  if (!live_cold_only) begin
+    for (int k = 0; k < live_pages; k++) begin
+      for (int space = 0; space < (live_has_guest() ? 2 : 1); space++) begin
+        live_issue(live_core_of(space, k), SIDE_D, space, k, 1'b0);
+        ids.push_back(live_open[$]);
+      end
+      if (k % 16 == 15) foreach (ids[i]) wait_req(ids[i]);
+    end
+    foreach (ids[i]) wait_req(ids[i]);
+  end
+  fork
+    live_track();
+  join_none
   for (int p = 0; p < 2 * NUM_CORES; p++) begin
     fork
       automatic int port = p;
       live_port(port / 2, port % 2);
     join_none
   end
+  if (!live_cold_only) live_wait_warm();
+  live_measuring = 1'b1;
+  $display("[%0d] fence_live: load running, %0d host and %0d guest pages warm", cycle,
+           live_warm_count[LS_HOST], live_warm_count[LS_GUEST]);
+
+  // Run the load alone for a while, so the L2-hit figure has a sample without fences
+  if (!live_cold_only) tick(LIVE_PLAIN_CYCLES);
 endtask
 
 task automatic live_stop();
-  live_running = 0;
+  live_running   = 0;
+  live_measuring = 1'b0;
   wait fork;
   wait_idle();
   $display("[%0d] fence_live: load of %0d requests and %0d probes of remapped pages answered",
@@ -166,53 +434,85 @@ endtask
 
 // Remap pages the load uses and make the fence that covers them
 function automatic void live_remap_host(int k);
-  live_probe_va.push_back(live_host_va(k));
+  live_probe_va.push_back(live_va(LS_HOST, k));
   live_probe_guest.push_back(1'b0);
-  live_host_pa[k] ^= 64'h0000_0001_0000_0000;
-  void'(pt_map(PT_SV48, live_root, live_host_va(k), live_host_pa[k], 0, PTE_LEAF_RWX, cycle));
+  live_pa[LS_HOST][k] ^= 64'h0000_0001_0000_0000;
+  void'(pt_map(PT_SV48, live_root, live_va(LS_HOST, k), live_pa[LS_HOST][k], 0, PTE_LEAF_RWX,
+               cycle));
 endfunction
 
 function automatic void live_remap_vs(int k);
-  live_probe_va.push_back(live_guest_va(k));
+  live_probe_va.push_back(live_va(LS_GUEST, k));
   live_probe_guest.push_back(1'b1);
-  live_guest_gpa[k] = live_guest_gpa_other(live_guest_gpa[k]);
+  live_gpa[k] = live_gpa_other(live_gpa[k]);
   void'(pt_map_guest(live_guest.vsmode, live_guest.vsroot, live_guest.gmode, live_guest.groot,
-                     live_guest_va(k), live_guest_gpa[k], 0, PTE_LEAF_URWX, cycle));
+                     live_va(LS_GUEST, k), live_gpa[k], 0, PTE_LEAF_URWX, cycle));
 endfunction
 
 function automatic void live_remap_g(int k);
-  longint unsigned gpa = live_guest_gpa[k];
+  longint unsigned gpa = live_gpa[k];
   longint unsigned pa = pt_gpa_to_pa(live_guest.gmode, live_guest.groot, gpa);
-  live_probe_va.push_back(live_guest_va(k));
+  live_probe_va.push_back(live_va(LS_GUEST, k));
   live_probe_guest.push_back(1'b1);
   void'(pt_map(live_guest.gmode, live_guest.groot, gpa, pa ^ 64'h0000_0001_0000_0000, 0,
                PTE_GSTAGE, cycle));
 endfunction
 
-function automatic fence_t live_fence(int kind, int core);
+// One fence of a kind, with the remap it publishes; space and page say what it makes cold
+function automatic fence_t live_fence(int kind, int core, output int space, output int page);
   int k;
+  page = -1;
   if (kind == LK_SINGLE) begin
-    if (HYP_EN != 0 && core % 2 == 1) begin
-      k = $urandom_range(LIVE_GUEST_PAGES - 1);
+    if (live_has_guest() && core % 2 == 1) begin
+      k = $urandom_range(live_pages - 1);
       live_remap_vs(k);
-      return fence_make(`DZ_FENCE_HVVMA, live_guest_va(k), 0, 1, LIVE_GUEST_ASID, 0, LIVE_VMID, 0);
+      space = LS_GUEST;
+      page  = k;
+      return fence_make(`DZ_FENCE_HVVMA, live_va(LS_GUEST, k), 0, 1, LIVE_GUEST_ASID, 0, LIVE_VMID,
+                        0);
     end
-    k = $urandom_range(LIVE_HOST_PAGES - 1);
+    k = $urandom_range(live_pages - 1);
     live_remap_host(k);
-    return fence_make(`DZ_FENCE_SFENCE, live_host_va(k), 0, 1, LIVE_ASID, 0, 0, 0);
+    space = LS_HOST;
+    page  = k;
+    return fence_make(`DZ_FENCE_SFENCE, live_va(LS_HOST, k), 0, 1, LIVE_ASID, 0, 0, 0);
   end
   if (kind == LK_SINGLE_GPA) begin
-    k = $urandom_range(LIVE_GUEST_PAGES - 1);
+    k = $urandom_range(live_pages - 1);
     live_remap_g(k);
-    return fence_make(`DZ_FENCE_HGVMA, live_guest_gpa[k], 0, 1, 0, 0, LIVE_VMID, 0);
+    space = LS_GUEST;
+    page  = k;
+    return fence_make(`DZ_FENCE_HGVMA, live_gpa[k], 0, 1, 0, 0, LIVE_VMID, 0);
   end
   if (kind == LK_ASID || kind == LK_ASID_B2B) begin
-    for (int n = 0; n < 4; n++) live_remap_host($urandom_range(LIVE_HOST_PAGES - 1));
+    for (int n = 0; n < 4; n++) live_remap_host($urandom_range(live_pages - 1));
+    space = LS_HOST;
     return fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, LIVE_ASID, 0, 0, 0);
   end
-  for (int n = 0; n < 4; n++) live_remap_g($urandom_range(LIVE_GUEST_PAGES - 1));
+  for (int n = 0; n < 4; n++) live_remap_g($urandom_range(live_pages - 1));
+  space = LS_GUEST;
   if (kind == LK_VMID) return fence_make(`DZ_FENCE_HGVMA, 0, 1, 0, 0, 0, LIVE_VMID, 0);
   return fence_make(`DZ_FENCE_HGVMA, 0, 1, 0, 0, 0, 0, 1);
+endfunction
+
+// Push one fence and remember what it makes cold
+
+function automatic int live_push(int kind, int core);
+  int space;
+  int page;
+  fence_t fence = live_fence(kind, core, space, page);
+  int id = fence_push(core, fence);
+  live_fence_space[id] = space;
+  live_fence_page[id]  = page;
+  live_fence_pending.push_back(id);
+  return id;
+endfunction
+
+// After done, the fenced pages are cold until read again
+function automatic void live_fence_done(int id);
+  if (live_fence_page[id] >= 0)
+    live_cool(live_fence_space[id], live_fence_page[id], fences[id].done_cycle);
+  else live_cool_all(live_fence_space[id], fences[id].done_cycle);
 endfunction
 
 // Read the remapped pages again from a core of their address space; the scoreboard checks them
@@ -220,8 +520,7 @@ task automatic live_probe();
   while (live_probe_va.size() > 0) begin
     longint unsigned va = live_probe_va.pop_front();
     bit guest = live_probe_guest.pop_front();
-    int half = NUM_CORES > 1 ? NUM_CORES / 2 : 1;
-    int core = guest ? half + $urandom_range(half - 1) : $urandom_range(half - 1);
+    int core = live_core_of(guest ? LS_GUEST : LS_HOST, $urandom_range(NUM_CORES - 1));
     int id;
     issue(core, SIDE_D, va, ACC_LOAD, guest ? PRIV_U : PRIV_S, guest, id);
     live_probes++;
@@ -233,6 +532,7 @@ function automatic void live_record(int kind, int id, longint unsigned issue_cyc
   fence_rec_t rec = fences[id];
   if (!rec.done) return;
   live_figure[kind].push_back(int'(rec.done_cycle - issue_cycle) - live_drain_max);
+  live_after_accept[kind].push_back(int'(rec.done_cycle - rec.accept_cycle) - live_drain_max);
   live_accept_wait[kind].push_back(int'(rec.accept_cycle - issue_cycle));
   live_reads_at_issue[kind].push_back(reads);
 endfunction
@@ -240,17 +540,24 @@ endfunction
 // Fences from every core at once
 task automatic live_burst(int kind);
   int ids[MAX_CORES];
-  int reads = live_reads_out;
-  for (int c = 0; c < NUM_CORES; c++) ids[c] = fence_push(c, live_fence(kind, c));
+  int reads;
+  live_wait_warm();
+  reads = live_reads_out;
+  for (int c = 0; c < NUM_CORES; c++) ids[c] = live_push(kind, c);
   for (int c = 0; c < NUM_CORES; c++) wait_fence(ids[c]);
-  for (int c = 0; c < NUM_CORES; c++) live_record(kind, ids[c], fences[ids[c]].present_cycle, reads);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    live_record(kind, ids[c], fences[ids[c]].present_cycle, reads);
+  end
   live_probe();
 endtask
 
 // One fence alone
 task automatic live_single(int kind, int core);
-  int reads = live_reads_out;
-  int id = fence_push(core, live_fence(kind, core));
+  int reads;
+  int id;
+  live_wait_warm();
+  reads = live_reads_out;
+  id = live_push(kind, core);
   wait_fence(id);
   live_record(kind, id, fences[id].present_cycle, reads);
   live_probe();
@@ -259,11 +566,12 @@ endtask
 // Several fences queued on every core; each is issued once its predecessor is done
 task automatic live_back_to_back(int depth);
   int ids[MAX_CORES][$];
-  int reads = live_reads_out;
+  int reads;
+  live_wait_warm();
+  reads = live_reads_out;
   for (int n = 0; n < depth; n++)
-    for (int c = 0; c < NUM_CORES; c++) ids[c].push_back(fence_push(c, live_fence(LK_ASID_B2B, c)));
-  for (int c = 0; c < NUM_CORES; c++)
-    for (int n = 0; n < depth; n++) wait_fence(ids[c][n]);
+    for (int c = 0; c < NUM_CORES; c++) ids[c].push_back(live_push(LK_ASID_B2B, c));
+  for (int c = 0; c < NUM_CORES; c++) for (int n = 0; n < depth; n++) wait_fence(ids[c][n]);
   for (int c = 0; c < NUM_CORES; c++) begin
     longint unsigned previous_done = 0;
     for (int n = 0; n < depth; n++) begin
@@ -283,17 +591,79 @@ function automatic void live_report(int kind, string mode);
   int reads[$] = live_reads_at_issue[kind];
   int walking = 0;
   foreach (reads[i]) if (reads[i] > 0) walking++;
-  if (count == 0) return;
   $display(
-      "[%0d] %s: %0d fences, beyond drain median %0d p99 %0d max %0d, acceptance wait max %0d, PTE reads in flight at issue in %0d of them",
+      "[%0d] %s: %0d fences, beyond drain median %0d p99 %0d max %0d, acceptance wait max %0d, from acceptance max %0d, PTE reads in flight at issue of %0d of them",
       cycle, name, count, percentile(live_figure[kind], 50), percentile(live_figure[kind], 99),
-      percentile(live_figure[kind], 100), percentile(live_accept_wait[kind], 100), walking);
+      percentile(live_figure[kind], 100), percentile(live_accept_wait[kind], 100),
+      percentile(live_after_accept[kind], 100), walking);
   check(count >= 100, $sformatf("%s: %0d fences measured, at least 100", name, count));
   check(walking > 0, $sformatf("%s: walks were in flight at some fence issue", name));
   measure({name, "_beyond_drain_p99"}, percentile(live_figure[kind], 99), live_kind_target(kind),
           "cycles");
   measure({name, "_beyond_drain_max"}, percentile(live_figure[kind], 100), live_kind_target(kind),
           "cycles");
+endfunction
+
+// True when a PTE read of the request's leaf overlapped its life, so that it walked or waited on a walk
+function automatic bit live_walked(int id);
+  live_meta_t meta = live_meta[id];
+  req_rec_t r = reqs[id];
+  if (!live_reads.exists(meta.leaf)) return 1'b0;
+  foreach (live_reads[meta.leaf][i])
+    if (live_reads[meta.leaf][i].ar_cycle <= r.rsp_cycle && live_reads[meta.leaf][i].r_cycle >= r.accept_cycle)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+// Sort the measured requests into L1 hits, L2 hits and walks, and report the L2-hit latency of
+// the stated load, which is the requests issued while both working sets were held in the L2
+function automatic void live_load_report();
+  int l2_latency[2][$];
+  int l1_hits[2];
+  int walks[2];
+  int cold[2];
+  int total[2];
+  string label[2];
+  label[0] = "all requests";
+  label[1] = "requests issued with the working sets in the L2";
+  for (int w = 0; w < 2; w++) begin
+    l1_hits[w] = 0;
+    walks[w] = 0;
+    cold[w] = 0;
+    total[w] = 0;
+  end
+  foreach (live_measured[i]) begin
+    int id = live_measured[i];
+    if (!reqs.exists(id) || !reqs[id].answered) continue;
+    for (int w = 0; w < 2; w++) begin
+      if (w == 1 && !live_meta[id].warm) continue;
+      total[w]++;
+      if (live_meta[id].cold) cold[w]++;
+      if (latency(id) <= 1) l1_hits[w]++;
+      else if (live_walked(id)) walks[w]++;
+      else l2_latency[w].push_back(latency(id));
+    end
+  end
+  for (int w = 0; w < 2; w++)
+    $display(
+        "[%0d] fence_live: %s: %0d, %0d to cold pages, %0d L1 hits, %0d walked or waited on a walk, %0d L2 hits with latency median %0d p99 %0d max %0d",
+        cycle, label[w], total[w], cold[w], l1_hits[w], walks[w], l2_latency[w].size(),
+        percentile(l2_latency[w], 50), percentile(l2_latency[w], 99),
+        percentile(l2_latency[w], 100));
+  $display("[%0d] fence_live: %0d waits for the working sets to return to the L2, longest %0d cycles",
+           cycle, live_rewarm_cycles.size(), live_rewarm_max());
+  check(total[1] > 0 && l2_latency[1].size() * 2 > total[1], $sformatf(
+        "fence_live: most misses of the stated load hit the L2 (%0d of %0d)", l2_latency[1].size(),
+        total[1]));
+  check(l1_hits[1] * 20 <= total[1], $sformatf(
+        "fence_live: at most 5%% of the stated load hits its L1 (%0d of %0d)", l1_hits[1], total[1]));
+  measure("l2_hit_latency_p99", percentile(l2_latency[1], 99), 14, "cycles");
+endfunction
+
+function automatic int live_rewarm_max();
+  longint unsigned worst = 0;
+  foreach (live_rewarm_cycles[i]) if (live_rewarm_cycles[i] > worst) worst = live_rewarm_cycles[i];
+  return int'(worst);
 endfunction
 
 task automatic live_counters();
@@ -308,46 +678,57 @@ task automatic live_counters();
   check(walks > 0 && fence_count > 0, "fence_live: walks and fences counted");
 endtask
 
+// Kinds of a run: every kind the build has, or the one that +live_kind names
+function automatic void live_kinds(ref int kinds[$]);
+  string only;
+  kinds = '{LK_SINGLE, LK_ASID};
+  if (live_has_guest()) kinds = '{LK_SINGLE, LK_SINGLE_GPA, LK_ASID, LK_VMID, LK_GVMA_ALL};
+  if ($value$plusargs("live_kind=%s", only)) begin
+    int keep[$];
+    foreach (kinds[i]) if (live_kind_name(kinds[i]) == only) keep.push_back(kinds[i]);
+    check(keep.size() == 1, {"fence_live: +live_kind names a kind of this build: ", only});
+    kinds = keep;
+  end
+endfunction
+
 // Every core fences at once, round after round
 task automatic test_perf_fence_burst();
-  int kinds[$] = '{LK_SINGLE, LK_ASID};
+  int kinds[$];
   int rounds = (100 + NUM_CORES - 1) / NUM_CORES;
-  if (HYP_EN != 0 && NUM_CORES > 1)
-    kinds = '{LK_SINGLE, LK_SINGLE_GPA, LK_ASID, LK_VMID, LK_GVMA_ALL};
-  live_setup();
+  live_kinds(kinds);
+  live_setup(1'b0);
   live_start();
-  tick(1500);
   for (int round = 0; round < rounds; round++) begin
     foreach (kinds[i]) begin
       live_burst(kinds[i]);
       tick($urandom_range(160, 60));
     end
-    if (round % 4 == 3) $display("[%0d] perf_fence_burst: round %0d done", cycle, round);
+    $display("[%0d] perf_fence_burst: round %0d of %0d done", cycle, round + 1, rounds);
   end
   live_stop();
   foreach (kinds[i]) live_report(kinds[i], "_all_cores");
+  live_load_report();
   live_counters();
 endtask
 
 // One fence at a time, kinds interleaved, issuers in turn
 task automatic test_perf_fence_serial();
-  int kinds[$] = '{LK_SINGLE, LK_ASID};
+  int kinds[$];
   int issued = 0;
-  if (HYP_EN != 0 && NUM_CORES > 1)
-    kinds = '{LK_SINGLE, LK_SINGLE_GPA, LK_ASID, LK_VMID, LK_GVMA_ALL};
-  live_setup();
+  live_kinds(kinds);
+  live_setup(1'b0);
   live_start();
-  tick(1500);
   for (int n = 0; n < 100; n++) begin
     foreach (kinds[i]) begin
       live_single(kinds[i], issued % NUM_CORES);
       issued++;
       tick($urandom_range(60, 20));
     end
-    if (n % 20 == 19) $display("[%0d] perf_fence_serial: %0d fences done", cycle, issued);
+    if (n % 10 == 9) $display("[%0d] perf_fence_serial: %0d fences done", cycle, issued);
   end
   live_stop();
   foreach (kinds[i]) live_report(kinds[i], "_one_core");
+  live_load_report();
   live_counters();
 endtask
 
@@ -355,9 +736,8 @@ endtask
 task automatic test_perf_fence_b2b();
   int depth = NUM_CORES == 1 ? 25 : 4;
   int rounds = (100 + depth * NUM_CORES - 1) / (depth * NUM_CORES);
-  live_setup();
+  live_setup(1'b0);
   live_start();
-  tick(1500);
   for (int round = 0; round < rounds; round++) begin
     live_back_to_back(depth);
     tick($urandom_range(200, 100));
@@ -365,5 +745,130 @@ task automatic test_perf_fence_b2b();
   end
   live_stop();
   live_report(LK_ASID_B2B, "");
+  live_load_report();
+  live_counters();
+endtask
+
+// Report what is still open when the hang bound has passed
+function automatic void live_report_open(longint unsigned stop_cycle, int stress_fences[$]);
+  int per_port[32];
+  longint unsigned oldest[32];
+  longint unsigned oldest_va[32];
+  for (int p = 0; p < 32; p++) begin
+    per_port[p] = 0;
+    oldest[p] = 0;
+    oldest_va[p] = 0;
+  end
+  foreach (live_open[i]) begin
+    int id = live_open[i];
+    int p;
+    if (!reqs.exists(id) || reqs[id].answered) continue;
+    p = 2 * reqs[id].core + reqs[id].side;
+    per_port[p]++;
+    if (oldest[p] == 0 || (reqs[id].accepted && reqs[id].accept_cycle < oldest[p])) begin
+      oldest[p] = reqs[id].accepted ? reqs[id].accept_cycle : cycle;
+      oldest_va[p] = reqs[id].va;
+    end
+  end
+  for (int p = 0; p < 2 * NUM_CORES; p++)
+    if (per_port[p] > 0)
+      $display("[%0d] fence_cold_stress: core %0d %s side has %0d open, oldest va %h accepted at %0d",
+               cycle, p / 2, p % 2 == SIDE_D ? "D" : "I", per_port[p], oldest_va[p], oldest[p]);
+  foreach (stress_fences[i]) begin
+    fence_rec_t rec = fences[stress_fences[i]];
+    if (!rec.done)
+      $display("[%0d] fence_cold_stress: fence %0d of core %0d open, presented at %0d, %s", cycle,
+               stress_fences[i], rec.core, rec.present_cycle,
+               rec.accepted ? $sformatf("accepted at %0d", rec.accept_cycle) : "not accepted");
+  end
+  $display(
+      "[%0d] fence_cold_stress: last response at %0d, %0d cycles after the load stopped at %0d",
+      cycle, live_last_answer, int'(live_last_answer - stop_cycle), stop_cycle);
+endfunction
+
+// Walks still owed by the most loaded slice, one per open request
+function automatic int live_open_per_slice();
+  int per_slice[MAX_SLICES];
+  int worst = 0;
+  for (int s = 0; s < MAX_SLICES; s++) per_slice[s] = 0;
+  foreach (live_open[i])
+    if (reqs.exists(live_open[i]) && !reqs[live_open[i]].answered)
+      per_slice[slice_of(reqs[live_open[i]].va)]++;
+  for (int s = 0; s < MAX_SLICES; s++) if (per_slice[s] > worst) worst = per_slice[s];
+  return worst;
+endfunction
+
+function automatic int live_fences_open(int ids[$]);
+  int count = 0;
+  foreach (ids[i]) if (!fences[ids[i]].done) count++;
+  return count;
+endfunction
+
+// Every port misses on cold pages while fences of every kind arrive; then everything must drain
+task automatic test_fence_cold_stress();
+  int kinds[$];
+  int stress_fences[$];
+  int load_cycles = 20000;
+  int open_requests;
+  int open_fences;
+  int slice_open;
+  int bound;
+  int worst_fence = 0;
+  longint unsigned stop_cycle;
+  bit drained;
+  live_kinds(kinds);
+  live_setup(1'b1);
+  live_start();
+
+  // Fences from each core in turn, without waiting for done
+  for (int n = 0; n * 400 < load_cycles; n++) begin
+    stress_fences.push_back(live_push(kinds[n%kinds.size()], n % NUM_CORES));
+    tick(400);
+    if (n % 10 == 9)
+      $display("[%0d] fence_cold_stress: %0d fences pushed, %0d requests open, %0d answered",
+               cycle, n + 1, live_open.size(), live_answered);
+  end
+  live_probe_va.delete();
+  live_probe_guest.delete();
+
+  // Stop the load and allow each open request one walk on the busiest slice's four walkers
+  live_running = 0;
+  live_measuring = 1'b0;
+  stop_cycle = cycle;
+  open_requests = live_open.size();
+  open_fences = live_fences_open(stress_fences);
+  slice_open = live_open_per_slice();
+  bound = LIVE_HANG_BASE + LIVE_HANG_PER_WALK * slice_open / 4;
+  $display(
+      "[%0d] fence_cold_stress: load stopped with %0d requests and %0d fences open, %0d on the busiest slice, bound %0d cycles",
+      cycle, open_requests, open_fences, slice_open, bound);
+  while ((live_open.size() > 0 || live_fences_open(stress_fences) > 0) &&
+         cycle - stop_cycle < bound)
+    tick(16);
+  drained = live_open.size() == 0 && live_fences_open(stress_fences) == 0;
+  if (drained) begin
+    $display("[%0d] fence_cold_stress: drained %0d cycles after the load stopped, within %0d",
+             cycle, int'(cycle - stop_cycle), bound);
+  end else begin
+    live_report_open(stop_cycle, stress_fences);
+    $display("[%0d] fence_cold_stress: %s", cycle, cycle - live_last_answer > LIVE_HANG_QUIET ?
+             "no response for more than the quiet limit: deadlock" :
+             "responses still arrive: oversubscribed past the bound");
+  end
+  check(drained, $sformatf(
+        "fence_cold_stress: %0d requests and %0d fences open at the stop finished within %0d cycles",
+        open_requests, open_fences, bound));
+  if (!drained) begin
+    $display("tb_top %s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
+    $fatal(1, "tb_top %s: open work did not drain", test_name);
+  end
+  wait fork;
+  foreach (stress_fences[i]) begin
+    int latency_fence = int'(fences[stress_fences[i]].done_cycle - fences[stress_fences[i]].present_cycle);
+    if (latency_fence > worst_fence) worst_fence = latency_fence;
+  end
+  $display(
+      "[%0d] fence_cold_stress: %0d requests, %0d fences, slowest fence %0d cycles from presentation to done (no target: this is not the requirements' load)",
+      cycle, live_requests, stress_fences.size(), worst_fence);
   live_counters();
 endtask
