@@ -248,32 +248,73 @@ more 4 KiB pages than the L2 holds. Seeds that fail because of a design fault ar
 Measurements
 ------------
 
-The fence figures are taken on live state. Half of the cores run ASID 1 on 1,024 host pages and the
-other half a guest with VMID 5 on 512 pages, every port misses once per 20 cycles on a random page,
-and memory answers in 50 to 70 cycles, so walks are in flight when fences arrive. Before each fence
-the pages it names are remapped, and they are read again after done. Drain times are 4 to 18 cycles.
-A figure is the done cycle minus the cycle the issuing core could first present the fence, minus
-the slowest drain time, and the scoreboard checks every response in the same run.
+The fence figures are taken under the load that the requirements state for the loaded L2-hit
+latency. Half of the cores run ASID 1 on a working set of 384 host pages, and the other half run a
+guest with ASID 2 and VMID 5 on 384 guest pages. Every core is given ASID domain 0, so each working
+set is held once in the L2 and is larger than the L1s of the cores that share it. Each working set is
+contiguous, which spreads it evenly over the slices and sets. Every port sends one request per 20
+cycles. In 95% of them it picks a working-set page that it has not used in its last requests (twice
+its L1 entries), so the request misses its L1 and hits the L2. The other 5% go to a cold page that
+has never been read, out of 4,096 per address space, and walk. Memory answers in 50 to 70 cycles, so
+walks are in flight when fences arrive. Drain times are 4 to 18 cycles.
+
+Before the measurement starts every working-set page is read once. A page counts as held in the L2
+once a request accepted after its last covering fence has been answered. Each fence, or each group
+of fences that is issued together, waits until at least 90% of both working sets are held again, so
+that a wide fence is measured on a warm L2 and not on the walk storm that the previous one left.
+Before each fence the pages it names are remapped, and after done they are read again. A figure is
+the done cycle minus the cycle the issuing core could first present the fence, minus the slowest
+drain time. The log also gives the wait for acceptance and the time from acceptance to done. The
+scoreboard checks every response in the same run.
+
+The same runs report the L2-hit latency. A response counts as an L1 hit when it returns in the cycle
+after acceptance, and as a walk when a read of its leaf PTE was in flight at some point between its
+acceptance and its response, which includes a request that waited on another core's walk. Every other
+response is an L2 hit. The checked figure is the 99th percentile of the L2 hits among the requests
+issued while both working sets were held in the L2, which is the stated load. The figure over every
+request, including those issued during the walk storms after wide fences, is printed beside it. The
+run also checks that most requests of the stated load hit the L2 and that at most 5% hit their L1.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Fences
-     - Target beyond drain
+     - Targets
    * - ``perf_fence_burst``
      - Every core at once, 13 rounds of each kind: single address (SFENCE.VMA of a host page and
        HFENCE.VVMA of a guest page), HFENCE.GVMA of one guest-physical page, ASID-wide SFENCE.VMA of
        ASID 1, HFENCE.GVMA of VMID 5 and HFENCE.GVMA of every VMID.
-     - 32 cycles for single-address fences, 300 for the others, at the maximum and the 99th
-       percentile
+     - 32 cycles beyond drain for single-address fences and 300 for the others, at the maximum and
+       the 99th percentile, and 14 cycles for the L2 hit at the 99th percentile
    * - ``perf_fence_serial``
      - One at a time from each core in turn, 100 of each of the same kinds.
      - As above
    * - ``perf_fence_b2b``
-     - Four ASID-wide fences queued on every core at once, in four rounds, so that the sweep filters
-       fill and their full-filter path runs under load.
-     - 300 cycles
+     - Four ASID-wide fences queued on every core at once (25 on the one core of ``c1s1``), each
+       presented as soon as the previous one is accepted, so that the sweep filters fill and their
+       full-filter path runs under load. A figure starts when the previous fence of the core is done.
+     - 300 cycles beyond drain, and 14 cycles for the L2 hit
+
+At ``c1s1`` and on a build without two-stage translation only the host address space runs, and the
+fence kinds are the single-address and ASID-wide SFENCE.VMA. ``+live_kind=NAME`` restricts
+``perf_fence_burst`` and ``perf_fence_serial`` to one kind, named as in the log.
+
+Stress
+------
+
+``fence_cold_stress`` keeps the cold-page load. Every port sends one request per 20 cycles, each to a
+page that has not been read before, with memory at 50 to 70 cycles, for 20,000 cycles, while one fence
+of a kind in turn arrives every 400 cycles from each core in turn without waiting for the previous
+one. This offers more walks than the walkers serve, so requests queue up to the tag limit of every
+port. The test then stops the load and decides between oversubscription and deadlock. Every request
+and fence open at that point needs at most one walk, so it must finish within 5,000 cycles plus 400
+cycles for every open request on the busiest slice divided by its four walkers. If it does not, the
+test lists the open requests of every port with the oldest one, the open fences, and the cycle of the
+last response, and says deadlock when no response came for 3,000 cycles. Requests may wait longer
+than the scoreboard's usual 20,000 cycles here, so its run sets ``+sb_timeout=100000``. The fence
+latencies of this run are printed without a target, because the load is not the one the requirements
+state.
 
 Cover points
 ------------
