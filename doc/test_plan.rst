@@ -65,9 +65,10 @@ runs at the ``default`` and ``c1s1`` configurations.
      - The walk caches are warmed so that each walk ends in one leaf read at a fixed memory latency
        of 20 cycles. The memory model's log gives the cycle of the leaf's R beat, and the leaf is
        remapped and the fence accepted at every offset from 24 cycles before that beat to 24 cycles
-       after it, checked against the log. It runs for SFENCE.VMA by address and by ASID, for
-       HFENCE.VVMA by address after a VS leaf remap and for HFENCE.GVMA by address after a G-stage
-       leaf remap. The in-flight request must get exactly one response with either mapping, and
+       after it, checked against the log. A fence that lands off its offset is retried with the
+       timing corrected. It runs for SFENCE.VMA by address and by ASID, for HFENCE.VVMA by address
+       after a VS leaf remap and for HFENCE.GVMA by address after a G-stage leaf remap, each on new
+       tables under its own ASID and VMID. The in-flight request must get exactly one response with either mapping, and
        requests on both sides of the requesting core and on the issuing core after done must get the
        new one.
    * - ``fence_splinter``

@@ -307,6 +307,7 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     longint unsigned pa_old = pa_base + 64'h2000 * (attempts + 1);
     longint unsigned pa_new = pa_old + 64'h0080_0000;
     longint unsigned watch;
+    longint unsigned watch_new = 0;
     longint unsigned r_cycle = 0;
     int id;
     int fid = -1;
@@ -321,6 +322,9 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
                       PTE_GSTAGE));
       void'(pt_map(g.gmode, g.groot, gpa_new, pa_new, 0, PTE_GSTAGE, cycle));
       watch = pt_find(g.gmode, g.groot, gpa, 0);
+
+      // A VS leaf remapped before the walk reads it sends the walk's last read to the new GPA
+      if (variant == 2) watch_new = pt_find(g.gmode, g.groot, gpa_new, 0);
       check_map(0, SIDE_D, neighbour, ACC_LOAD, PRIV_U, 1, pa_old + 64'h1000, `DZ_SIZE_4K, 0,
                 {what, ": neighbour"});
     end else begin
@@ -368,7 +372,8 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     for (int s = 0; s < NUM_SLICES && r_cycle == 0; s++) begin
       axi_rec_t log[$] = axi_log[s];
       foreach (log[i])
-        if (!log[i].atomic && log[i].addr == watch && log[i].start_cycle >= reqs[id].accept_cycle &&
+        if (!log[i].atomic && (log[i].addr == watch || (watch_new != 0 && log[i].addr == watch_new)) &&
+            log[i].start_cycle >= reqs[id].accept_cycle &&
             log[i].end_cycle != 0 && r_cycle == 0)
           r_cycle = log[i].end_cycle;
     end
