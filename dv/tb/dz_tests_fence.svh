@@ -274,6 +274,9 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
   longint unsigned base = 64'h0000_0000_6800_0000 + 64'h0020_0000 * variant;
   longint unsigned gpa_base = 64'h0000_0001_4000_0000 + 64'h0040_0000 * variant;
   longint unsigned pa_base = 64'h0000_000a_0000_0000 + 64'h0100_0000 * variant;
+
+  // Each variant has new tables, so it takes its own ASID and VMID rather than reuse one unfenced
+  int asid = 1 + variant;
   int delta = -1;
   int attempts = 0;
   bit covered[int];
@@ -284,13 +287,13 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     axi_cfg[s].r_latency_max = latency_read;
   end
   if (guest) begin
-    g = guest_new(PT_SV48, PT_SV48X4, 6, 11);
+    g = guest_new(PT_SV48, PT_SV48X4, 6, asid + 10);
     set_ctx(0, guest_ctx(g));
     if (fence_core != 0) set_ctx(fence_core, guest_ctx(g));
   end else begin
     root = pt_new_root(PT_SV48);
-    set_ctx(0, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
-    if (fence_core != 0) set_ctx(fence_core, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
+    set_ctx(0, ctx_make(pt_atp(PT_SV48, root, asid), 0, 0));
+    if (fence_core != 0) set_ctx(fence_core, ctx_make(pt_atp(PT_SV48, root, asid), 0, 0));
   end
 
   // Step -1 calibrates the cycles from acceptance to the last read's R beat
@@ -304,6 +307,7 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     longint unsigned pa_old = pa_base + 64'h2000 * (attempts + 1);
     longint unsigned pa_new = pa_old + 64'h0080_0000;
     longint unsigned watch;
+    longint unsigned watch_new = 0;
     longint unsigned r_cycle = 0;
     int id;
     int fid = -1;
@@ -318,6 +322,9 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
                       PTE_GSTAGE));
       void'(pt_map(g.gmode, g.groot, gpa_new, pa_new, 0, PTE_GSTAGE, cycle));
       watch = pt_find(g.gmode, g.groot, gpa, 0);
+
+      // A VS leaf remapped before the walk reads it sends the walk's last read to the new GPA
+      if (variant == 2) watch_new = pt_find(g.gmode, g.groot, gpa_new, 0);
       check_map(0, SIDE_D, neighbour, ACC_LOAD, PRIV_U, 1, pa_old + 64'h1000, `DZ_SIZE_4K, 0,
                 {what, ": neighbour"});
     end else begin
@@ -331,18 +338,19 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     issue(0, SIDE_D, va, ACC_LOAD, guest ? PRIV_U : PRIV_S, guest, id);
     while (!reqs[id].accepted) tick();
 
-    // Remap the PTE, then present the fence so that it is accepted at the target cycle
+    // Remap the PTE, then present the fence so that it is accepted at the target cycle. The
+    // target is signed, because a negative offset in an unsigned sum wraps to a far cycle.
     if (step >= 0) begin
-      longint unsigned target = reqs[id].accept_cycle + delta + offset;
-      while (cycle + 1 < target) tick();
+      longint target = longint'(reqs[id].accept_cycle) + longint'(delta) + longint'(offset);
+      while (longint'(cycle) + 1 < target) tick();
       case (variant)
         0: begin
           void'(pt_map(PT_SV48, root, va, pa_new, 0, PTE_LEAF_RWX, cycle));
-          fence = fence_make(`DZ_FENCE_SFENCE, va, 0, 1, 1, 0, 0, 0);
+          fence = fence_make(`DZ_FENCE_SFENCE, va, 0, 1, asid, 0, 0, 0);
         end
         1: begin
           void'(pt_map(PT_SV48, root, va, pa_new, 0, PTE_LEAF_RWX, cycle));
-          fence = fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 1, 0, 0, 0);
+          fence = fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, asid, 0, 0, 0);
         end
         2: begin
           void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va, gpa_new, 0, PTE_LEAF_URWX,
@@ -364,7 +372,8 @@ task automatic leaf_race(string what, int variant, int latency_read, int span_be
     for (int s = 0; s < NUM_SLICES && r_cycle == 0; s++) begin
       axi_rec_t log[$] = axi_log[s];
       foreach (log[i])
-        if (!log[i].atomic && log[i].addr == watch && log[i].start_cycle >= reqs[id].accept_cycle &&
+        if (!log[i].atomic && (log[i].addr == watch || (watch_new != 0 && log[i].addr == watch_new)) &&
+            log[i].start_cycle >= reqs[id].accept_cycle &&
             log[i].end_cycle != 0 && r_cycle == 0)
           r_cycle = log[i].end_cycle;
     end
