@@ -121,6 +121,7 @@ bind dz_l2_pipe dz_l2_pipe_chk #(
 ) u_l2_pipe_chk (
     .write_valid_reg(write_valid),
     .p2_marked_reg  (p2_marked),
+    .way_live       (u_lookup.way_live),
     .way_hit        (u_lookup.way_hit),
     .set_fill       (u_lookup.u_valid.set_fill),
     .*

@@ -140,19 +140,25 @@ module dz_l2_issue #(
   wire done_stale = done_nofill || (done_epoch != epoch_reg);
 
   // Arbitrate stage 1
+  // Every 4 KiB completion counts as a set read, filled or not. A fence mark in
+  // this cycle can still cancel its fill, and keeping the mark out of the
+  // arbitration keeps the set index early enough for the valid-bit read. Such a
+  // completion then reads the macros for nothing or waits out a write cycle.
   wire sweep_forced = s_sweep_valid && (sweep_wait_reg == SWEEP_WAIT_MAX);
-  wire done_sram = s_done_fill && !s_done_marked && !done_stale && (s_done_size == `DZ_SIZE_4K);
+  wire done_read = s_done_size == `DZ_SIZE_4K;
+  wire done_sram = done_read && s_done_fill && !s_done_marked && !done_stale;
   wire sel_fence = step_valid;
   wire sel_sweep_forced = !rst && !sel_fence && !write_cycle && sweep_forced;
   wire op_open = !rst && !sel_fence && !sel_sweep_forced;
-  wire done_open = op_open && (!write_cycle || !done_sram);
+  wire done_open = op_open && (!write_cycle || !done_read);
   wire sel_done = done_open && s_done_valid;
   wire lookup_open = op_open && !s_done_valid && !write_cycle;
   wire sel_replay = lookup_open && s_replay_valid;
   wire req_open = lookup_open && !s_replay_valid;
   wire sel_req = req_open && s_req_valid;
   wire sel_sweep = sel_sweep_forced || (req_open && !s_req_valid && s_sweep_valid);
-  assign sram_read = (sel_done && done_sram) || sel_replay || sel_req || sel_sweep;
+  assign sram_read = (sel_done && done_read) || sel_replay || sel_req || sel_sweep;
+  wire sram_use = (sel_done && done_sram) || sel_replay || sel_req || sel_sweep;
   wire sel_any = sel_fence || sel_done || sel_replay || sel_req || sel_sweep;
 
   assign s_req_ready = req_open;
@@ -242,7 +248,7 @@ module dz_l2_issue #(
   always @(posedge clk) begin
     p2_op_reg <= s1_op;
     p2_set_reg <= s1_set;
-    p2_sram_reg <= sram_read;
+    p2_sram_reg <= sram_use;
     p2_vpn_reg <= s1_vpn;
     p2_entry_reg <= s_req_entry;
     p2_port_reg <= s1_port;

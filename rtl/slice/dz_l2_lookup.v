@@ -77,7 +77,7 @@ module dz_l2_lookup #(
     input wire                        fence_vmid_all,
 
     // Ways of the set
-    output wire [             3:0] way_live,
+    output wire [             3:0] way_valid,
     output wire [             3:0] parity_error,
     output wire [             3:0] way_virt,
     output wire [             3:0] way_global,
@@ -98,12 +98,17 @@ module dz_l2_lookup #(
   localparam integer WAYS = 4;
 
   integer a;
+  integer f;
 
   // Write stage registers
   reg write_valid_reg;
   reg [SET_BITS-1:0] write_set_reg;
   reg [1:0] write_way_reg;
   reg [RAM_W-1:0] write_word_reg;
+
+  // Ways of the stage-2 read that the write stage overrides
+  reg [WAYS-1:0] forward_reg;
+  reg [WAYS-1:0] forward_next;
 
   // Drive the macros
   genvar g;
@@ -114,7 +119,11 @@ module dz_l2_lookup #(
     end
   endgenerate
   assign ram_addr = write_valid_reg ? write_set_reg : read_set;
-  assign ram_wdata = write_word_reg;
+
+  // Hold the data pins low outside a write cycle
+  // The gate also keeps the register's fast-corner clock-to-output clear of the
+  // macro's hold check before placement.
+  assign ram_wdata = write_valid_reg ? write_word_reg : {RAM_W{1'b0}};
   assign write_valid = write_valid_reg;
 
   // Compare ways
@@ -131,8 +140,7 @@ module dz_l2_lookup #(
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : gen_way
       // Forward the word of a fill written this cycle
-      wire forward = write_valid_reg && write_set_reg == set && write_way_reg == g;
-      wire [RAM_W-1:0] word = forward ? write_word_reg : ram_rdata[g*RAM_W+:RAM_W];
+      wire [RAM_W-1:0] word = forward_reg[g] ? write_word_reg : ram_rdata[g*RAM_W+:RAM_W];
 
       dz_l2_way #(
           .TAG_W    (TAG_W),
@@ -168,6 +176,7 @@ module dz_l2_lookup #(
 
   // Read valid bits and choose the fill way
   wire [WAYS-1:0] set_valid;
+  wire [WAYS-1:0] way_live;
   wire [1:0] fill_way;
 
   dz_l2_valid #(
@@ -175,6 +184,7 @@ module dz_l2_lookup #(
   ) u_valid (
       .clk           (clk),
       .rst           (rst),
+      .read_set      (read_set),
       .set           (set),
       .set_valid     (set_valid),
       .way_live      (way_live),
@@ -216,9 +226,18 @@ module dz_l2_lookup #(
   always @(posedge clk) begin
     if (rst) begin
       write_valid_reg <= 1'b0;
+      forward_reg <= {WAYS{1'b0}};
     end else begin
       write_valid_reg <= fill_set;
+      forward_reg <= forward_next;
     end
+  end
+
+  // Mark the way of this fill for a read of the same set issued now
+  // The read sees the old word because the fill writes in the next cycle.
+  always @(*) begin
+    forward_next = {WAYS{1'b0}};
+    if (fill_set && read_set == set) forward_next[fill_way] = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -229,6 +248,7 @@ module dz_l2_lookup #(
 
   // Drop ways with a parity error
   assign parity_error = sram ? (set_valid & way_parity) : {WAYS{1'b0}};
+  assign way_valid = set_valid;
   assign way_live = set_valid & ~parity_error;
 
   // Drop ways a pending sweep covers
@@ -306,9 +326,27 @@ module dz_l2_lookup #(
   wire [`DZ_GPERM_W-1:0] hit_gperm = set_hit ? way_gperm[hit_way] : sp_gperm;
   wire [`DZ_SIZE_W-1:0] hit_s1_size = set_hit ? way_s1_size[hit_way] : sp_s1_size;
 
-  // Check permissions of the hit
-  wire allowed;
-  dz_l2_perm u_perm (
+  // Check permissions of every way and of the superpage hit in parallel
+  wire [WAYS-1:0] way_allowed;
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : gen_way_perm
+      dz_l2_perm u_perm (
+          .access (access),
+          .priv   (priv),
+          .virt   (key_virt),
+          .s1bare (key_s1bare),
+          .s1_sum (s1_sum),
+          .s1_mxr (s1_mxr),
+          .g_mxr  (g_mxr),
+          .perm   (way_perm[g]),
+          .gperm  (way_gperm[g]),
+          .allowed(way_allowed[g])
+      );
+    end
+  endgenerate
+
+  wire sp_allowed;
+  dz_l2_perm u_sp_perm (
       .access (access),
       .priv   (priv),
       .virt   (key_virt),
@@ -316,13 +354,26 @@ module dz_l2_lookup #(
       .s1_sum (s1_sum),
       .s1_mxr (s1_mxr),
       .g_mxr  (g_mxr),
-      .perm   (hit_perm),
-      .gperm  (hit_gperm),
-      .allowed(allowed)
+      .perm   (sp_perm),
+      .gperm  (sp_gperm),
+      .allowed(sp_allowed)
   );
 
+  // Take the permission of the first hit way, else of the superpage
+  reg [WAYS-1:0] first_hit;
+  reg lower_hit;
+  always @(*) begin
+    lower_hit = 1'b0;
+    for (f = 0; f < WAYS; f = f + 1) begin
+      first_hit[f] = set_hits[f] && !lower_hit;
+      lower_hit = lower_hit || set_hits[f];
+    end
+  end
+
+  wire set_allowed = |(first_hit & way_allowed);
+
   // Return the permitted hit
-  assign look_hit = (set_hit || sp_hit) && allowed;
+  assign look_hit = set_allowed || (!set_hit && sp_hit && sp_allowed);
   assign look_ppn = hit_ppn;
   assign look_size = hit_size;
   assign look_pbmt = hit_pbmt;

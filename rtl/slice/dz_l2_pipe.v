@@ -417,7 +417,7 @@ module dz_l2_pipe #(
   wire fill_ok = is_done && p2_fill && !p2_marked && !p2_nofill;
   wire fill_set = fill_ok && p2_size == `DZ_SIZE_4K;
   wire fill_sp = fill_ok && p2_size != `DZ_SIZE_4K;
-  wire [WAYS-1:0] way_live;
+  wire [WAYS-1:0] way_valid;
   wire [WAYS-1:0] parity_error;
   wire look_hit;
   wire [`DZ_PPN_W-1:0] hit_ppn;
@@ -485,7 +485,7 @@ module dz_l2_pipe #(
       .fence_asid_all   (fence_asid_all),
       .fence_vmid       (fence_vmid),
       .fence_vmid_all   (fence_vmid_all),
-      .way_live         (way_live),
+      .way_valid        (way_valid),
       .parity_error     (parity_error),
       .way_virt         (check_way_virt),
       .way_global       (check_way_global),
@@ -502,10 +502,12 @@ module dz_l2_pipe #(
   );
 
   // Check the sweep filter
+  // The filter sees the valid bits read in stage 1. A way with a parity error
+  // may match there, but its hit and its sweep clear are masked by way_live.
   assign check_valid = is_lookup || is_sweep;
   assign check_sweep = is_sweep;
   assign check_set = p2_set;
-  assign check_way_valid = way_live;
+  assign check_way_valid = way_valid;
 
   wire lookup_hit = is_lookup && !p2_nofill && look_hit;
   wire merge = search_merge && !p2_nofill;

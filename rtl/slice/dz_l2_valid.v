@@ -6,6 +6,9 @@ module dz_l2_valid #(
     input wire clk,
     input wire rst,
 
+    // Set read in stage 1
+    input wire [SET_BITS-1:0] read_set,
+
     // Set of the stage-2 operation and its ways
     input  wire [SET_BITS-1:0] set,
     output wire [         3:0] set_valid,
@@ -40,8 +43,11 @@ module dz_l2_valid #(
   reg [1:0] victim_reg;
   reg [1:0] victim_next;
 
-  // Read valid bits of the set
-  assign set_valid = valid_reg[set*WAYS+:WAYS];
+  // Valid bits of the stage-2 set, read in stage 1
+  reg [WAYS-1:0] set_valid_reg;
+  reg [WAYS-1:0] set_valid_next;
+
+  assign set_valid = set_valid_reg;
 
   // Choose the way a fill writes
   wire [WAYS-1:0] fill_overlap = way_live & way_overlap;
@@ -80,12 +86,15 @@ module dz_l2_valid #(
     end
   end
 
+  // Apply the whole-array clears first, then the stage-2 set
+  reg [SETS*WAYS-1:0] valid_base;
   always @(*) begin
-    valid_next = valid_reg;
+    valid_base = valid_reg;
+    if (clear_all) valid_base = {SETS * WAYS{1'b0}};
+    if (clear_splinter) valid_base = valid_base & ~splinter_reg;
+    valid_next = valid_base;
+    valid_next[set*WAYS+:WAYS] = (valid_base[set*WAYS+:WAYS] & ~set_clear) | set_fill;
     splinter_next = splinter_reg;
-    if (clear_all) valid_next = {SETS * WAYS{1'b0}};
-    if (clear_splinter) valid_next = valid_next & ~splinter_reg;
-    valid_next[set*WAYS+:WAYS] = (valid_next[set*WAYS+:WAYS] & ~set_clear) | set_fill;
     for (c = 0; c < WAYS; c = c + 1) begin
       if (set_fill[c]) begin
         splinter_next[set*WAYS+c] = fill_splinter;
@@ -94,16 +103,26 @@ module dz_l2_valid #(
     victim_next = (fill_set && !fill_found && !free_found) ? victim_reg + 1'b1 : victim_reg;
   end
 
+  // Read the next operation's set, forwarding this cycle's stage-2 update
+  // The select reads the array after the whole-array clears but before the
+  // late set update, which is merged only when the two sets are equal.
+  always @(*) begin
+    set_valid_next = valid_base[read_set*WAYS+:WAYS];
+    if (read_set == set) set_valid_next = (set_valid_next & ~set_clear) | set_fill;
+  end
+
   // Registers
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {SETS * WAYS{1'b0}};
       splinter_reg <= {SETS * WAYS{1'b0}};
       victim_reg <= 2'd0;
+      set_valid_reg <= {WAYS{1'b0}};
     end else begin
       valid_reg <= valid_next;
       splinter_reg <= splinter_next;
       victim_reg <= victim_next;
+      set_valid_reg <= set_valid_next;
     end
   end
 

@@ -864,7 +864,7 @@ endfunction
 // Count lookups where more than one valid way holds the key
 int multi_hits = 0;
 always @(posedge clk) begin
-  if (!rst && dut.u_pipe.is_lookup && $countones(dut.u_pipe.way_live & dut.u_pipe.u_lookup.way_hit) > 1)
+  if (!rst && dut.u_pipe.is_lookup && $countones(dut.u_pipe.u_lookup.way_live & dut.u_pipe.u_lookup.way_hit) > 1)
     multi_hits++;
 end
 
