@@ -193,7 +193,12 @@ cores whose ASIDs mean different page tables never share an entry. A nofill requ
 
 The pipeline takes one operation per cycle from, in priority order, fence operations, walker
 completions, MSHR replays, new requests and sweep reads. Its stages are arbitration and set read, way
-compare with parity and filter check, and permission check with response. A fill reads the set, then
+compare with parity and filter check, and permission check with response. Stage 1 reads the set's valid
+bits together with the SRAM words. A clear or fill that stage 2 makes to the same set in that cycle is
+merged into the bits read, and a way that a fill in stage 2 will overwrite is taken from the fill's word
+instead of the SRAM, so no operation sees a stale valid bit or word. Each way's permissions are checked
+in parallel with its compare. A 4 KiB completion counts as a set read even when a fence mark cancels its
+fill in the cycle it is chosen. A fill reads the set, then
 writes the way that already holds the same translation, or else a victim. It uses two SRAM cycles, and
 the arbiter keeps its write cycle free of set reads. The fill's match also covers fills still in the
 pipeline, in both arrays, so no translation is held twice. Sweep reads get at least one in four SRAM
@@ -355,7 +360,7 @@ Sweep engine
 ------------
 
 A sweep reads one set at a time, compares its ways with every active filter entry and clears the ways
-that match, at the stage where the pipeline reads valid bits. The filter has four entries per slice.
+that match, at the stage where the pipeline clears and sets valid bits. The filter has four entries per slice.
 Each holds the fence's match criteria and the set where its sweep started, and retires when the sweep
 pointer has gone once around. While an entry is active, a hit in a set not yet swept for it, on a way
 that matches it, is blocked and handled as a miss. The slice acknowledges phase 1 when the entry is
