@@ -264,6 +264,7 @@ module tb_l2_slice;
     int size;
     bit fill;
     bit global_map;
+    int gperm;
   } treq_t;
 
   typedef struct {
@@ -510,6 +511,7 @@ module tb_l2_slice;
           reqs_all[id].size = int'(ret_size);
           reqs_all[id].fill = ret_fill;
           reqs_all[id].global_map = ret_global;
+          reqs_all[id].gperm = int'(ret_gperm);
           got.fault = ret_fault;
           got.ppn = ret_ppn;
           got.size = ret_size;

@@ -868,7 +868,17 @@ always @(posedge clk) begin
     multi_hits++;
 end
 
-// Two-stage hits take the G-stage permissions of the entry that hit
+// G-stage permissions an entry carries for a G-stage leaf's bits
+function automatic int gperm_of(longint unsigned bits);
+  int gperm = 0;
+  if ((bits & PTE_R) != 0) gperm |= 1 << `DZ_GPERM_R;
+  if ((bits & PTE_W) != 0) gperm |= 1 << `DZ_GPERM_W_BIT;
+  if ((bits & PTE_X) != 0) gperm |= 1 << `DZ_GPERM_X;
+  if ((bits & PTE_D) != 0) gperm |= 1 << `DZ_GPERM_D;
+  return gperm;
+endfunction
+
+// Two-stage hits take, and return, the G-stage permissions of the entry that hit
 task automatic test_gstage_hit_perm();
   longint unsigned groot = pt_new_root(PT_SV39X4);
   longint unsigned vsroot = pt_new_guest_root(PT_SV39X4, groot, cycle);
@@ -910,6 +920,18 @@ task automatic test_gstage_hit_perm();
     drain();
     pass_check(ar_count == reads, $sformatf(
                "variant %0d: superpage load hit reads no memory", variant));
+    pass_check(reqs_all[id].gperm == gperm_of(bits_sp), $sformatf(
+               "variant %0d: superpage hit returns G-stage permissions %h, leaf has %h", variant,
+               reqs_all[id].gperm, gperm_of(bits_sp)));
+
+    // Load the 4 KiB page again, a set hit next to the superpage entry
+    reads = ar_count;
+    id = send(10, 3, va4, ACC_LOAD, PRIV_U, 1, c, 0, 0);
+    drain();
+    pass_check(ar_count == reads, $sformatf("variant %0d: 4 KiB load hit reads no memory", variant));
+    pass_check(reqs_all[id].gperm == gperm_of(bits_4), $sformatf(
+               "variant %0d: 4 KiB hit returns G-stage permissions %h, leaf has %h", variant,
+               reqs_all[id].gperm, gperm_of(bits_4)));
 
     // Store to the superpage
     reads = ar_count;
