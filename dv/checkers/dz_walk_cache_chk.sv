@@ -14,6 +14,7 @@ module dz_walk_cache_chk #(
     input wire [ENTRIES-1:0] level_hits_2,
     input wire [ENTRIES-1:0] level_hits_3,
     input wire s_fill_valid,
+    input wire s_fill_cancel,
     input wire s_invalidate_valid,
     input wire [TAG_W-1:0] s_fill_tag,
     input wire [TAG_W-1:0] s_invalidate_mask,
@@ -42,6 +43,13 @@ module dz_walk_cache_chk #(
   )) == '0))
   else $error("walk cache: fill survived a covering invalidation");
 
+  // A cancelled fill leaves no valid entry behind
+  assert property (@(posedge clk) disable iff (rst) s_fill_valid && s_fill_cancel |=>
+                   ((valid_reg & ~$past(
+      valid_reg
+  )) == '0))
+  else $error("walk cache: cancelled fill left a valid entry");
+
   assert property (@(posedge clk) !$isunknown(valid_reg) || rst)
   else $error("walk cache: unknown valid bits");
 
@@ -59,6 +67,7 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .level_hits_2      (level_hits[2]),
     .level_hits_3      (level_hits[3]),
     .s_fill_valid      (s_fill_valid),
+    .s_fill_cancel     (s_fill_cancel),
     .s_invalidate_valid(s_invalidate_valid),
     .s_fill_tag        (s_fill_tag),
     .s_invalidate_mask (s_invalidate_mask),

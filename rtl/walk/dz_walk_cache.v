@@ -17,8 +17,9 @@ module dz_walk_cache #(
     output wire [          1:0] m_lookup_level,
     output wire [   DATA_W-1:0] m_lookup_data,
 
-    // Fill
+    // Fill, and its late cancel
     input wire                 s_fill_valid,
+    input wire                 s_fill_cancel,
     input wire [    TAG_W-1:0] s_fill_tag,
     input wire [          1:0] s_fill_level,
     input wire [`DZ_VPN_W-1:0] s_fill_page,
@@ -125,10 +126,10 @@ module dz_walk_cache #(
     end
   end
 
-  // Drop a fill that the invalidation of this cycle covers
+  // Drop a fill that is cancelled or that the invalidation of this cycle covers
   wire fill_killed = s_invalidate_valid &&
       ((s_fill_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask));
-  wire fill_write = s_fill_valid && !fill_killed;
+  wire fill_write = s_fill_valid && !s_fill_cancel && !fill_killed;
 
   // Update valid bits
   always @* begin
@@ -142,10 +143,10 @@ module dz_walk_cache #(
     end
 
     // Set the filled entry after the clears, since a surviving fill is outside the fence
-    if (fill_write) begin
-      valid_next[fill_index] = 1'b1;
-      if (fill_uses_victim)
-        victim_next = (victim_reg == LAST_INDEX) ? {INDEX_W{1'b0}} : victim_reg + 1'b1;
+    // A dropped fill has still written the payload, so its entry is cleared instead.
+    if (s_fill_valid) valid_next[fill_index] = fill_write;
+    if (fill_write && fill_uses_victim) begin
+      victim_next = (victim_reg == LAST_INDEX) ? {INDEX_W{1'b0}} : victim_reg + 1'b1;
     end
   end
 
@@ -159,9 +160,11 @@ module dz_walk_cache #(
     end
   end
 
-  // Write entry payload
+  // Write entry payload, whether or not the fill is dropped
+  // The cancel and the invalidation arrive late in the cycle, and keeping them
+  // out of the write enables keeps them off the payload's wide fanout.
   always @(posedge clk) begin
-    if (fill_write) begin
+    if (s_fill_valid) begin
       tag_reg[fill_index]   <= s_fill_tag;
       level_reg[fill_index] <= s_fill_level;
       page_reg[fill_index]  <= fill_page;

@@ -332,7 +332,8 @@ module dz_walker #(
 
   // Stop fills from a walk that a fence has marked, now or earlier
   wire                   step_marked = marked[step_ctx] || mark_hit[step_ctx];
-  wire                   cache_fill_allowed = step_valid && !step_nofill && !step_marked;
+  wire                   cache_fill_request = step_valid && !step_nofill;
+  wire                   cache_fill_allowed = cache_fill_request && !step_marked;
 
   // Walk caches and completion merge
   wire [            1:0] start_level;
@@ -366,6 +367,7 @@ module dz_walker #(
       .s_mark_asid_all (s_mark_asid_all),
       .s_mark_vmid     (s_mark_vmid),
       .s_mark_vmid_all (s_mark_vmid_all),
+      .s_fill_request  (cache_fill_request),
       .s_fill_allowed  (cache_fill_allowed),
       .s_action        (step_action),
       .s_purpose       (step_purpose),
