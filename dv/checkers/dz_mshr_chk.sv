@@ -13,6 +13,7 @@ module dz_mshr_chk #(
     input logic [MSHR_W-1:0] link_reg[MSHR_ENTRIES],
     input logic [MSHR_W:0] queue_head_reg,
     input logic [MSHR_W:0] queue_tail_reg,
+    input logic alloc_write,
     input logic alloc_valid,
     input logic free_any,
     input logic requeue_valid,
@@ -69,6 +70,8 @@ module dz_mshr_chk #(
   // Updates only from the expected states
   a_alloc_free :
   assert property (@(posedge clk) disable iff (rst) alloc_valid |-> free_any);
+  a_alloc_written :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> alloc_write);
   a_requeue_replaying :
   assert property (@(posedge clk) disable iff (rst) requeue_valid |->
       state_reg[requeue_index] == STATE_REPLAYING);

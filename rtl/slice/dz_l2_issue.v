@@ -244,13 +244,21 @@ module dz_l2_issue #(
     end
   end
 
+  // Capture the ingress entry and its epoch only when a request is taken
+  // The enable also keeps a gate between the slice's input ports and these flops.
+  always @(posedge clk) begin
+    if (sel_req) begin
+      p2_entry_reg <= s_req_entry;
+      p2_epoch_reg <= s_req_epoch;
+    end
+  end
+
   // Stage-2 payload
   always @(posedge clk) begin
     p2_op_reg <= s1_op;
     p2_set_reg <= s1_set;
     p2_sram_reg <= sram_use;
     p2_vpn_reg <= s1_vpn;
-    p2_entry_reg <= s_req_entry;
     p2_port_reg <= s1_port;
     p2_slot_reg <= s1_slot;
     p2_access_reg <= s1_access;
@@ -258,7 +266,6 @@ module dz_l2_issue #(
     p2_virt_reg <= s1_virt;
     p2_ctx_reg <= s1_ctx;
     p2_nofill_reg <= s1_nofill;
-    p2_epoch_reg <= s_req_epoch;
     p2_mshr_reg <= sel_done ? s_done_mshr : s_replay_index;
     p2_marked_reg <= s_done_marked;
     p2_fault_reg <= s_done_fault;

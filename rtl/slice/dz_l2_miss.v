@@ -31,6 +31,7 @@ module dz_l2_miss #(
     output wire                    free_any,
 
     // New entry from a request that missed
+    input wire                   alloc_write,
     input wire                   alloc_valid,
     input wire                   alloc_waiter,
     input wire [     MSHR_W-1:0] alloc_link,
@@ -199,6 +200,7 @@ module dz_l2_miss #(
       .search_merge      (search_merge),
       .search_merge_index(search_merge_index),
       .free_any          (free_any),
+      .alloc_write       (alloc_write),
       .alloc_valid       (alloc_valid),
       .alloc_waiter      (alloc_waiter),
       .alloc_link        (alloc_link),

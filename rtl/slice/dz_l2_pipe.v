@@ -126,6 +126,7 @@ module dz_l2_pipe #(
     input  wire                    free_any,
 
     // Miss handler: updates
+    output wire                   alloc_write,
     output wire                   alloc_valid,
     output wire                   alloc_waiter,
     output wire [     MSHR_W-1:0] alloc_link,
@@ -523,6 +524,7 @@ module dz_l2_pipe #(
   assign search_self_valid = is_replay;
   assign search_self = p2_mshr;
 
+  assign alloc_write = is_req;
   assign alloc_valid = req_miss && free_any;
   assign alloc_waiter = merge;
   assign alloc_link = search_merge_index;

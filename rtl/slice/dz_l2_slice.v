@@ -163,6 +163,7 @@ module dz_l2_slice #(
   wire search_merge;
   wire [MSHR_W-1:0] search_merge_index;
   wire free_any;
+  wire alloc_write;
   wire alloc_valid;
   wire alloc_waiter;
   wire [MSHR_W-1:0] alloc_link;
@@ -341,6 +342,7 @@ module dz_l2_slice #(
       .search_merge      (search_merge),
       .search_merge_index(search_merge_index),
       .free_any          (free_any),
+      .alloc_write       (alloc_write),
       .alloc_valid       (alloc_valid),
       .alloc_waiter      (alloc_waiter),
       .alloc_link        (alloc_link),
@@ -416,6 +418,7 @@ module dz_l2_slice #(
       .search_merge      (search_merge),
       .search_merge_index(search_merge_index),
       .free_any          (free_any),
+      .alloc_write       (alloc_write),
       .alloc_valid       (alloc_valid),
       .alloc_waiter      (alloc_waiter),
       .alloc_link        (alloc_link),

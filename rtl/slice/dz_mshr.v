@@ -24,7 +24,8 @@ module dz_mshr #(
     output wire [      MSHR_W-1:0] search_merge_index,
     output wire                    free_any,
 
-    // New entry from a request that missed
+    // New entry from a request that missed, its payload written for every request
+    input wire                   alloc_write,
     input wire                   alloc_valid,
     input wire                   alloc_waiter,
     input wire [     MSHR_W-1:0] alloc_link,
@@ -271,8 +272,11 @@ module dz_mshr #(
   end
 
   // Payload registers
+  // Every request in the compare stage writes its payload into the free entry,
+  // because the lookup outcome arrives too late for the wide write enables. The
+  // entry stays free unless alloc_valid takes it.
   always @(posedge clk) begin
-    if (alloc_valid) begin
+    if (alloc_write && free_found) begin
       port_reg[free_index]   <= alloc_port;
       slot_reg[free_index]   <= alloc_slot;
       vpn_reg[free_index]    <= alloc_vpn;
