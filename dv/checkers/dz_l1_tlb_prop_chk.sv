@@ -30,7 +30,7 @@ module dz_l1_tlb_prop_chk #(
     input wire [ `DZ_SLOT_W-1:0] m_miss_slot,
     input wire [  `DZ_VPN_W-1:0] m_miss_vpn,
     input wire                   m_miss_virt,
-    input wire [  `DZ_CTX_W-1:0] m_miss_ctx,
+    input wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
     input wire [ NUM_SLICES-1:0] m_miss_credit,
 
     input wire [            NUM_SLICES-1:0] s_ret_valid,
@@ -79,6 +79,12 @@ module dz_l1_tlb_prop_chk #(
     logic [`DZ_PBMT_W-1:0] pbmt;
   } key_t;
 
+  typedef struct packed {
+    logic                  s1bare;
+    logic [`DZ_ASID_W-1:0] asid;
+    logic [`DZ_VMID_W-1:0] vmid;
+  } space_t;
+
   typedef struct {
     logic [`DZ_VPN_W-1:0]  vpn;
     logic [`DZ_SIZE_W-1:0] s1_size;
@@ -105,44 +111,50 @@ module dz_l1_tlb_prop_chk #(
   logic   [     TAGS-1:0] tag_open;
   logic   [`DZ_VPN_W-1:0] tag_vpn        [TAGS];
   logic                  tag_virt       [TAGS];
-  logic   [`DZ_CTX_W-1:0] tag_ctx        [TAGS];
+  space_t                tag_space      [TAGS];
   int                    tag_age        [TAGS];
   logic   [     TAGS-1:0] tag_excused;
   logic   [    SLOTS-1:0] slot_out;
   longint                slot_sent      [SLOTS];
   logic   [`DZ_VPN_W-1:0] slot_vpn       [SLOTS];
   logic                  slot_virt      [SLOTS];
-  logic   [`DZ_CTX_W-1:0] slot_ctx       [SLOTS];
+  space_t                slot_space     [SLOTS];
   int                    credit_wait    [NUM_SLICES];
   logic                  rsp_checked;
   logic                  rsp_stale;
   logic                  rsp_late;
 
-  // Address-space fields of a context
-  function automatic logic [`DZ_ASID_W-1:0] asid_of(logic virt, logic [`DZ_CTX_W-1:0] c);
-    return virt ? c[`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W] :
+  // Address space of a request, from the core's context
+  function automatic space_t space_of_context(logic virt, logic [`DZ_CTX_W-1:0] c);
+    space_t space;
+    space.s1bare = virt && (c[`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
+    space.asid = virt ? c[`DZ_CTX_VSATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W] :
         c[`DZ_CTX_SATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+    space.vmid = virt ? c[`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO+:`DZ_VMID_W] : '0;
+    return space;
   endfunction
 
-  function automatic logic s1bare_of(logic virt, logic [`DZ_CTX_W-1:0] c);
-    return virt && (c[`DZ_CTX_VSATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
-  endfunction
-
-  function automatic logic [`DZ_VMID_W-1:0] vmid_of(logic virt, logic [`DZ_CTX_W-1:0] c);
-    return virt ? c[`DZ_CTX_HGATP_LO+`DZ_ATP_VMID_LO+:`DZ_VMID_W] : '0;
+  // Address space of a miss, from its snapshot
+  function automatic space_t space_of_snapshot(logic virt, logic [`DZ_SNAP_W-1:0] c);
+    space_t space;
+    space.s1bare = virt &&
+        (c[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
+    space.asid = c[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+    space.vmid = virt ? c[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W] : '0;
+    return space;
   endfunction
 
   // Key of a translation as the L1 may hold it
-  function automatic key_t key_of(logic virt, logic [`DZ_CTX_W-1:0] c, logic global_page,
+  function automatic key_t key_of(logic virt, space_t space, logic global_page,
                                   logic [`DZ_VPN_W-1:0] vpn, logic [`DZ_SIZE_W-1:0] size,
                                   logic [`DZ_PPN_W-1:0] ppn, logic [`DZ_PBMT_W-1:0] pbmt);
     key_t key;
     logic [`DZ_VPN_W-1:0] offset = dz_cover_offset(size);
     key.virt = virt;
-    key.s1bare = s1bare_of(virt, c);
+    key.s1bare = space.s1bare;
     key.global_page = global_page && !key.s1bare;
-    key.asid = (key.global_page || key.s1bare) ? '0 : asid_of(virt, c);
-    key.vmid = vmid_of(virt, c);
+    key.asid = (key.global_page || key.s1bare) ? '0 : space.asid;
+    key.vmid = space.vmid;
     key.base = vpn & ~offset;
     key.size = size;
     key.ppn = ppn & ~{{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, offset};
@@ -175,14 +187,23 @@ module dz_l1_tlb_prop_chk #(
     key_t key;
     int found = 0;
     int dead = 0;
+    longint fence_at = 0;
     for (int g = 0; g < 2; g++) begin
-      key = key_of(tag_virt[tag], tag_ctx[tag], g[0], tag_vpn[tag], m_rsp_size, m_rsp_ppn,
+      key = key_of(tag_virt[tag], tag_space[tag], g[0], tag_vpn[tag], m_rsp_size, m_rsp_ppn,
                    m_rsp_pbmt);
       if ((g == 1) && key.s1bare) continue;
       if (lives.exists(key)) begin
         found++;
-        if (lives[key].dead + 1 < cycle) dead++;
+        if (lives[key].dead < cycle - 1) begin
+          dead++;
+          fence_at = lives[key].dead;
+        end
       end
+    end
+    if ((found != 0) && (found == dead)) begin
+      $display("dz_l1_tlb_prop_chk: %m tag %0d vpn %h ppn %h size %0d answered in cycle %0d",
+               tag, tag_vpn[tag], m_rsp_ppn, m_rsp_size, cycle);
+      $display("dz_l1_tlb_prop_chk: a fence in cycle %0d covers it", fence_at);
     end
     return (found != 0) && (found == dead);
   endfunction
@@ -193,7 +214,7 @@ module dz_l1_tlb_prop_chk #(
     key_t key;
     life_t life;
     if (s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] != `DZ_FAULT_NONE) return;
-    key = key_of(slot_virt[k], slot_ctx[k], s_ret_global[s], slot_vpn[k],
+    key = key_of(slot_virt[k], slot_space[k], s_ret_global[s], slot_vpn[k],
                  s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W], s_ret_ppn[s*`DZ_PPN_W+:`DZ_PPN_W],
                  s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W]);
     life.vpn = slot_vpn[k];
@@ -277,7 +298,7 @@ module dz_l1_tlb_prop_chk #(
         tag_open[s_req_tag] <= 1'b1;
         tag_vpn[s_req_tag] <= s_req_va[`DZ_VPN_W+`DZ_OFFSET_W-1:`DZ_OFFSET_W];
         tag_virt[s_req_tag] <= s_req_virt;
-        tag_ctx[s_req_tag] <= ctx;
+        tag_space[s_req_tag] <= space_of_context(s_req_virt, ctx);
         tag_age[s_req_tag] <= 0;
         tag_excused[s_req_tag] <= slow;
       end
@@ -293,7 +314,7 @@ module dz_l1_tlb_prop_chk #(
         slot_sent[m_miss_slot] <= cycle;
         slot_vpn[m_miss_slot] <= m_miss_vpn;
         slot_virt[m_miss_slot] <= m_miss_virt;
-        slot_ctx[m_miss_slot] <= m_miss_ctx;
+        slot_space[m_miss_slot] <= space_of_snapshot(m_miss_virt, m_miss_ctx);
       end
       if (fence_valid) record_fence();
     end

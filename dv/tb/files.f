@@ -19,6 +19,7 @@ dv/tb/tb_top.sv
 dv/checkers/dz_ctrl_chk.sv
 dv/checkers/dz_fence_hub_chk.sv
 dv/checkers/dz_l1_tlb_chk.sv
+dv/checkers/dz_l1_tlb_prop_chk.sv
 dv/checkers/dz_l2_fence_queue_chk.sv
 dv/checkers/dz_l2_pipe_chk.sv
 dv/checkers/dz_mem_port_chk.sv
