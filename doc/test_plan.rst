@@ -369,15 +369,14 @@ merged coverage file.
 Formal properties
 -----------------
 
-``make formal`` runs the SymbiYosys proofs of the L1 TLB (``dz_l1_tlb``) and their reachability
-covers. It prints one line per run and closes with ``formal: N passed, M failed``. A failed,
-undecided or timed-out run counts as failed. ``make formal-mutants`` applies each deliberate bug of
-``dv/formal/mutants.txt`` to a copy of ``rtl/`` and passes only when the proof named in its row fails.
+``make formal`` runs the SymbiYosys proofs of the L1 TLB (``dz_l1_tlb``) and of one L2 slice
+(``dz_l2_slice``) with their reachability covers, two runs at a time (``FORMAL_JOBS``). It prints one
+line per run and closes with ``formal: N passed, M failed``. A failed, undecided or timed-out run
+counts as failed. ``make formal-mutants`` applies each deliberate bug of ``dv/formal/mutants.txt`` to a
+copy of the tree and passes only when the proof named in its row fails.
 
-Each proof takes the L1 TLB at two entries, one slice and its four miss slots, in the
-harness ``dv/formal/l1_tlb/dz_l1_tlb_fv.sv``. The harness drives every input of the unit freely
-within the assumptions below. The slice side is an unconstrained responder that obeys the
-return-bus rules, and the fence side sends any legal phase-2 descriptor in any cycle.
+Every proof is bounded, and a depth counts the reset cycle. A bounded proof shows that no trace of
+that many cycles from reset breaks the property. It says nothing about longer traces.
 
 .. list-table::
    :header-rows: 1
@@ -387,43 +386,81 @@ return-bus rules, and the fence side sends any legal phase-2 descriptor in any c
      - Engine
      - Depth
      - Result
-   * - ``a_no_stale_after_fence``: no response after the cycle in which a fence is acknowledged
+   * - ``a_no_stale_after_fence`` (L1): no response after the cycle in which a fence is acknowledged
        carries a translation that the fence covers and that the slice returned for a miss sent
        before the fence, whether the L1 answers it from its array or from a miss slot
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
-     - 12 cycles, bounded
+     - 12 cycles
      - passes
-   * - ``a_response_has_request``: every response answers an accepted request that has no answer
-       yet, so no request is answered twice
+   * - ``a_response_has_request`` (L1): every response answers an accepted request that has no
+       answer yet, so no request is answered twice
      - ``dz_l1_tlb``, 2 entries, 1 slice, 3-bit tag
      - abc bmc3
-     - 12 cycles, bounded
+     - 12 cycles
      - passes
-   * - ``a_response_in_bound``: with no fence in its life, a request is answered within
+   * - ``a_response_in_bound`` (L1): with no fence in its life, a request is answered within
        ``2 * (CREDIT_BOUND + RET_BOUND + 4 + 2) + 4`` cycles of its acceptance, which is 18 cycles
        with the slice answering the cycle after each miss and a credit always available
      - ``dz_l1_tlb``, 2 entries, 1 slice, 2-bit tag
      - abc bmc3
-     - 24 cycles, bounded
+     - 24 cycles
+     - passes
+   * - ``a_no_stale_after_fence`` (slice): no answer after the cycle in which the slice
+       acknowledges a fence carries a translation that the fence covers and that was read from
+       memory before the fence arrived, including translations of walks in flight when it arrived
+     - ``dz_l2_slice``, slice 0 of 4, 4 sets, 2 superpage entries, 2 MSHRs, 4 walkers, one entry
+       per walk cache, 1 filter entry, ``HYP_EN=0``
+     - abc bmc3
+     - 16 cycles
+     - passes
+   * - ``a_answer_has_request``, ``a_release_has_request``, ``a_retry_has_request`` and
+       ``a_disposition_in_bound`` (slice): every answer names a slot whose request was accepted,
+       not handed back and not yet answered, and every accepted request is released or handed
+       back exactly once, within three cycles. They run in the same proof as the slice fence
+       property.
+     - as above
+     - abc bmc3
+     - 16 cycles
+     - passes
+   * - ``a_answer_in_bound`` (slice): with no fence in its life, a request that the slice keeps is
+       answered within ``3 + 4 + LEVELS * (MEM_BOUND + 4) + 4`` cycles of its acceptance, which is
+       16 cycles for one PTE read with memory answering in the cycle after each read address
+     - as above
+     - abc bmc3
+     - 24 cycles
      - passes
 
-Every proof is bounded, and a depth counts the reset cycle. The bound property at depth 24 is
-therefore checked for requests accepted in the first four cycles after reset. Unbounded proofs by
-abc pdr were run for ten minutes each on a heavily loaded machine and did not close, and deeper
-runs (20 cycles for the first two, 32 for the bound) did not finish within 15 minutes there, so
-``make formal`` runs none of them.
+The slice bound counts three pipeline stages to the miss, four cycles to issue the first read, each
+PTE read at the memory latency plus the four cycles a walk step may take, and the fill through the
+pipeline onto the return register, as the microarchitecture budgets them. At depth 24 it is checked
+for requests accepted in the first six cycles after reset.
 
-The fence property is checked with a marked value. The harness picks a fence descriptor and a
-marker, a value of PPN bits 43 to 27 with a non-zero PBMT. The responder may put the marker only on
-a translation that the chosen fence covers, returned for a miss sent before that fence. The fence
-coverage rules of the interface specification (section Fences) are written out once in
-``dv/checkers/dz_fence_cover.svh``. Because PPN bits 43 to 27 never come from the virtual address, a
-response that carries the marker two cycles or more after the chosen fence is a stale translation.
-The bound property watches one request chosen by the harness and counts the cycles until its tag is
-answered.
+Unbounded runs were not repeated for the slice. For the L1, abc pdr was run for ten minutes per
+property on a heavily loaded machine and did not close, and deeper runs (20 cycles for the first
+two, 32 for the bound) did not finish within 15 minutes there. Each slice run takes about two minutes
+on a loaded machine, half of it to read and flatten the design. The solver time of the fence proof
+grew about 2.5 times per step beyond step 14, and an earlier version of the harness had not finished
+step 17 after two minutes, so 16 cycles is what fits the five-minute budget of ``make formal``.
 
-The proofs rest on these assumptions, stated in the harness.
+The fence properties are checked with a marked value. The harness picks a fence descriptor and a
+marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
+response that carries the marker is a translation made from marked data.
+
+- In the L1 proof the responder may put the marker only on a translation that the chosen fence
+  covers, returned for a miss sent before that fence. A response that carries the marker two cycles
+  or more after the chosen fence is stale. The marker also needs a non-zero PBMT, because the L1
+  answers some requests with the identity.
+- In the slice proof the memory may return a PTE whose PPN holds the marker only in a cycle before
+  the chosen fence arrives, or for a read whose address holds the marker. Page tables reached
+  through an old non-leaf entry therefore still hold old data, so a walk that used a walk-cache
+  entry older than the fence would also be caught. An answer that the chosen fence covers and that
+  carries the marker after the slice acknowledged it is stale.
+
+The fence coverage rules of the interface specification (section Fences) are written out once in
+``dv/checkers/dz_fence_cover.svh``.
+
+The proofs rest on these assumptions, stated in the harnesses.
 
 .. list-table::
    :header-rows: 1
@@ -433,11 +470,11 @@ The proofs rest on these assumptions, stated in the harness.
    * - Reset is high in the first cycle only.
      - all
    * - A request held while ready is low keeps its payload, and no tag is reused while it is open.
-     - all
+     - L1
    * - A return names a slot whose miss was sent to that slice and not yet answered, one return per
        send. Its page sizes are legal, a fill carries no fault, and a translation has no reserved
        PBMT.
-     - all
+     - L1
    * - A fence descriptor has a type other than 3 and a range of at most 16 pages.
      - all
    * - Only the data bits that decide page, range and address space are free: VPN bits 5 to 0, 9,
@@ -445,10 +482,27 @@ The proofs rest on these assumptions, stated in the harness.
        0), the SUM, MXR, ADUE and PBMTE bits, one domain bit, PPN bits 43, 27 and 0 and GPA bit 12
        of a return, and ASID and VMID bit 0 of a fence. The other bits are zero, and registers
        without reset start at zero in those bits only.
-     - all
+     - L1
    * - The slice returns every miss within ``RET_BOUND`` (1) cycles of its send, a credit is never
        low for ``CREDIT_BOUND`` (0) cycles in a row, and no fence arrives.
-     - ``a_response_in_bound``
+     - L1 bound
+   * - Requests come from one port. A request is presented only into a free ingress entry and for a
+       slot that is not live, and it is held with its payload while ready is low. Its fence epoch is
+       the number of fences the slice has acknowledged, or one fewer.
+     - slice
+   * - Requests are at V=0 with satp in Sv39 or Sv48, canonical, with ADUE clear, so no A/D update
+       is made. The snapshot is chosen once, except for ASID bit 0 of each request. The free VPN
+       bits are 2, 3, 4, 9, 18 and 27, which keeps every page in slice 0.
+     - slice
+   * - Memory answers only open reads, one beat each, and never sends a write response. PTE bits 7
+       to 0 and PPN bits 43 and 27 are free, the other bits are zero.
+     - slice
+   * - At most two fence descriptors are unacknowledged at once.
+     - slice
+   * - Memory accepts every read address at once and answers it within ``MEM_BOUND`` (1) cycles
+       without error, every PTE ends the walk (``LEVELS`` 1), no request is sent to a page that a
+       live request already names, so no request waits on another's walk, and no fence arrives.
+     - slice bound
 
 The covers below run with the assumptions of their proof and show that the interesting traces are
 reachable. Each must be reached for its run to pass.
@@ -460,33 +514,53 @@ reachable. Each must be reached for its run to pass.
      - Proof
      - Trace shown
    * - ``c_marked_hit_before``
-     - fence
+     - L1 fence
      - a marked translation is filled and hit before the chosen fence
    * - ``c_marked_return_late``
-     - fence
+     - L1 fence
      - a marked translation returns after the chosen fence was acknowledged (a walk in flight)
    * - ``c_fence_then_hit``, ``c_fence_then_answer``
-     - fence
+     - L1 fence
      - hits and miss answers continue after the chosen fence
    * - ``c_four_misses``
-     - fence, response
+     - L1 fence, L1 response
      - all four miss slots are outstanding
    * - ``c_answer_not_hit``, ``c_hold_full``
-     - response
+     - L1 response
      - a response that is not an L1 hit, and a fifth miss waiting with ready low
    * - ``c_watch_missed``
-     - bound
+     - L1 bound
      - the watched request misses and is answered from its slot
+   * - ``c_marked_before``
+     - slice fence
+     - a covered translation with the marker is answered before the chosen fence
+   * - ``c_marked_read_late``
+     - slice fence
+     - a marked PTE is read from an old table after the chosen fence arrived
+   * - ``c_answer_after_fence``, ``c_early_answered_late``
+     - slice fence
+     - a covered translation is answered after the acknowledgement, also to a request accepted
+       before the fence arrived
+   * - ``c_retry``, ``c_answer_walked``, ``c_two_walks``
+     - slice fence
+     - a request handed back with every MSHR busy, an answer from a walk, and two reads open
+   * - ``c_watch_walked``
+     - slice bound
+     - a watched request is answered from a walk
 
-The response proof uses a three-bit tag. With two bits only four requests can be open, so a fifth
-miss can never wait in the holding register and ``c_hold_full`` is unreachable. Every cover is
-reached, at step 10 or earlier.
+The L1 response proof uses a three-bit tag. With two bits only four requests can be open, so a
+fifth miss can never wait in the holding register and ``c_hold_full`` is unreachable. The L1 covers
+are reached at step 10 or earlier. The slice fence covers are reached at step 13, which is the
+shortest walk from reset to an answer.
 
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
-the bound proof never sees all four slots busy or a request waiting in the holding register. A run
-with ``c_four_misses`` and an answer after eight cycles as covers of the bound proof reached neither
-within 12 cycles. A bound proof with a slower slice needs a depth above 30 cycles, which did not
-finish within 15 minutes on the development machine.
+the L1 bound proof never sees all four slots busy or a request waiting in the holding register.
+
+What the slice proofs reach at their depth is limited. A walk from reset to its answer takes 13
+cycles, so within 16 cycles the fence proof covers walks in flight when the fence arrives and
+lookups that pass the fence in the pipeline, but not a translation that is filled into the L2,
+fenced and then looked up again, which needs about 22 cycles. That case is checked in simulation by
+the twin checker below and by the scoreboard.
 
 .. list-table:: Deliberate bugs, ``make formal-mutants``
    :header-rows: 1
@@ -495,26 +569,52 @@ finish within 15 minutes on the development machine.
      - Proof
      - Result
    * - F1: a miss slot is not marked by a fence that arrives while its miss is out
-     - ``a_no_stale_after_fence``
+     - L1 ``a_no_stale_after_fence``
      - fails at step 7
    * - F2: the L1 array ignores a fence
-     - ``a_no_stale_after_fence``
+     - L1 ``a_no_stale_after_fence``
      - fails at step 9
    * - F3: a slot is never freed after it answers
-     - ``a_response_has_request``
+     - L1 ``a_response_has_request``
      - fails at step 7
    * - F4: a slot stays waiting after it sends its miss
-     - ``a_response_in_bound``
+     - L1 ``a_response_in_bound``
      - fails at step 20
+   * - F5: the slice receives every fence with the other ASID
+     - slice ``a_no_stale_after_fence``
+     - fails at step 13
+   * - F6: the slice receives every fence as HFENCE.GVMA, which a build without two-stage
+       translation ignores
+     - slice ``a_no_stale_after_fence``
+     - fails at step 13
+   * - F7: the slice receives each request with slot bit 0 inverted
+     - slice ``a_answer_has_request`` (in the fence proof)
+     - fails at step 13
+   * - F8: the slice never sees read data
+     - slice ``a_answer_in_bound``
+     - fails at step STEP_F8
 
-Each property is also written as concurrent SVA for simulation, in the checker
-``dv/checkers/dz_l1_tlb_prop_chk.sv``. It is not yet bound into any testbench, because at the top
-level its fence property fires at the first fence of ``top_basic`` and that alarm has not been
-analyzed. In simulation the fence property keeps every translation returned by a slice
-with the cycle of the first covering fence after its miss was sent, and fails a response whose every
-candidate translation was removed by a fence acknowledged before it. The bound property uses
-``RET_BOUND`` 16 and ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer
-credit wait or a fence in its life.
+The slice bugs are faults at the slice's ports, written into the copy of the harness, because the
+proofs and their bugs are written from the specification and the module ports alone.
 
-The L2 slice pipeline with the marking of walks in flight, the starvation guard's bound on a request
-that fences keep restarting, and a bound at the top level are not proven formally.
+Each property is also written as concurrent SVA for simulation. ``dv/checkers/dz_l1_tlb_prop_chk.sv``
+is bound to every L1 TLB and ``dv/checkers/dz_l2_slice_prop_chk.sv`` to every slice in every top-level
+test. Each prints its counts at the end of a run.
+
+- The L1 fence property keeps every translation returned by a slice with the cycle of the first
+  covering fence after its miss was sent, and fails a response whose every candidate translation was
+  removed by a fence acknowledged before it. The L1 bound property uses ``RET_BOUND`` 16 and
+  ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer credit wait or a fence
+  in its life.
+- The slice fence property records the page of every PTE read for every page size. After a covering
+  fence is acknowledged, an answer must name a page read from memory since that fence arrived. A page
+  read again for another walk can hide a stale hit, so this check can miss faults, never raise a
+  false one. HFENCE.VVMA is left out, because the G stage of a combined translation may come from a
+  nested TLB entry older than that fence.
+- The slice response property follows the ingress entries in acceptance order and every live slot.
+- The slice bound uses four PTE reads and ``MEM_BOUND`` 12, so 150 cycles including one merged wait.
+  It excuses a request at V=1, and one that sees a fence, an A/D update, a read address stall, a
+  slower or failed read, or more than two live requests in its life.
+
+The starvation guard's bound on a request that fences keep restarting, nested walks, A/D updates,
+and a bound at the top level are not proven formally.

@@ -11,12 +11,12 @@ module dz_l1_tlb_prop_chk #(
     input wire clk,
     input wire rst,
 
-    input wire                  s_req_valid,
-    input wire                  s_req_ready,
-    input wire [  `DZ_VA_W-1:0] s_req_va,
-    input wire                  s_req_virt,
-    input wire [     TAG_W-1:0] s_req_tag,
-    input wire [ `DZ_CTX_W-1:0] ctx,
+    input wire                 s_req_valid,
+    input wire                 s_req_ready,
+    input wire [ `DZ_VA_W-1:0] s_req_va,
+    input wire                 s_req_virt,
+    input wire [    TAG_W-1:0] s_req_tag,
+    input wire [`DZ_CTX_W-1:0] ctx,
 
     input wire                   m_rsp_valid,
     input wire [      TAG_W-1:0] m_rsp_tag,
@@ -105,24 +105,26 @@ module dz_l1_tlb_prop_chk #(
   } fence_t;
 
   // Checker state
-  longint                cycle;
-  life_t                 lives          [key_t];
-  fence_t                fences         [$];
+  longint                 cycle;
+  life_t                  lives               [     key_t];
+  fence_t                 fences              [         $];
   logic   [     TAGS-1:0] tag_open;
-  logic   [`DZ_VPN_W-1:0] tag_vpn        [TAGS];
-  logic                  tag_virt       [TAGS];
-  space_t                tag_space      [TAGS];
-  int                    tag_age        [TAGS];
+  logic   [`DZ_VPN_W-1:0] tag_vpn             [      TAGS];
+  logic                   tag_virt            [      TAGS];
+  space_t                 tag_space           [      TAGS];
+  int                     tag_age             [      TAGS];
   logic   [     TAGS-1:0] tag_excused;
   logic   [    SLOTS-1:0] slot_out;
-  longint                slot_sent      [SLOTS];
-  logic   [`DZ_VPN_W-1:0] slot_vpn       [SLOTS];
-  logic                  slot_virt      [SLOTS];
-  space_t                slot_space     [SLOTS];
-  int                    credit_wait    [NUM_SLICES];
-  logic                  rsp_checked;
-  logic                  rsp_stale;
-  logic                  rsp_late;
+  longint                 slot_sent           [     SLOTS];
+  logic   [`DZ_VPN_W-1:0] slot_vpn            [     SLOTS];
+  logic                   slot_virt           [     SLOTS];
+  space_t                 slot_space          [     SLOTS];
+  int                     credit_wait         [NUM_SLICES];
+  int                     answers_matched;
+  int                     answers_after_fence;
+  logic                   rsp_checked;
+  logic                   rsp_stale;
+  logic                   rsp_late;
 
   // Address space of a request, from the core's context
   function automatic space_t space_of_context(logic virt, logic [`DZ_CTX_W-1:0] c);
@@ -137,10 +139,9 @@ module dz_l1_tlb_prop_chk #(
   // Address space of a miss, from its snapshot
   function automatic space_t space_of_snapshot(logic virt, logic [`DZ_SNAP_W-1:0] c);
     space_t space;
-    space.s1bare = virt &&
-        (c[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
-    space.asid = c[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
-    space.vmid = virt ? c[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W] : '0;
+    space.s1bare = virt && (c[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_BARE);
+    space.asid   = c[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+    space.vmid   = virt ? c[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W] : '0;
     return space;
   endfunction
 
@@ -200,9 +201,11 @@ module dz_l1_tlb_prop_chk #(
         end
       end
     end
+    if (found != 0) answers_matched++;
+    if (fence_at != 0) answers_after_fence++;
     if ((found != 0) && (found == dead)) begin
-      $display("dz_l1_tlb_prop_chk: %m tag %0d vpn %h ppn %h size %0d answered in cycle %0d",
-               tag, tag_vpn[tag], m_rsp_ppn, m_rsp_size, cycle);
+      $display("dz_l1_tlb_prop_chk: %m tag %0d vpn %h ppn %h size %0d answered in cycle %0d", tag,
+               tag_vpn[tag], m_rsp_ppn, m_rsp_size, cycle);
       $display("dz_l1_tlb_prop_chk: a fence in cycle %0d covers it", fence_at);
     end
     return (found != 0) && (found == dead);
@@ -214,9 +217,15 @@ module dz_l1_tlb_prop_chk #(
     key_t key;
     life_t life;
     if (s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] != `DZ_FAULT_NONE) return;
-    key = key_of(slot_virt[k], slot_space[k], s_ret_global[s], slot_vpn[k],
-                 s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W], s_ret_ppn[s*`DZ_PPN_W+:`DZ_PPN_W],
-                 s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W]);
+    key = key_of(
+        slot_virt[k],
+        slot_space[k],
+        s_ret_global[s],
+        slot_vpn[k],
+        s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W],
+        s_ret_ppn[s*`DZ_PPN_W+:`DZ_PPN_W],
+        s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W]
+    );
     life.vpn = slot_vpn[k];
     life.s1_size = s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
     life.sent = slot_sent[k];
@@ -244,7 +253,9 @@ module dz_l1_tlb_prop_chk #(
     fences.push_back(f);
     if (fences.size() > FENCE_LOG) void'(fences.pop_front());
     foreach (lives[key]) begin
-      if ((lives[key].dead == NEVER) && (lives[key].sent < cycle) && covers(f, key, lives[key])) begin
+      if ((lives[key].dead == NEVER) && (lives[key].sent < cycle) && covers(
+              f, key, lives[key]
+          )) begin
         lives[key].dead = cycle;
       end
     end
@@ -284,7 +295,9 @@ module dz_l1_tlb_prop_chk #(
       slow = slow_now();
       rsp_checked <= m_rsp_valid && (m_rsp_fault == `DZ_FAULT_NONE) && tag_open[m_rsp_tag];
       rsp_stale <= m_rsp_valid && (m_rsp_fault == `DZ_FAULT_NONE) && tag_open[m_rsp_tag] &&
-          stale_answer(m_rsp_tag);
+          stale_answer(
+          m_rsp_tag
+      );
       rsp_late <= 1'b0;
       for (int t = 0; t < TAGS; t++) begin
         if (tag_open[t] && !tag_excused[t] && !slow && (tag_age[t] >= RSP_BOUND)) begin
@@ -310,10 +323,10 @@ module dz_l1_tlb_prop_chk #(
         end
       end
       if (m_miss_valid) begin
-        slot_out[m_miss_slot] <= 1'b1;
-        slot_sent[m_miss_slot] <= cycle;
-        slot_vpn[m_miss_slot] <= m_miss_vpn;
-        slot_virt[m_miss_slot] <= m_miss_virt;
+        slot_out[m_miss_slot]   <= 1'b1;
+        slot_sent[m_miss_slot]  <= cycle;
+        slot_vpn[m_miss_slot]   <= m_miss_vpn;
+        slot_virt[m_miss_slot]  <= m_miss_virt;
         slot_space[m_miss_slot] <= space_of_snapshot(m_miss_virt, m_miss_ctx);
       end
       if (fence_valid) record_fence();
@@ -322,6 +335,12 @@ module dz_l1_tlb_prop_chk #(
   end
 
   initial cycle = 0;
+
+  final begin
+    $display("dz_l1_tlb_prop_chk: %m %0d answers matched a returned translation", answers_matched);
+    $display("dz_l1_tlb_prop_chk: %m %0d of them matched one that a fence had covered",
+             answers_after_fence);
+  end
 
   // Properties
   a_no_stale_after_fence :

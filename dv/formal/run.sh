@@ -2,28 +2,27 @@
 # Run every SymbiYosys proof and its reachability covers.
 # usage: run.sh [--mutants]
 #   A proof line is "PROOF SBY_FILE TASK" in dv/formal/proofs.txt. With --mutants each row of
-#   dv/formal/mutants.txt is applied to a copy of rtl/ and its proof must fail.
+#   dv/formal/mutants.txt is applied to a copy of the tree and its proof must fail. FORMAL_JOBS runs
+#   that many proofs at once (default 2).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 export TMPDIR=/tmp
 out=$root/build/formal
+jobs=${FORMAL_JOBS:-2}
 mkdir -p "$out"
-passed=0
-failed=0
+results=$(mktemp "$out/results.XXXXXX")
 
-# Print one line for a finished sby run and count it
+# Print one line for a finished sby run and record its verdict
 report() {
   local name=$1 dir=$2 want=$3 seconds=$4
   local status
   status=$(grep -oE 'DONE \([A-Z]+' "$dir/logfile.txt" 2>/dev/null | tail -1 | cut -d'(' -f2)
   [ -z "$status" ] && status=ERROR
   if [ "$status" = "$want" ]; then
-    passed=$((passed + 1))
-    echo "formal $name: ok ($status, ${seconds}s)"
+    echo "formal $name: ok ($status, ${seconds}s)" | tee -a "$results"
   else
-    failed=$((failed + 1))
-    echo "formal $name: FAILED (${status}, wanted ${want}, ${seconds}s, see $dir)"
+    echo "formal $name: FAILED (${status}, wanted ${want}, ${seconds}s, see $dir)" | tee -a "$results"
   fi
 }
 
@@ -39,29 +38,47 @@ run_sby() {
   report "$name" "$dir" "$want" $(($(date +%s) - start))
 }
 
+# Apply one deliberate bug to a copy of the tree and run its proof, which must fail
+run_mutant() {
+  local id=$1 proof=$2 sby=$3 task=$4 file=$5 old=$6 new=$7
+  local copy count
+  copy=$(mktemp -d /tmp/dz_formal_mutant.XXXXXX)
+  mkdir -p "$copy/dv"
+  cp -r rtl "$copy/rtl"
+  cp -r dv/formal dv/checkers "$copy/dv/"
+  count=$(grep -cF -- "$old" "$copy/$file")
+  if [ "$count" != 1 ]; then
+    echo "formal mutant $id: FAILED (old text found $count times in $file)" | tee -a "$results"
+  else
+    OLD="$old" NEW="$new" perl -0pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$copy/$file"
+    run_sby "mutant_${id}_$proof" "$sby" "$task" "$copy" FAIL
+  fi
+  rm -rf "$copy"
+}
+
+# Keep at most the given number of runs going
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+}
+
 if [ "${1:-}" = "--mutants" ]; then
+  label="formal mutants"
   while IFS=$'\t' read -r id proof sby task file old new; do
     case "$id" in '' | '#'*) continue ;; esac
-    copy=$(mktemp -d /tmp/dz_formal_mutant.XXXXXX)
-    mkdir -p "$copy/dv"
-    cp -r rtl "$copy/rtl"
-    cp -r dv/formal dv/checkers "$copy/dv/"
-    count=$(grep -cF -- "$old" "$copy/$file")
-    if [ "$count" != 1 ]; then
-      failed=$((failed + 1))
-      echo "formal mutant $id: FAILED (old text found $count times in $file)"
-    else
-      OLD="$old" NEW="$new" perl -0pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$copy/$file"
-      run_sby "mutant_${id}_$proof" "$sby" "$task" "$copy" FAIL
-    fi
-    rm -rf "$copy"
+    throttle
+    run_mutant "$id" "$proof" "$sby" "$task" "$file" "$old" "$new" &
   done <dv/formal/mutants.txt
-  echo "formal mutants: $passed passed, $failed failed"
 else
+  label="formal"
   while read -r name sby task want; do
     case "$name" in '' | '#'*) continue ;; esac
-    run_sby "$name" "$sby" "$task" "$root" "$want"
+    throttle
+    run_sby "$name" "$sby" "$task" "$root" "$want" &
   done <dv/formal/proofs.txt
-  echo "formal: $passed passed, $failed failed"
 fi
-[ "$failed" = 0 ]
+wait
+passed=$(grep -c ': ok (' "$results")
+failed=$(grep -c ': FAILED (' "$results")
+rm -f "$results"
+echo "$label: $passed passed, $failed failed"
+[ "$failed" = 0 ] && [ "$passed" -gt 0 ]
