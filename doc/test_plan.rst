@@ -592,7 +592,7 @@ the twin checker below and by the scoreboard.
      - fails at step 13
    * - F8: the slice never sees read data
      - slice ``a_answer_in_bound``
-     - fails at step STEP_F8
+     - fails at step 18
 
 The slice bugs are faults at the slice's ports, written into the copy of the harness, because the
 proofs and their bugs are written from the specification and the module ports alone.
