@@ -30,7 +30,9 @@ opt -full
 opt_dff
 opt_clean
 setattr -unset init w:* w:rst %d
-techmap
+# Map the shift and select cells that leave undefined bits, and free those bits, because the
+# AIGER writer takes no undefined constants.
+techmap t:$shiftx t:$bmux t:$bwmux t:$demux t:$shift
 opt -fast
 setundef -anyseq
 stat
