@@ -423,7 +423,7 @@ that many cycles from reset breaks the property. It says nothing about longer tr
      - abc bmc3
      - 16 cycles
      - passes
-   * - ``a_answer_in_bound`` (slice): with no fence in its life, a request that the slice keeps is
+   * - ``a_answer_in_bound`` (slice): with no fence in its life, a request that is not handed back is
        answered within ``3 + 4 + LEVELS * (MEM_BOUND + 4) + 4`` cycles of its acceptance, which is
        16 cycles for one PTE read with memory answering in the cycle after each read address
      - as above
@@ -454,8 +454,8 @@ response that carries the marker is a translation made from marked data.
 - In the slice proof the memory may return a PTE whose PPN holds the marker only in a cycle before
   the chosen fence arrives, or for a read whose address holds the marker. Page tables reached
   through an old non-leaf entry therefore still hold old data, so a walk that used a walk-cache
-  entry older than the fence would also be caught. An answer that the chosen fence covers and that
-  carries the marker after the slice acknowledged it is stale.
+  entry older than the fence would also carry the marker. An answer that the chosen fence covers and
+  that carries the marker after the slice acknowledged it is stale.
 
 The fence coverage rules of the interface specification (section Fences) are written out once in
 ``dv/checkers/dz_fence_cover.svh``.
@@ -607,9 +607,10 @@ test. Each prints its counts at the end of a run.
   ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer credit wait or a fence
   in its life.
 - The slice fence property records the page of every PTE read for every page size. After a covering
-  fence is acknowledged, an answer must name a page read from memory since that fence arrived. A page
-  read again for another walk can hide a stale hit, so this check can miss faults, never raise a
-  false one. HFENCE.VVMA is left out, because the G stage of a combined translation may come from a
+  fence is acknowledged, an answer must lie in a page of its size or larger read from memory since
+  that fence arrived, because at V=1 the G-stage leaf can be larger than the page answered. A page
+  read again for another walk can hide a stale hit, so this check can miss faults.
+  HFENCE.VVMA is left out, because the G stage of a combined translation may come from a
   nested TLB entry older than that fence.
 - The slice response property follows the ingress entries in acceptance order and every live slot.
 - The slice bound uses four PTE reads and ``MEM_BOUND`` 12, so 150 cycles including one merged wait.

@@ -154,10 +154,15 @@ module dz_l2_slice_prop_chk #(
     end
     if (since < 0) return 1'b0;
     answers_after_fence++;
-    offset = dz_cover_offset(m_ret_size);
-    base   = m_ret_ppn & ~{{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, offset};
     if (m_ret_size >= SIZES) return 1'b1;
-    if (leaf_read[m_ret_size].exists(base) && (leaf_read[m_ret_size][base] >= since)) return 1'b0;
+
+    // Accept a read of a leaf of the answer's size or larger, since at V=1 the G-stage leaf can
+    // be larger than the page answered
+    for (int z = int'(m_ret_size); z < SIZES; z++) begin
+      offset = dz_cover_offset(z[`DZ_SIZE_W-1:0]);
+      base   = m_ret_ppn & ~{{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, offset};
+      if (leaf_read[z].exists(base) && (leaf_read[z][base] >= since)) return 1'b0;
+    end
     $display("dz_l2_slice_prop_chk: %m port %0d slot %0d vpn %h ppn %h size %0d in cycle %0d", p,
              k, slot_vpn[p][k], m_ret_ppn, m_ret_size, cycle);
     $display("dz_l2_slice_prop_chk: no PTE with that page was read since the fence of cycle %0d",
