@@ -606,10 +606,11 @@ test. Each prints its counts at the end of a run.
   removed by a fence acknowledged before it. The L1 bound property uses ``RET_BOUND`` 16 and
   ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer credit wait or a fence
   in its life.
-- The slice fence property records the page of every PTE read for every page size. After a covering
-  fence is acknowledged, an answer must lie in a page of its size or larger read from memory since
-  that fence arrived, because at V=1 the G-stage leaf can be larger than the page answered. A page
-  read again for another walk can hide a stale hit, so this check can miss faults.
+- The slice fence property records the PPN of every valid leaf PTE read from memory, for every page
+  size it is aligned to. After a covering fence is acknowledged, an answer must lie in a leaf of its
+  size or larger read since that fence arrived, because at V=1 the G-stage leaf can be larger than
+  the page answered. A leaf read again for another walk can hide a stale hit, so this check can miss
+  faults.
   HFENCE.VVMA is left out, because the G stage of a combined translation may come from a
   nested TLB entry older than that fence.
 - The slice response property follows the ingress entries in acceptance order and every live slot.

@@ -170,13 +170,18 @@ module dz_l2_slice_prop_chk #(
     return 1'b1;
   endfunction
 
-  // Record the page a PTE read could map, for every page size
+  // Record a valid leaf PTE for every page size its PPN is aligned to. A NAPOT leaf carries
+  // 1000 in PPN bits 3 to 0, so its 64 KiB base is taken without them.
   function automatic void record_read();
     logic [`DZ_PPN_W-1:0] ppn = m_axi_rdata[`DZ_PTE_PPN_HI:`DZ_PTE_PPN_LO];
-    logic [`DZ_VPN_W-1:0] offset;
-    for (int z = 0; z < SIZES; z++) begin
-      offset = dz_cover_offset(z[`DZ_SIZE_W-1:0]);
-      leaf_read[z][ppn&~{{(`DZ_PPN_W-`DZ_VPN_W) {1'b0}}, offset}] = cycle;
+    logic [`DZ_PPN_W-1:0] mask;
+    logic leaf = m_axi_rdata[`DZ_PTE_V] && (m_axi_rdata[`DZ_PTE_R] || m_axi_rdata[`DZ_PTE_X]);
+    if (!leaf) return;
+    leaf_read[0][ppn] = cycle;
+    if (m_axi_rdata[`DZ_PTE_N]) leaf_read[1][ppn&~44'hF] = cycle;
+    for (int z = 2; z < SIZES; z++) begin
+      mask = {{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, dz_cover_offset(z[`DZ_SIZE_W-1:0])};
+      if ((ppn & mask) == 0) leaf_read[z][ppn] = cycle;
     end
   endfunction
 
