@@ -19,8 +19,10 @@ dv/tb/tb_top.sv
 dv/checkers/dz_ctrl_chk.sv
 dv/checkers/dz_fence_hub_chk.sv
 dv/checkers/dz_l1_tlb_chk.sv
+dv/checkers/dz_l1_tlb_prop_chk.sv
 dv/checkers/dz_l2_fence_queue_chk.sv
 dv/checkers/dz_l2_pipe_chk.sv
+dv/checkers/dz_l2_slice_prop_chk.sv
 dv/checkers/dz_mem_port_chk.sv
 dv/checkers/dz_mshr_chk.sv
 dv/checkers/dz_req_net_chk.sv
