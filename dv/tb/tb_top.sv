@@ -391,6 +391,7 @@ module tb_top
   `include "dz_tests_random.svh"
   `include "dz_tests_perf.svh"
   `include "dz_tests_fence_live.svh"
+  `include "dz_tests_fence_drain.svh"
   `include "dz_tests_corner.svh"
   `include "dz_tests_model.svh"
 
@@ -460,6 +461,7 @@ module tb_top
   `DZ_TEST(perf_fence_burst)
   `DZ_TEST(perf_fence_serial)
   `DZ_TEST(perf_fence_b2b)
+  `DZ_TEST(fence_drain)
   `DZ_TEST(fence_splinter)
   `DZ_TEST(fence_leaf_race)
   `DZ_TEST(corner_gfault)
