@@ -162,9 +162,11 @@ A fence descriptor is applied in one cycle by match on address, ASID, VMID and V
 An address-specific HFENCE.VVMA compares V=1 entries at their VS-stage leaf size, because a guest may
 name any address in its superpage. A range of up to 16 pages matches every entry that overlaps the two
 aligned 16-page blocks holding its first and last page. The fence also marks every miss slot that has
-not answered its core. A marked slot waits for the response to the copy it already sent, discards it
-and sends the miss again. Each slot counts its marks, and at eight it raises the starvation guard until
-it has answered.
+not answered its core and whose address space it covers. It compares V, ASID and VMID as its type
+requires, but not the address. A marked slot waits for the response to the copy it already sent,
+discards it and sends the miss again. A slot of another address space keeps its answer, since that
+answer is not a translation the fence covers. Each slot counts its marks, and at eight it raises the
+starvation guard until it has answered.
 
 Request network
 ---------------
@@ -273,7 +275,7 @@ Each fence passes three phases.
    them, and younger lookups see them by bypass. It invalidates the superpage array and the walk caches
    by match, installs a sweep filter entry where a sweep is needed, and acknowledges.
 2. L1s. Once every slice has acknowledged, every L1 invalidates by match, marks its unanswered miss
-   slots and acknowledges.
+   slots of the covered address spaces and acknowledges.
 3. Drain. Once every L1 has acknowledged, a drain request goes to every core. When every core has
    acknowledged it, and every slice has reported that no A/D update of a walk marked by the fence is
    still outstanding, the issuer gets its done pulse.

@@ -181,7 +181,8 @@ What the models leave out
 * Each L1 has one miss slot, each slice one walk context. A walk is one leaf read, so nested walks,
   walk caches, faults and AXI errors are absent. Every walk ends in a valid leaf.
 * Each PTE has two versions (one edit), runs accept one to four fences in all, and all translations
-  use one ASID with no global bit, no V=1 entries, no VMID and no ASID domains.
+  use one ASID with no global bit, no V=1 entries, no VMID and no ASID domains. Every fence therefore
+  covers every miss slot, as the L1 marks only the slots of the address spaces a fence covers.
 * The drain is one step. The memory accesses that cores drain are not modeled.
 * Liveness in Rumur has no fairness. It shows that nothing is stuck, not that a slot is answered
   under an endless stream of fences, which is why the starvation guard has its own bound.

@@ -190,6 +190,7 @@ module dz_l1_tlb #(
   reg  [  NUM_SLOTS-1:0] slot_returned;
   reg  [  NUM_SLOTS-1:0] slot_stale;
   reg  [  NUM_SLOTS-1:0] slot_sendable;
+  reg  [  NUM_SLOTS-1:0] slot_covered;
 
   // Holding register
   reg                    hold_valid_reg;
@@ -463,6 +464,28 @@ module dz_l1_tlb #(
     end
   end
 
+  // Find the slots whose address space the fence covers
+  // Addresses are not compared, so a slot of a covered address space is always restarted.
+  always @* begin : cover_slots
+    integer k;
+    reg slot_virt;
+    reg [`DZ_ASID_W-1:0] slot_asid;
+    reg [`DZ_VMID_W-1:0] slot_vmid;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      slot_virt = slot_req_reg[k][REQ_VIRT];
+      slot_asid = slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+      slot_vmid = slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
+      case (fence_type)
+        `DZ_FENCE_SFENCE:
+        slot_covered[k] = !slot_virt && (fence_asid_all || fence_asid == slot_asid);
+        `DZ_FENCE_HVVMA: slot_covered[k] = slot_virt && fence_vmid == slot_vmid;
+        `DZ_FENCE_HGVMA: slot_covered[k] = slot_virt && (fence_vmid_all || fence_vmid == slot_vmid);
+        default: slot_covered[k] = 1'b1;
+      endcase
+      slot_covered[k] = slot_covered[k] && fence_valid;
+    end
+  end
+
   // Find a free slot
   always @* begin : find_free_slot
     integer k;
@@ -558,8 +581,8 @@ module dz_l1_tlb #(
       `DZ_SIZE_4K : answer_ret[RET_SIZE_LO+:`DZ_SIZE_W];
 
   // Advance every slot
-  // A fence marks a sent slot so that its answer is dropped on return, and sends a returned slot
-  // back to wait, because either answer may predate the fence.
+  // A covering fence marks a sent slot so that its answer is dropped on return, and sends a
+  // returned slot back to wait, because either answer may predate the fence.
   always @* begin : advance_slots
     integer k;
     slot_marked_next = slot_marked_reg;
@@ -584,17 +607,17 @@ module dz_l1_tlb #(
         end
         SLOT_SENT: begin
           if (ret_arrive[k]) begin
-            slot_state_next[k]  = (slot_marked_reg[k] || fence_valid) ? SLOT_WAIT : SLOT_RETURNED;
+            slot_state_next[k]  = (slot_marked_reg[k] || slot_covered[k]) ? SLOT_WAIT : SLOT_RETURNED;
             slot_marked_next[k] = 1'b0;
-          end else if (fence_valid) begin
+          end else if (slot_covered[k]) begin
             slot_marked_next[k] = 1'b1;
           end
-          if (fence_valid && (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0])) begin
+          if (slot_covered[k] && (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0])) begin
             slot_count_next[k] = slot_count_reg[k] + 1'b1;
           end
         end
         default: begin
-          if (fence_valid) begin
+          if (slot_covered[k]) begin
             slot_state_next[k] = SLOT_WAIT;
             if (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0]) begin
               slot_count_next[k] = slot_count_reg[k] + 1'b1;
