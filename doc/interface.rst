@@ -417,13 +417,16 @@ nothing.
 Starvation guard
 ~~~~~~~~~~~~~~~~
 
-A miss that is in flight when a covering fence arrives is walked again after the fence. If one miss has
-been restarted eight times, the block accepts no new fence from the second cycle after that restart
-until the cycle after that miss's response. A fence presented in the cycle right after the restart can
-still be accepted, because the guard reaches the sequencer through the broadcast tree. Fences already
-accepted complete normally. A miss is therefore restarted at most eight times plus once for each fence
-held at that point, at most ``NUM_CORES``. This bounds the time any request waits, whatever the fence
-rate.
+A miss that is in flight when a fence that covers its address space arrives is walked again after the
+fence. A fence covers a miss when its type, ASID and VMID match the miss's V, ASID and VMID, whatever
+the address. If one miss has been restarted eight times, the block accepts no new fence from the
+second cycle after that restart until the cycle after that miss's response. A fence presented in the
+cycle right after the restart can still be accepted, because the guard reaches the sequencer through
+the broadcast tree. Fences already accepted complete normally. A miss is therefore restarted at most
+eight times plus once for each fence held at that point, at most ``NUM_CORES``. This bounds the time
+any request waits, whatever the fence rate. A fence presented while the guard holds fences off waits
+for that response, so its time to completion includes the walk that the restarted miss needs after the
+last fence.
 
 Drain handshake
 ---------------
@@ -472,8 +475,9 @@ Where requests meet
    * - A request and a context update in the same cycle
      - The request uses the old context.
    * - A fence and a walk or fill in flight
-     - The walk's result is not cached. A request that was waiting on it is walked again after the
-       fence if its response had not yet reached the core, otherwise its response stands.
+     - The walk's result is not cached. A request of a covered address space that was waiting on it
+       is walked again after the fence if its response had not yet reached the core. Otherwise its
+       response stands.
    * - Fences from several cores
      - Applied in the order they were accepted. When two are accepted in one cycle the order between
        them is free. The window of a translation starts at the fence's acceptance.
