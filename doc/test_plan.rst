@@ -275,6 +275,13 @@ the slowest drain time, and the scoreboard checks every response in the same run
        fill and their full-filter path runs under load.
      - 300 cycles
 
+``fence_drain`` runs the same load and presents four rounds of fence bursts without waiting for them.
+It then stops the load and checks that every open request and fence is answered within 80,000
+cycles, printing how many are still open every 1,000 cycles. With ``+live_probe=N`` the probes of
+``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and walk that stays open longer than
+``+live_probe_age`` cycles (4,000 by default), and every N cycles the state of the slots, MSHRs, walk
+contexts and the sequencer's stream.
+
 Cover points
 ------------
 
