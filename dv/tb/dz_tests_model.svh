@@ -426,7 +426,7 @@ task automatic test_model_starve();
   while (!reqs[id].accepted) tick();
   $display("[%0d] model_starve: miss accepted, %0d cores fence back to back", cycle, NUM_CORES - 1);
 
-  // Keep one address fence queued on every other core until the miss is answered
+  // Keep one address fence of the miss's ASID queued on every other core until the miss is answered
   for (int waited = 0; waited < 60000 && !reqs[id].answered; waited++) begin
     for (int c = 1; c < NUM_CORES; c++) begin
       if (last_fence[c] < 0 || fences[last_fence[c]].accepted) begin
@@ -434,7 +434,7 @@ task automatic test_model_starve();
           last_fence[c] = fence_push(
               c,
               fence_make(
-                  `DZ_FENCE_SFENCE, 64'h0000_0000_5000_0000 + 64'h1000 * c, 0, 0, 40 + c, 0, 0, 0)
+                  `DZ_FENCE_SFENCE, 64'h0000_0000_5000_0000 + 64'h1000 * c, 0, 0, 31, 0, 0, 0)
           );
           fences_sent++;
         end
