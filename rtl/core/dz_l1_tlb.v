@@ -393,6 +393,11 @@ module dz_l1_tlb #(
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
       .fence_valid(fence_valid),
+      .fence_type(fence_type),
+      .fence_asid(fence_asid),
+      .fence_asid_all(fence_asid_all),
+      .fence_vmid(fence_vmid),
+      .fence_vmid_all(fence_vmid_all),
       .fence_starve(fence_starve)
   );
 
