@@ -213,7 +213,7 @@ module dz_shootdown_probe #(
 
 endmodule
 
-bind dz_l1_tlb dz_l1_probe #(
+bind dz_l1_slots dz_l1_probe #(
     .NUM_SLOTS(NUM_SLOTS),
     .COUNT_W  (COUNT_W)
 ) u_live_probe (
