@@ -62,8 +62,11 @@ runs at the ``default`` and ``c1s1`` configurations.
      - Stimulus and check
    * - ``fence_leaf_race``
      - A fence lands between a walk's last PTE read and its fill.
-     - The walk caches are warmed so that each walk ends in one leaf read at a fixed memory latency
-       of 20 cycles. The memory model's log gives the cycle of the leaf's R beat, and the leaf is
+     - Memory answers in a fixed 20 cycles. A neighbouring page is walked first to warm the walk
+       caches, so at one slice each walk ends in one leaf read, while at four slices the neighbour
+       can hash to another slice and the walk reads every level. The memory model's log gives the
+       cycle of the last read's R beat (the G-stage leaf of the data's guest-physical address in
+       the guest variants, of the old or the new address after a VS leaf remap), and the leaf is
        remapped and the fence accepted at every offset from 24 cycles before that beat to 24 cycles
        after it, checked against the log. A fence that lands off its offset is retried with the
        timing corrected. It runs for SFENCE.VMA by address and by ASID, for HFENCE.VVMA by address
