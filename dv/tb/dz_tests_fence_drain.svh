@@ -14,7 +14,7 @@ task automatic test_fence_drain();
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
   if (HYP_EN != 0 && NUM_CORES > 1)
     kinds = '{LK_SINGLE, LK_SINGLE_GPA, LK_ASID, LK_VMID, LK_GVMA_ALL};
-  live_setup();
+  live_setup(1'b1);
   live_start();
   tick(1500);
 
@@ -22,7 +22,7 @@ task automatic test_fence_drain();
   for (int round = 0; round < rounds; round++) begin
     foreach (kinds[i]) begin
       int ids[MAX_CORES];
-      for (int c = 0; c < NUM_CORES; c++) ids[c] = fence_push(c, live_fence(kinds[i], c));
+      for (int c = 0; c < NUM_CORES; c++) ids[c] = live_push(kinds[i], c);
       tick($urandom_range(160, 60));
     end
     $display("[%0d] fence_drain: round %0d of %0d presented, %0d requests and %0d fences open",
@@ -30,8 +30,9 @@ task automatic test_fence_drain();
   end
 
   // Stop the load and count down what is open
+  // The port loops end within one miss period; the tracker runs on until everything is answered.
   live_running = 0;
-  wait fork;
+  tick(LIVE_PERIOD + 1);
   last_open = outstanding_reqs() + outstanding_fences();
   $display("[%0d] fence_drain: load stopped with %0d requests and %0d fences open", cycle,
            outstanding_reqs(), outstanding_fences());
