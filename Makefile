@@ -4,7 +4,7 @@ BUILDS := default no_hyp no_svadu no_napot no_parity
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test regress coverage elab model isa synth pnr gate mutants clean
+.PHONY: all lint test regress perf-live coverage elab model isa synth pnr gate mutants clean
 
 all: lint test elab
 
@@ -19,6 +19,10 @@ test:
 # More seeds of the top-level random tests (outside CI)
 regress:
 	@RESULTS_DIR=$(CURDIR)/build/regress scripts/run_tests.sh --top-list dv/tb/regress.txt --no-unit '$(FILTER)'
+
+# Live fence measurements at the default build (outside CI)
+perf-live:
+	@TEST_SECONDS=7200 RESULTS_DIR=$(CURDIR)/build/perf_live scripts/run_tests.sh --top-list dv/tb/perf_live.txt --no-unit '$(FILTER)'
 
 # Unit and top-level tests on coverage builds, then line, branch and cover-point coverage of rtl/
 # against dv/cover/goals.txt; CI runs this in place of make test

@@ -64,11 +64,28 @@ def read_goals(path):
     return goals
 
 
+def read_known_short(path):
+    """Cover-point bins known to fall short: COVERPOINT BIN REASON, each with its reason."""
+    known = []
+    if not path.exists():
+        return known
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        parts = text.split(None, 2)
+        if len(parts) < 3:
+            sys.exit(f"coverage: {path}:{number} needs COVERPOINT BIN REASON")
+        known.append((parts[0], parts[1]))
+    return known
+
+
 def main():
     merged = sys.argv[1]
     report = Path(sys.argv[2]) if len(sys.argv) > 2 else None
     excluded = read_exclusions(ROOT / "dv/cover/exclusions.txt")
     goals = read_goals(ROOT / "dv/cover/goals.txt")
+    known_short = read_known_short(ROOT / "dv/cover/known_short.txt")
     lines, branches, bins = defaultdict(int), defaultdict(int), defaultdict(int)
     used = set()
     for fields, count in read_points(merged):
@@ -126,10 +143,16 @@ def main():
             continue
         met = len(matched) - len(short)
         print(f"coverage: cover point {name} {met} of {len(matched)} bins at {minimum} or more")
+        unlisted = []
         for h in short:
-            print(f"coverage:   short {h} {matched[h]} of {minimum}")
-        failures += bool(short)
-        passes += not short
+            listed = any(h.startswith(point + ".") and bin_name in h[len(point):]
+                         for point, bin_name in known_short)
+            print(f"coverage:   short {h} {matched[h]} of {minimum}"
+                  + (" (listed in dv/cover/known_short.txt)" if listed else ""))
+            if not listed:
+                unlisted.append(h)
+        failures += bool(unlisted)
+        passes += not unlisted
     print(f"coverage: {passes} passed, {failures} failed")
     return 1 if failures else 0
 

@@ -67,7 +67,7 @@ start=$(date +%s)
 echo "test: running $(wc -l <"$list") tests with $jobs jobs"
 tr '\n' '\0' <"$list" | xargs -0 -P "$jobs" -I{} bash -c '
   IFS="|" read -r name bdir top flist gargs pargs <<<"{}"
-  scripts/run_sim.sh "$name" "$bdir/V$top" "$pargs" >/dev/null 2>&1
+  scripts/run_sim.sh "$name" "$bdir/V$top" "$pargs" "${TEST_SECONDS:-600}" >/dev/null 2>&1
   [ -f "$RESULTS_DIR/$name.res" ] || echo "FAIL $name (no result)" >"$RESULTS_DIR/$name.res"
   cat "$RESULTS_DIR/$name.res"
 '
