@@ -436,14 +436,14 @@ PTE read at the memory latency plus the four cycles a walk step may take, and th
 pipeline onto the return register, as the microarchitecture budgets them. At depth 24 it is checked
 for requests accepted in the first six cycles after reset.
 
-For the L1, abc pdr was run for ten minutes per
-property on a heavily loaded machine and did not close, and deeper runs (20 cycles for the first
-two, 32 for the bound) did not finish within 15 minutes there. With two jobs, ``make formal`` took 115 s
-at a load average of about 13 and 396 s at about 35, where each slice run spent about 50 s reading
-and flattening the design. The solver time of the fence proof grew about 2.5 times per step beyond
-step 14, and an earlier version of the harness had not finished step 17 after two minutes, so the
-fence proof stops at 16 cycles to stay within five minutes. abc pdr on the slice fence proof ran for
-15 minutes at low priority on the loaded machine and did not close.
+For the L1, abc pdr was run for ten minutes per property on a heavily loaded machine and did not
+close, and deeper runs (20 cycles for the first two, 32 for the bound) did not finish within 15
+minutes there. With two jobs, ``make formal`` took 115 s at a load average of about 13 and 396 s at
+about 35, where each slice run spent about 50 s reading and flattening the design. The solver time
+of the fence proof grew about 2.5 times per step beyond step 14, and an earlier version of the
+harness had not finished step 17 after two minutes, so the fence proof stops at 16 cycles to stay
+within five minutes. abc pdr on the slice fence proof ran for 15 minutes at low priority on the
+loaded machine and did not close.
 
 The fence properties are checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
