@@ -303,8 +303,11 @@ run also checks that most requests of the stated load hit the L2 and that at mos
 At ``c1s1`` and on a build without two-stage translation only the host address space runs, and the
 fence kinds are the single-address and ASID-wide SFENCE.VMA. ``+live_kind=NAME`` restricts
 ``perf_fence_burst`` and ``perf_fence_serial`` to one kind, named as in the log. At the default
-build ``dv/tb/tests.txt`` runs each kind as its own line (``perf_fence_burst_asid`` and so on), so
-that the long runs go in parallel. The wide guest fences are the slowest, because after each one
+build ``dv/tb/perf_live.txt`` runs each kind as its own line (``perf_fence_burst_asid`` and so on), so
+that the long runs go in parallel. You run that list with ``make perf-live``, outside CI, because each
+of its runs takes a few hundred thousand to a few million cycles of the eight-core, four-slice build.
+The same list holds ``perf_fence_b2b``, ``fence_cold_stress`` and ``fence_drain`` at the default
+build. CI runs their one-core, one-slice lines. The wide guest fences are the slowest, because after each one
 the nested walks of the whole guest working set must refill the L2 before the next is issued.
 
 Stress

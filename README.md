@@ -69,17 +69,19 @@ scripts use ccache when it is installed.
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make test` | every unit and top-level test; ends with `test: N passed, M failed` |
+| `make test` | every unit and top-level test of dv/tb/tests.txt; ends with `test: N passed, M failed` |
+| `make coverage` | the same tests on builds with coverage, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt; CI runs it in place of `make test` |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutant table against the unit tests that passed in the last `make test` |
+| `make mutants` | the mutant table against the unit tests that passed in the last test run |
 | `make formal` | the SymbiYosys proofs and their reachability covers; `make formal-mutants` checks that each proof fails on its deliberate bug |
-| `make coverage` | line, branch and cover-point coverage of rtl/ over the CI tests against dv/cover/goals.txt (not part of CI) |
+| `make perf-live` | the live fence measurements of dv/tb/perf_live.txt at eight cores and four slices, each a few hundred thousand to a few million cycles (not part of CI) |
 | `make regress` | the seeds of dv/tb/regress.txt (not part of CI) |
 | `make isa` | the reference model against Spike (needs gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package spike) |
 | `make model` | the Rumur protocol models (needs the Debian package rumur; not part of CI) |
-| `make synth`, `make pnr` | the ASAP7 flow on the full block and on the reduced two-core, two-slice build of rtl/builds/pnr.f (not part of CI) |
-| `make -C syn synth-pnr`, `make -C syn pnr-unit UNIT=... PARAMS=...` | synthesis and pre-placement timing of the reduced build, and layout of one unit from the same configuration and SDC (not part of CI) |
-| `make gate` | gate-level runs of the synthesized reduced build: a reset from unknown state in Icarus and the `basic` test in Verilator (not part of CI) |
+| `make synth` | synthesis of the full block with the unit hierarchy kept, identical units merged and each unit mapped by ABC in its own process, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths (not part of CI) |
+| `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 240,745 cells: the L2 pipeline, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
+| `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn pnr-unit UNIT=... PARAMS=...` | pre-placement timing of the reduced build and of one full-size slice, and layout of one unit from the same configuration and SDC (not part of CI) |
+| `make gate` | gate-level runs of the synthesized reduced build: a reset from unknown state in Icarus and the `basic` test in Verilator on the netlist with each cell replaced by its Liberty function (not part of CI) |
 
 `make test FILTER=regex` runs the matching tests only. Top-level tests run at eight cores and four
 slices (`default`), at one core and one slice (`c1s1`), and with each build option removed at two
@@ -100,17 +102,19 @@ cores and two slices.
 
 The random test draws requests over seven address spaces (Sv48, Sv39, global pages, Sv48 over
 Sv48x4, Sv39 over Sv39x4, G-stage only and VS-stage only) with every page size in both stages, more
-4 KiB pages than the L2 holds, AXI errors on VS-stage and G-stage PTE reads, PTE edits racing
-AtomicCompares, APB traffic, fences and resets in mid-traffic. CI runs ten seeds at eight cores and
+4 KiB pages than the L2 holds, AXI errors on VS-stage and G-stage PTE reads at every level, PTE edits
+racing AtomicCompares, APB traffic, fences and resets in mid-traffic, after which each core issues
+again the requests the reset discarded. CI runs ten seeds at eight cores and
 four slices and two on each other configuration; `make regress` runs 50 more at the default build and
 ten on each other. doc/test_plan.rst lists every test and its knobs.
 
-`make formal` runs three bounded SymbiYosys proofs on the L1 TLB at small sizes: no response
-carries a translation covered by an acknowledged fence, including one returned by a walk in flight;
-every response answers exactly one open request; and a request is answered within a stated bound
-when the slice answers within its own. Each has reachability covers, a deliberate bug that makes it
-fail (`make formal-mutants`). Their concurrent SVA twins (dv/checkers/dz_l1_tlb_prop_chk.sv) are
-not yet bound in simulation, as the known issues say.
+`make formal` runs bounded SymbiYosys proofs at small sizes on the L1 TLB and on one L2 slice: no
+response carries a translation covered by an acknowledged fence, including one from a walk in flight;
+every response answers exactly one open request; and a request is answered within a stated bound when
+the slice, or memory, answers within its own. Each proof states its depth, has reachability covers and
+a deliberate bug that makes it fail (`make formal-mutants`). The same properties run as concurrent SVA
+in every top-level simulation (dv/checkers/dz_l1_tlb_prop_chk.sv and dz_l2_slice_prop_chk.sv).
+doc/test_plan.rst gives each proof's engine, depth and assumptions.
 
 The reference model is cross-checked against Spike on 324 single-stage and two-stage cases by
 `make isa` (dv/isa/). Spike comes from the PyPI package `spike`, which ships a simulator binary,
@@ -126,8 +130,9 @@ runs the test named in its row. A build error or a wall-clock time-out does not 
 
 ## Measured results
 
-Simulation figures come from the default build (eight cores, four slices), seed 1, and layout
-figures from the ASAP7 flow. Each row names the make target that measured it.
+Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
+Each row names the make target that measured it. A pre-placement path with less than 300 ps of setup
+slack at the slow corner is counted as failing, because wires and buffers are not in that figure.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -135,33 +140,43 @@ figures from the ASAP7 flow. Each row names the make target that measured it.
 | 32 back-to-back L1 hits, I and D | 32 cycles | 32 cycles | `make test FILTER=top_perf_l1` |
 | L1 hit with four misses outstanding | 1 cycle | 1 cycle | `make test FILTER=top_perf_hit_under_miss` |
 | L2 hit, unloaded | at most 8 cycles | 7 cycles | `make test FILTER=top_perf_l2` |
-| L2 hit, 16 ports missing once per 20 cycles, 99th percentile | at most 14 cycles | 8 cycles | `make test FILTER=top_perf_l2_load` |
+| L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | `make test FILTER=top_perf_l2_load` |
 | walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles | `make test FILTER=top_perf_walk` |
-| single-address fence, eight cores at once under L2-hit load, beyond drain, fences matching no live state | at most 32 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
-| ASID-wide and VMID-wide fence, same conditions, beyond drain | at most 300 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
-| back-to-back ASID-wide fences from every core under the live cold-page load, beyond drain, maximum | at most 300 cycles | 13,758 cycles (missed) | `make test FILTER=top_perf_fence_b2b` |
-| one full-size slice, pre-placement, ASAP7 slow corner at 450 MHz | no negative slack | +148 ps worst setup slack | `make -C syn synth-slice` (hierarchical) |
-| 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +635.7 / +1096.5 ps, hold +28.5 / +15.6 ps, 57,513 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
-| 48-entry DTLB after detailed placement, slow corner | no negative slack | setup +146.2 ps, hold +29.5 ps (fast corner) | same run, stopped in clock-tree hold repair |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup -132.9 / +809.0 ps, hold +25.5 / -1.7 ps, 261,801 cells and 8 macros (missed) | `make -C syn synth-pnr` |
+| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
+| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain, maximum | at most 32 cycles | 5,869 cycles (missed) | `make perf-live FILTER=top_perf_fence_burst_single` |
+| single-address fences of live pages, one at a time, same load, maximum | at most 32 cycles | 12,305 cycles (missed) | `make perf-live FILTER=top_perf_fence_serial_single` |
+| ASID-wide and VMID-wide fences of the live address spaces, eight cores at once, same load, maximum | at most 300 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid` |
+| back-to-back ASID-wide fences from every core, same load, maximum | at most 300 cycles | 11,883 cycles (missed) | `make perf-live FILTER=top_perf_fence_b2b` |
+| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 1,046 cycles (missed) | `make test FILTER=top_perf_fence_b2b_c1s1` |
+| L2 hit under the stated load with live fences, 99th percentile | at most 14 cycles | 75 to 5,211 cycles by fence kind (missed) | `make perf-live` |
+| one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +262.5 / +776.7 ps, hold +33.5 / +10.2 ps, 206,944 cells (missed) | `make -C syn synth-slice` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
+| 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +592.6 / +1067.1 ps, hold +32.2 / +15.6 ps, 58,803 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
+| 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not finished | same run |
+| sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
+
+The live fence figures were measured before the last changes to the L1 miss slots (fences now restart
+only the misses of the address spaces they cover) and to the L2 stage 2 were merged, and `make
+perf-live` has not been rerun since. The reduced-build row was measured before the L2 stage-2 change.
+The DTLB run used an earlier copy of syn/constraints.sdc whose minimum output delay was -20 ps
+instead of -25 ps.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| under the live fence load (16 ports missing every 20 cycles on cold host and guest pages, memory latency 50 to 70 cycles) requests wait more than 20,000 cycles; `top_perf_fence_burst` and `top_perf_fence_serial` end at the cycle watchdog with 1,024 requests open and give no figures, and `top_perf_fence_b2b` answers every request but measures back-to-back ASID-wide fences at up to 13,758 cycles beyond drain | by reasoning the offered walk load (0.8 misses per cycle, each several PTE reads of 50 to 70 cycles) exceeds what 16 walkers serve, so queues grow without bound; a deadlock has not been ruled out, and a live load that mostly hits the L2 is still to be measured |
-| `top_perf_fence_b2b_c1s1` measures back-to-back ASID-wide fences at up to 1,082 cycles beyond drain at one core and one slice | not analyzed |
-| `top_fence_leaf_race` stops at the cycle watchdog after its first variant with nothing outstanding | the test waits on a condition it never sees; not analyzed, so the fence between a walk's last PTE read and its fill is tested at the top level only by `top_fence_race` and in the slice testbench |
-| `top_random_9` (three resets) fails the random test's check that every page size was seen | the stimulus spread falls short after the resets; the scoreboard passes every response |
-| the L1 property checker (dv/checkers/dz_l1_tlb_prop_chk.sv), the simulation twin of the formal properties, is not bound in simulation | bound at the top level it fires `a_no_stale_after_fence` at the first fence of `top_basic`, while the scoreboard passes that test; the alarm has not been analyzed |
-| the formal proofs are bounded (12 cycles for the fence and response properties, 24 for the response bound) and cover the L1 TLB only | abc pdr did not close in ten minutes and deeper runs did not finish; a slice fence property and a top-level response bound are not built |
-| `make coverage` has not been run over the CI tests, and it is not part of CI | the line, branch and cover-point figures are not known |
-| `make synth` of the full block has not finished | with the unit hierarchy kept and identical units merged, mapping had reached the walk caches after an hour; no per-unit cell counts or timing of the full block exist |
-| the reduced two-core, two-slice build is 261,801 cells (`make -C syn synth-pnr`), far more than routes on the development machine, so `make pnr` has not been run | layout has to go unit by unit or at smaller sizes |
-| the reduced build misses the 300 ps pre-placement setup margin at the slow corner, worst -132.9 ps, and the fast corner shows -1.7 ps of hold to a RAM data pin (`make -C syn synth-pnr`) | the path runs from the L2 stage-2 set index through the 256-way valid-bit select, the tag compare, the filter check and the permission check to MSHR allocation; reading the set's valid bits in stage 1 or registering the stage-2 outcome before the MSHR decision would cut it |
-| the placed 48-entry DTLB has +146.2 ps setup slack at the slow corner after detailed placement but has not been routed (`make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"`) | clock-tree hold repair found 2,947 violations (worst -323 ps) because the 20 ps minimum input delay meets a clock that arrives about 300 ps late, and the run was stopped; the SDC does not yet model the clock latency at the ports |
-| the L1 lookup is deeper than one compare level, one one-hot select and the permission check | the PPN is masked by the selected size after the select, the ASID and stage-1-Bare inputs pass a mux on V before the compare, and the OR of all hits feeds the slot state in the same cycle |
-| the gate-level `basic` test on the synthesized netlist has not completed | its Verilator build did not finish; the Icarus run from X passes (`make gate`, every control output known after reset) |
-| the context snapshot is stored in full (203 bits) in every L1 miss slot, ingress entry, MSHR and walk context | narrowing it to the fields a walk reads (134 bits, about 21,000 flops fewer at default sizes) is not done |
+| under the stated load (16 ports missing once per 20 cycles, 95% of them on pages the L2 holds) fences that cover live pages wait thousands of cycles to be accepted: single-address fences up to 12,305 cycles beyond drain against 32, back-to-back ASID-wide fences up to 11,883 against 300 (1,046 at one core and one slice), and some requests take more than 20,000 cycles (`top_perf_fence_burst_single`, `_gpa`, `top_perf_fence_serial_single`, `_gpa`, `top_perf_fence_b2b`, `top_perf_fence_b2b_c1s1`) | a fence restarts every unanswered miss of the address spaces it covers; the slice re-walks each restarted miss privately and the L1 discards that answer. Under a stream of fences the misses reach the starvation limit, and the guard then holds every fence off until each starving miss has finished its discarded walk and a fresh one. Once accepted, each fence is done within 25 cycles beyond drain. A fix that answers a fence-interrupted miss at once with a void response and resends it after the fence is not built |
+| the L2-hit 99th percentile under the stated load with live fences is 75 to 5,211 cycles against 14, and a V=0 load that no HFENCE.GVMA covers waited more than 20,000 cycles under single-page HFENCE.GVMA bursts (`top_perf_fence_burst_gpa`) | the same restarts; the V=0 case was measured before fences stopped restarting misses of address spaces they do not cover, and has not been rerun |
+| `top_perf_fence_burst_gvma`, `top_perf_fence_serial_asid`, `_vmid` and `_gvma` have not been run to completion | each needs several hundred thousand cycles at eight cores and four slices, past the time the development machine gave them |
+| `top_fence_drain` (four rounds of fence bursts, then the load stops) answers everything within 42,000 cycles, but one request waits longer than the scoreboard's 20,000 cycles | the restarts above; `fence_cold_stress` shows that the cold-page load drains after it stops, so the long waits are oversubscription and starvation, not a deadlock |
+| `top_random_10` (memory latency up to 80 cycles) leaves 102 requests unanswered past the scoreboard's 20,000 cycles with the random stimulus that reissues requests discarded by a reset | not analyzed; it looks like the restart starvation above |
+| `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
+| one full-size slice misses the 300 ps pre-placement setup margin at the slow corner, worst +262.5 ps (`make -C syn synth-slice`), after two rounds of pipelining | the path runs from the stage-2 key through the superpage-array compare and its permission check to the MSHR start-queue push; the walk-cache victim pointer has +295.1 ps |
+| the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
+| `make synth` of the full block has not finished on the development machine | ABC now maps one unit per process, three at a time, but Yosys's own passes took 111 minutes at a machine load of about 30; no per-unit table of the full block exists |
+| `make pnr` has routed only the sweep engine | each unit took about an hour on the loaded development machine; the other units are not yet laid out |
+| the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine |
+| the gate-level `basic` test has no result | its Verilator build of the converted netlist did not finish; the Icarus reset run from unknown state passes (`make gate`) |
+| `dz_walk_cache` picks its fill slot with two 64-step priority loops, a 218-level chain that dominates its synthesis time and feeds every entry's write enable | not restructured |
 | the protocol models do not contain the broadcast tree's hubs or the one-cycle delay of the starvation flag, and were not rerun after the tree was added | doc/protocol_models.rst gives the argument why their results still hold |
-| `bash .ci/run` has not been timed end to end on an idle machine, and not on two cores | in separate runs on eight cores its stages took 42 s (lint), 100 s (elab), about 19 minutes (test, 17 of them building), 293 s (mutants), under a minute (formal) and 75 s (isa) |
+| `bash .ci/run` has not been timed on two cores | see the stage times below for eight cores |
