@@ -178,5 +178,7 @@ instead of -25 ps.
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine |
 | the gate-level `basic` test has no result | its Verilator build of the converted netlist did not finish; the Icarus reset run from unknown state passes (`make gate`) |
 | `dz_walk_cache` picks its fill slot with two 64-step priority loops, a 218-level chain that dominates its synthesis time and feeds every entry's write enable | not restructured |
+| the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
+| the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs or the one-cycle delay of the starvation flag, and were not rerun after the tree was added | doc/protocol_models.rst gives the argument why their results still hold |
 | `bash .ci/run` has not been timed on two cores | see the stage times below for eight cores |
