@@ -153,6 +153,9 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +592.6 / +1067.1 ps, hold +32.2 / +15.6 ps, 58,803 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | same run |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (1,883 of 1,885) | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.3% (534 of 538) | `make coverage` |
+| cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 
 The live fence figures were measured before the last changes to the L1 miss slots (fences now restart
@@ -169,7 +172,7 @@ instead of -25 ps.
 | the L2-hit 99th percentile under the stated load with live fences is 75 to 5,211 cycles against 14, and a V=0 load that no HFENCE.GVMA covers waited more than 20,000 cycles under single-page HFENCE.GVMA bursts (`top_perf_fence_burst_gpa`) | the same restarts; the V=0 case was measured before fences stopped restarting misses of address spaces they do not cover, and has not been rerun |
 | `top_perf_fence_burst_gvma`, `top_perf_fence_serial_asid`, `_vmid` and `_gvma` have not been run to completion | each needs several hundred thousand cycles at eight cores and four slices, past the time the development machine gave them |
 | `top_fence_drain` (four rounds of fence bursts, then the load stops) answers everything within 42,000 cycles, but one request waits longer than the scoreboard's 20,000 cycles | the restarts above; `fence_cold_stress` shows that the cold-page load drains after it stops, so the long waits are oversubscription and starvation, not a deadlock |
-| `top_random_10` (memory latency up to 80 cycles) leaves 102 requests unanswered past the scoreboard's 20,000 cycles with the random stimulus that reissues requests discarded by a reset | not analyzed; it looks like the restart starvation above |
+| `top_random_10` (memory latency up to 80 cycles) leaves 102 requests unanswered past the scoreboard's 20,000 cycles, and in `top_random_6` one V=1 fetch is answered more than 20,000 cycles after acceptance; `top_random_6` passed before this release | both first failed when the random stimulus changed (superpages drawn by size, a VS-stage 512 GiB leaf, AXI errors at upper levels, reissue after resets) together with the L1, slice and fence changes; which change exposes them has not been found, and they look like the restart starvation above |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
 | one full-size slice misses the 300 ps pre-placement setup margin at the slow corner, worst +262.5 ps (`make -C syn synth-slice`), after two rounds of pipelining | the path runs from the stage-2 key through the superpage-array compare and its permission check to the MSHR start-queue push; the walk-cache victim pointer has +295.1 ps |
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
