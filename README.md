@@ -184,4 +184,4 @@ instead of -25 ps.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs or the one-cycle delay of the starvation flag, and were not rerun after the tree was added | doc/protocol_models.rst gives the argument why their results still hold |
-| `bash .ci/run` has not been timed on two cores | see the stage times below for eight cores |
+| `bash .ci/run` has not been timed on two cores | on a clean clone on eight cores, with other work on the machine, it took 1,999 s after installing its packages: lint 37 s, elab 93 s, coverage (the tests on coverage builds) 1,325 s, mutants 387 s (30 of 30 killed), formal 79 s (10 of 10) and isa 78 s (324 of 324); its coverage stage then failed only on the two list entries that this release corrects |
