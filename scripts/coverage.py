@@ -65,18 +65,17 @@ def read_goals(path):
 
 
 def read_known_short(path):
-    """Cover-point bins known to fall short: COVERPOINT BIN REASON, each with its reason."""
-    known = []
+    """Cover-point bins known to fall short, as full bin names: COVERPOINT BIN REASON."""
+    known = set()
     if not path.exists():
         return known
     for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.split("#", 1)[0].strip()
-        if not text:
+        if not text.strip() or text.startswith("#"):
             continue
         parts = text.split(None, 2)
         if len(parts) < 3:
             sys.exit(f"coverage: {path}:{number} needs COVERPOINT BIN REASON")
-        known.append((parts[0], parts[1]))
+        known.add(f"{parts[0]}.{parts[1]}")
     return known
 
 
@@ -134,6 +133,7 @@ def main():
         failures += 1
 
     # Cover points
+    used_short = set()
     for name, minimum in goals:
         matched = {h: count for h, count in bins.items() if h.startswith(name + ".")}
         short = sorted(h for h, count in matched.items() if count < minimum)
@@ -145,14 +145,18 @@ def main():
         print(f"coverage: cover point {name} {met} of {len(matched)} bins at {minimum} or more")
         unlisted = []
         for h in short:
-            listed = any(h.startswith(point + ".") and bin_name in h[len(point):]
-                         for point, bin_name in known_short)
+            listed = h in known_short
+            if listed:
+                used_short.add(h)
+            else:
+                unlisted.append(h)
             print(f"coverage:   short {h} {matched[h]} of {minimum}"
                   + (" (listed in dv/cover/known_short.txt)" if listed else ""))
-            if not listed:
-                unlisted.append(h)
         failures += bool(unlisted)
         passes += not unlisted
+    for h in sorted(known_short - used_short):
+        print(f"coverage: known-short bin {h} is not short; remove it from dv/cover/known_short.txt")
+        failures += 1
     print(f"coverage: {passes} passed, {failures} failed")
     return 1 if failures else 0
 
