@@ -11,7 +11,7 @@ task automatic test_fence_drain();
   int waited = 0;
   int last_open;
   int stalled = 0;
-  if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+  void'($value$plusargs("rounds=%d", rounds));
   if (HYP_EN != 0 && NUM_CORES > 1)
     kinds = '{LK_SINGLE, LK_SINGLE_GPA, LK_ASID, LK_VMID, LK_GVMA_ALL};
   live_setup(1'b1);
@@ -21,8 +21,7 @@ task automatic test_fence_drain();
   // Fence every core at once, without waiting for the fences to finish
   for (int round = 0; round < rounds; round++) begin
     foreach (kinds[i]) begin
-      int ids[MAX_CORES];
-      for (int c = 0; c < NUM_CORES; c++) ids[c] = live_push(kinds[i], c);
+      for (int c = 0; c < NUM_CORES; c++) void'(live_push(kinds[i], c));
       tick($urandom_range(160, 60));
     end
     $display("[%0d] fence_drain: round %0d of %0d presented, %0d requests and %0d fences open",
