@@ -16,6 +16,8 @@ module dz_l2_pipe_chk #(
     input logic                s_retry_valid,
     input logic [`DZ_PORT_W:0] s_retry_entry,
     input logic                m_ret_valid,
+    input logic [`DZ_EPOCH_W-1:0] m_ret_epoch,
+    input logic [`DZ_EPOCH_W-1:0] epoch,
     input logic                s_fence_valid,
     input logic                s_fence_ack,
     input logic                m_mark_valid,
@@ -97,6 +99,14 @@ module dz_l2_pipe_chk #(
   assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> $past(
       lookup_hit || (is_done && !p2_marked_reg)
   ));
+
+  // Answer epoch taken in stage 1, so at most the fence right behind it has entered since
+  logic [`DZ_EPOCH_W-1:0] epoch_lag;
+  assign epoch_lag = epoch - m_ret_epoch;
+  a_answer_epoch_lag :
+  assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> epoch_lag <= 1);
+  a_answer_epoch_stage :
+  assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> m_ret_epoch == $past(epoch, 2));
 
   // Fences acknowledged in order, never ahead
   a_ack_after_fence :

@@ -31,6 +31,7 @@ module dz_l2_slice_prop_chk #(
     input wire [ `DZ_SIZE_W-1:0] m_ret_size,
     input wire                   m_ret_global,
     input wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
+    input wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
 
     input wire                         s_fence_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] s_fence_type,
@@ -88,12 +89,15 @@ module dz_l2_slice_prop_chk #(
     logic                         vmid_all;
     longint                       arrived;
     longint                       acked;
+    longint                       index;
   } fence_t;
 
   // Checker state
   longint cycle;
   fence_t fences[$];
   int acks_seen;
+  longint acks_total;
+  longint arrivals_total;
   longint leaf_read[SIZES][logic [`DZ_PPN_W-1:0]];
   taken_t taken[$];
   logic [SLOTS-1:0] slot_live[PORTS];
@@ -111,6 +115,7 @@ module dz_l2_slice_prop_chk #(
   int answers_after_fence;
   int answers_timed;
   logic stale;
+  logic epoch_wrong;
   logic unrequested;
   logic bad_disposition;
   logic late;
@@ -120,17 +125,24 @@ module dz_l2_slice_prop_chk #(
     return (f.kind == `DZ_FENCE_HVVMA) ? m_ret_s1_size : m_ret_size;
   endfunction
 
-  // Check that an answer carries a covered translation taken from memory before the last
-  // acknowledged covering fence. HFENCE.VVMA is left out, because the G stage of a combined
-  // translation may legally come from a nested TLB entry older than that fence.
+  // Widen the answer epoch to a stream index, the latest acknowledged fence it can name
+  function automatic longint answer_index();
+    logic [`DZ_EPOCH_W-1:0] behind = acks_total[`DZ_EPOCH_W-1:0] - m_ret_epoch;
+    return acks_total - longint'(behind);
+  endfunction
+
+  // Check that an answer carries a covered translation taken from memory before a covering fence
+  // that its epoch counts. HFENCE.VVMA is left out, because the G stage of a combined translation
+  // may legally come from a nested TLB entry older than that fence.
   function automatic logic stale_answer();
     int p = int'(m_ret_port);
     int k = int'(m_ret_slot);
     longint since = -1;
+    longint counted = answer_index();
     logic [`DZ_PPN_W-1:0] base;
     logic [`DZ_VPN_W-1:0] offset;
     foreach (fences[i]) begin
-      if ((fences[i].acked >= 0) && (fences[i].acked < cycle) &&
+      if ((fences[i].index <= counted) &&
           (fences[i].kind != `DZ_FENCE_HVVMA) && dz_fence_covers(
               fences[i].kind,
               fences[i].vpn,
@@ -209,6 +221,9 @@ module dz_l2_slice_prop_chk #(
       fences.delete();
       for (int z = 0; z < SIZES; z++) leaf_read[z].delete();
       acks_seen = 0;
+      acks_total = 0;
+      arrivals_total = 0;
+      epoch_wrong <= 1'b0;
       taken.delete();
       for (int i = 0; i < PORTS; i++) slot_live[i] <= '0;
       read_open <= '0;
@@ -222,10 +237,12 @@ module dz_l2_slice_prop_chk #(
 
       // Judge the answer and the dispositions
       stale <= 1'b0;
+      epoch_wrong <= 1'b0;
       unrequested <= 1'b0;
       bad_disposition <= 1'b0;
       late <= 1'b0;
       if (m_ret_valid) begin
+        epoch_wrong <= m_ret_epoch != acks_total[`DZ_EPOCH_W-1:0];
         p = int'(m_ret_port);
         k = int'(m_ret_slot);
         if (!slot_live[p][k]) begin
@@ -301,6 +318,7 @@ module dz_l2_slice_prop_chk #(
       if (s_fence_ack) begin
         if (acks_seen < fences.size()) fences[acks_seen].acked = cycle;
         acks_seen++;
+        acks_total++;
       end
       if (s_fence_valid) begin
         fence_t f;
@@ -314,6 +332,8 @@ module dz_l2_slice_prop_chk #(
         f.vmid_all = s_fence_vmid_all;
         f.arrived = cycle;
         f.acked = -1;
+        arrivals_total++;
+        f.index = arrivals_total;
         fences.push_back(f);
         if ((fences.size() > FENCE_LOG) && (fences[0].acked >= 0)) begin
           void'(fences.pop_front());
@@ -336,6 +356,8 @@ module dz_l2_slice_prop_chk #(
   // Properties
   a_no_stale_after_fence :
   assert property (@(posedge clk) disable iff (rst) !stale);
+  a_answer_epoch_acked :
+  assert property (@(posedge clk) disable iff (rst) !epoch_wrong);
   a_answer_has_request :
   assert property (@(posedge clk) disable iff (rst) !unrequested);
   a_disposition_has_request :
@@ -368,6 +390,7 @@ bind dz_l2_slice dz_l2_slice_prop_chk checker_slice_prop (
     .m_ret_size(m_ret_size),
     .m_ret_global(m_ret_global),
     .m_ret_s1_size(m_ret_s1_size),
+    .m_ret_epoch(m_ret_epoch),
     .s_fence_valid(s_fence_valid),
     .s_fence_type(s_fence_type),
     .s_fence_vpn(s_fence_vpn),

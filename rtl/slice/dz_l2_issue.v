@@ -97,6 +97,7 @@ module dz_l2_issue #(
     output reg [`DZ_SNAP_W-1:0] p2_ctx_reg,
     output reg p2_nofill_reg,
     output reg [`DZ_EPOCH_W-1:0] p2_epoch_reg,
+    output reg [`DZ_EPOCH_W-1:0] p2_stamp_reg,
     output reg [MSHR_W-1:0] p2_mshr_reg,
     output reg p2_marked_reg,
     output reg [`DZ_FAULT_W-1:0] p2_fault_reg,
@@ -251,6 +252,13 @@ module dz_l2_issue #(
       p2_entry_reg <= s_req_entry;
       p2_epoch_reg <= s_req_epoch;
     end
+  end
+
+  // Stamp every operation with the fences that entered ahead of it
+  // A fence takes stage 1 alone and marks walks there, so a completion taken here can no longer
+  // be marked, and a fence entering later clears nothing that this lookup reads.
+  always @(posedge clk) begin
+    p2_stamp_reg <= epoch_reg;
   end
 
   // Stage-2 payload

@@ -50,6 +50,7 @@ module dz_l2_pipe #(
     output wire [ `DZ_PERM_W-1:0] m_ret_perm,
     output wire [`DZ_GPERM_W-1:0] m_ret_gperm,
     output wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
+    output wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
 
     // Phase-1 fence descriptor
     input  wire                         s_fence_valid,
@@ -231,6 +232,7 @@ module dz_l2_pipe #(
   wire [`DZ_SNAP_W-1:0] p2_ctx;
   wire p2_nofill;
   wire [`DZ_EPOCH_W-1:0] p2_epoch;
+  wire [`DZ_EPOCH_W-1:0] p2_stamp;
   wire [MSHR_W-1:0] p2_mshr;
   wire p2_marked;
   wire [`DZ_FAULT_W-1:0] p2_fault;
@@ -336,6 +338,7 @@ module dz_l2_pipe #(
       .p2_ctx_reg     (p2_ctx),
       .p2_nofill_reg  (p2_nofill),
       .p2_epoch_reg   (p2_epoch),
+      .p2_stamp_reg   (p2_stamp),
       .p2_mshr_reg    (p2_mshr),
       .p2_marked_reg  (p2_marked),
       .p2_fault_reg   (p2_fault),
@@ -571,6 +574,7 @@ module dz_l2_pipe #(
       .entry           (p2_entry),
       .port            (p2_port),
       .slot            (p2_slot),
+      .answer_epoch    (p2_stamp),
       .from_done       (is_done),
       .done_fault      (p2_fault),
       .done_gpa        (p2_gpa),
@@ -608,6 +612,7 @@ module dz_l2_pipe #(
       .m_ret_perm      (m_ret_perm),
       .m_ret_gperm     (m_ret_gperm),
       .m_ret_s1_size   (m_ret_s1_size),
+      .m_ret_epoch     (m_ret_epoch),
       .s_fence_ack     (s_fence_ack),
       .event_parity    (event_parity),
       .event_parity_set(event_parity_set),

@@ -9,15 +9,16 @@ module dz_l2_respond #(
     input wire rst,
 
     // Stage-2 outcome
-    input wire                  answer,
-    input wire                  release_entry,
-    input wire                  retry_entry,
-    input wire                  fence_last,
-    input wire [           3:0] parity_error,
-    input wire [  SET_BITS-1:0] set,
-    input wire [  `DZ_PORT_W:0] entry,
-    input wire [`DZ_PORT_W-1:0] port,
-    input wire [`DZ_SLOT_W-1:0] slot,
+    input wire                   answer,
+    input wire                   release_entry,
+    input wire                   retry_entry,
+    input wire                   fence_last,
+    input wire [            3:0] parity_error,
+    input wire [   SET_BITS-1:0] set,
+    input wire [   `DZ_PORT_W:0] entry,
+    input wire [ `DZ_PORT_W-1:0] port,
+    input wire [ `DZ_SLOT_W-1:0] slot,
+    input wire [`DZ_EPOCH_W-1:0] answer_epoch,
 
     // Walk completion
     input wire                   from_done,
@@ -63,6 +64,7 @@ module dz_l2_respond #(
     output wire [ `DZ_PERM_W-1:0] m_ret_perm,
     output wire [`DZ_GPERM_W-1:0] m_ret_gperm,
     output wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
+    output wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
 
     // Fence acknowledge and parity event
     output wire       s_fence_ack,
@@ -86,6 +88,7 @@ module dz_l2_respond #(
   reg [`DZ_PERM_W-1:0] ret_perm_reg;
   reg [`DZ_GPERM_W-1:0] ret_gperm_reg;
   reg [`DZ_SIZE_W-1:0] ret_s1_size_reg;
+  reg [`DZ_EPOCH_W-1:0] ret_epoch_reg;
   reg release_valid_reg;
   reg retry_valid_reg;
   reg [`DZ_PORT_W:0] entry_out_reg;
@@ -115,6 +118,7 @@ module dz_l2_respond #(
   always @(posedge clk) begin
     ret_port_reg <= port;
     ret_slot_reg <= slot;
+    ret_epoch_reg <= answer_epoch;
     entry_out_reg <= entry;
     parity_set_reg <= set;
     parity_way_reg <= parity_error[0] ? 2'd0 : parity_error[1] ? 2'd1 : parity_error[2] ? 2'd2 : 2'd3;
@@ -165,6 +169,7 @@ module dz_l2_respond #(
   assign m_ret_perm = ret_perm_reg;
   assign m_ret_gperm = ret_gperm_reg;
   assign m_ret_s1_size = ret_s1_size_reg;
+  assign m_ret_epoch = ret_epoch_reg;
 
   assign s_fence_ack = ack_reg && !rst;
 
