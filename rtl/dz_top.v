@@ -187,6 +187,7 @@ module dz_top #(
   wire [            S-1:0] ret_valid;
   wire [ S*`DZ_PORT_W-1:0] ret_port;
   wire [ S*`DZ_SLOT_W-1:0] ret_slot;
+  wire [S*`DZ_EPOCH_W-1:0] ret_epoch;
   wire [S*`DZ_FAULT_W-1:0] ret_fault;
   wire [  S*`DZ_PPN_W-1:0] ret_ppn;
   wire [ S*`DZ_SIZE_W-1:0] ret_size;
@@ -212,6 +213,7 @@ module dz_top #(
   wire [                        S-1:0] slice_fence_vmid_all;
   wire [                        S-1:0] slice_fence_ack;
   wire [                        S-1:0] slice_fence_settle;
+  wire [                        S-1:0] slice_fence_starve;
   wire [                NUM_PORTS-1:0] l1_fence_valid;
   wire [ NUM_PORTS*`DZ_FENCE_TYPE_W-1:0] l1_fence_type;
   wire [        NUM_PORTS*`DZ_VPN_W-1:0] l1_fence_vpn;
@@ -410,6 +412,7 @@ module dz_top #(
       dz_l2_slice #(
           .SLICE_ID(slice),
           .NUM_SLICES(NUM_SLICES),
+          .NUM_CORES(NUM_CORES),
           .HYP_EN(HYP_EN),
           .SVADU_EN(SVADU_EN),
           .SVNAPOT_EN(SVNAPOT_EN),
@@ -455,6 +458,7 @@ module dz_top #(
           .m_ret_perm(ret_perm[slice*`DZ_PERM_W+:`DZ_PERM_W]),
           .m_ret_gperm(ret_gperm[slice*`DZ_GPERM_W+:`DZ_GPERM_W]),
           .m_ret_s1_size(ret_s1_size[slice*`DZ_SIZE_W+:`DZ_SIZE_W]),
+          .m_ret_epoch(ret_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
           .s_fence_valid(slice_fence_valid[slice]),
           .s_fence_type(slice_fence_type[slice*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
           .s_fence_vpn(slice_fence_vpn[slice*`DZ_VPN_W+:`DZ_VPN_W]),
@@ -466,6 +470,7 @@ module dz_top #(
           .s_fence_vmid_all(slice_fence_vmid_all[slice]),
           .s_fence_ack(slice_fence_ack[slice]),
           .s_fence_settle(slice_fence_settle[slice]),
+          .fence_starve(slice_fence_starve[slice]),
           .m_axi_awvalid(m_axi_awvalid[slice]),
           .m_axi_awready(m_axi_awready[slice]),
           .m_axi_awid(m_axi_awid[slice*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]),
@@ -544,6 +549,7 @@ module dz_top #(
       .m_slice_vmid_all(slice_fence_vmid_all),
       .m_slice_ack(slice_fence_ack),
       .m_slice_settle(slice_fence_settle),
+      .m_slice_starve(slice_fence_starve),
       .m_l1_valid(l1_fence_valid),
       .m_l1_type(l1_fence_type),
       .m_l1_vpn(l1_fence_vpn),

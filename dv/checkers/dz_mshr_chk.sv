@@ -4,7 +4,10 @@
 
 module dz_mshr_chk #(
     parameter integer MSHR_ENTRIES = 16,
-    parameter integer MSHR_W = 4
+    parameter integer MSHR_W = 4,
+    parameter integer NUM_CORES = 8,
+    parameter integer STARVE_LIMIT = 8,
+    parameter integer RESTART_W = 5
 ) (
     input logic clk,
     input logic rst,
@@ -28,7 +31,9 @@ module dz_mshr_chk #(
     input logic m_replay_valid,
     input logic [MSHR_W-1:0] m_replay_index,
     input logic nofill_reg[MSHR_ENTRIES],
-    input logic freed
+    input logic [RESTART_W-1:0] restart_reg[MSHR_ENTRIES],
+    input logic freed,
+    input logic fence_starve
 );
 
   localparam logic [2:0] STATE_FREE = 3'd0;
@@ -42,11 +47,17 @@ module dz_mshr_chk #(
   logic [MSHR_W:0] queued;
   int pending;
   bit orphan;
+  bit starving;
+  bit over_bound;
   always_comb begin
-    queued  = queue_tail_reg - queue_head_reg;
+    queued = queue_tail_reg - queue_head_reg;
     pending = 0;
-    orphan  = 1'b0;
+    orphan = 1'b0;
+    starving = 1'b0;
+    over_bound = 1'b0;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (state_reg[i] != STATE_FREE && int'(restart_reg[i]) >= STARVE_LIMIT) starving = 1'b1;
+      if (int'(restart_reg[i]) > STARVE_LIMIT + NUM_CORES) over_bound = 1'b1;
       if (state_reg[i] == STATE_PENDING) pending++;
       if (state_reg[i] == STATE_WAITER && state_reg[link_reg[i]] != STATE_PENDING &&
           state_reg[link_reg[i]] != STATE_WALKING)
@@ -100,6 +111,28 @@ module dz_mshr_chk #(
       finish_index
   )]);
 
+  // Count restarts one per marked walk end, and clear them for a new miss
+  for (genvar r = 0; r < MSHR_ENTRIES; r++) begin : g_restart
+    a_restart_step :
+    assert property (@(posedge clk) disable iff (rst) restart_reg[r] == $past(restart_reg[r]) ||
+        restart_reg[r] == $past(restart_reg[r]) + 1'b1 || restart_reg[r] == '0);
+    a_restart_marked :
+    assert property (@(posedge clk) disable iff (rst) restart_reg[r] == $past(restart_reg[r]) + 1'b1
+        |-> $past(finish_valid && finish_marked && (finish_index == r ||
+        (state_reg[r] == STATE_WAITER && link_reg[r] == finish_index))));
+    a_restart_alloc :
+    assert property (@(posedge clk) disable iff (rst) state_reg[r] == STATE_FREE ##1
+        state_reg[r] != STATE_FREE |-> restart_reg[r] == '0);
+  end
+
+  // Starvation flag while a live entry is at the limit, dropped once it frees
+  a_starve_raised :
+  assert property (@(posedge clk) disable iff (rst) starving |=> fence_starve);
+  a_starve_dropped :
+  assert property (@(posedge clk) disable iff (rst) !starving |=> !fence_starve);
+  a_restart_bound :
+  assert property (@(posedge clk) disable iff (rst) !over_bound);
+
   // One freed pulse per cycle that frees
   a_freed_pulse :
   assert property (@(posedge clk) disable iff (rst)
@@ -113,5 +146,8 @@ endmodule
 
 bind dz_mshr dz_mshr_chk #(
     .MSHR_ENTRIES(MSHR_ENTRIES),
-    .MSHR_W(MSHR_W)
+    .MSHR_W(MSHR_W),
+    .NUM_CORES(NUM_CORES),
+    .STARVE_LIMIT(STARVE_LIMIT),
+    .RESTART_W(RESTART_W)
 ) u_mshr_chk (.*);

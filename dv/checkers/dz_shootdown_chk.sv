@@ -26,6 +26,7 @@ module dz_shootdown_chk #(
     input wire                         m_slice_vmid_all,
     input wire [   NUM_SLICE_HUBS-1:0] m_slice_ack,
     input wire [   NUM_SLICE_HUBS-1:0] m_slice_settle,
+    input wire [   NUM_SLICE_HUBS-1:0] m_slice_starve,
 
     input wire                         m_l1_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] m_l1_type,
@@ -170,6 +171,8 @@ module dz_shootdown_chk #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(s_fence_done));
   no_accept_while_starving :
   assert property (@(posedge clk) disable iff (rst) |m_l1_starve |-> accept == '0);
+  no_accept_while_slice_starving :
+  assert property (@(posedge clk) disable iff (rst) |m_slice_starve |-> accept == '0);
   ready_only_when_free :
   assert property (@(posedge clk) disable iff (rst) (pending & ~s_fence_done & s_fence_ready) == '0);
   busy_while_pending :
@@ -227,6 +230,7 @@ bind dz_shootdown dz_shootdown_chk #(
     .m_slice_vmid_all(m_slice_vmid_all),
     .m_slice_ack     (m_slice_ack),
     .m_slice_settle  (m_slice_settle),
+    .m_slice_starve  (m_slice_starve),
     .m_l1_valid      (m_l1_valid),
     .m_l1_type       (m_l1_type),
     .m_l1_vpn        (m_l1_vpn),

@@ -37,6 +37,7 @@ module dz_fence_tree #(
     output wire [                  NUM_SLICES-1:0] m_slice_vmid_all,
     input  wire [                  NUM_SLICES-1:0] m_slice_ack,
     input  wire [                  NUM_SLICES-1:0] m_slice_settle,
+    input  wire [                  NUM_SLICES-1:0] m_slice_starve,
 
     // Phase 2, one descriptor bus per L1, port 2c+side of core c
     output wire [                  2*NUM_CORES-1:0] m_l1_valid,
@@ -119,11 +120,7 @@ module dz_fence_tree #(
   wire [   NUM_L1_HUBS*DESC_W-1:0] l1_hub_desc;
   wire [          NUM_L1_HUBS-1:0] l1_hub_ack;
   wire [          NUM_L1_HUBS-1:0] l1_hub_starve;
-
-  // Slices never starve
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       NUM_SLICE_HUBS-1:0] slice_hub_starve;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Sequencer
   dz_shootdown #(
@@ -156,6 +153,7 @@ module dz_fence_tree #(
       .m_slice_vmid_all(root_slice_vmid_all),
       .m_slice_ack(slice_hub_ack),
       .m_slice_settle(slice_hub_settle),
+      .m_slice_starve(slice_hub_starve),
       .m_l1_valid(root_l1_valid),
       .m_l1_type(root_l1_type),
       .m_l1_vpn(root_l1_vpn),
@@ -195,7 +193,7 @@ module dz_fence_tree #(
     root_l1_vmid_all
   };
 
-  // Slice hubs, acknowledge and settle lanes
+  // Slice hubs, acknowledge and settle lanes and starvation flags
   genvar hub;
   genvar slice;
   genvar port;
@@ -219,7 +217,7 @@ module dz_fence_tree #(
             m_slice_settle[hub*SLICES_PER_HUB+:SLICES_PER_HUB],
             m_slice_ack[hub*SLICES_PER_HUB+:SLICES_PER_HUB]
           }),
-          .m_starve({SLICES_PER_HUB{1'b0}})
+          .m_starve(m_slice_starve[hub*SLICES_PER_HUB+:SLICES_PER_HUB])
       );
     end
 

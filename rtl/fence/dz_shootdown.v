@@ -40,6 +40,7 @@ module dz_shootdown #(
     output wire                         m_slice_vmid_all,
     input  wire [   NUM_SLICE_HUBS-1:0] m_slice_ack,
     input  wire [   NUM_SLICE_HUBS-1:0] m_slice_settle,
+    input  wire [   NUM_SLICE_HUBS-1:0] m_slice_starve,
 
     // Phase 2: L1s
     output wire                         m_l1_valid,
@@ -160,12 +161,12 @@ module dz_shootdown #(
   integer                            count_slice_hub;
   integer                            count_hub;
 
-  // Accept a fence while none is held and no L1 starves
-  // The starvation flag reaches this point through one hub register, so the guard takes hold one
-  // cycle later than at the L1. The fences accepted in that cycle are among the at most NUM_CORES held.
+  // Accept a fence while none is held and no L1 or slice starves
+  // A starvation flag reaches this point through one hub register, so the guard takes hold one
+  // cycle later than at its source. The fences accepted in that cycle are among the at most NUM_CORES held.
   // Ready stays low in the cycle of the done pulse too, so the issuer's next fence is taken only
   // after its previous one has been answered.
-  assign starve = |m_l1_starve;
+  assign starve = (|m_l1_starve) || (|m_slice_starve);
   assign s_fence_ready = rst || starve ? {NUM_CORES{1'b0}} : ~held_reg & ~done_reg;
   assign accept = s_fence_valid & s_fence_ready;
 

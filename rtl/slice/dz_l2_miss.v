@@ -8,6 +8,8 @@ module dz_l2_miss #(
     parameter integer SVNAPOT_EN = 1,
     parameter integer MSHR_ENTRIES = 16,
     parameter integer MSHR_W = 4,
+    parameter integer NUM_CORES = 8,
+    parameter integer STARVE_LIMIT = 8,
     parameter integer S1WC_ENTRIES = 32,
     parameter integer GWC_ENTRIES = 32,
     parameter integer NTLB_ENTRIES = 64
@@ -147,6 +149,7 @@ module dz_l2_miss #(
 
     // Events and status
     output wire freed,
+    output wire fence_starve,
     output wire event_walk,
     output wire event_pte_read,
     output wire event_ad_retry
@@ -185,7 +188,9 @@ module dz_l2_miss #(
 
   dz_mshr #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .MSHR_W      (MSHR_W)
+      .MSHR_W      (MSHR_W),
+      .NUM_CORES   (NUM_CORES),
+      .STARVE_LIMIT(STARVE_LIMIT)
   ) u_mshr (
       .clk               (clk),
       .rst               (rst),
@@ -252,7 +257,8 @@ module dz_l2_miss #(
       .m_start_virt      (start_virt),
       .m_start_ctx       (start_ctx),
       .m_start_nofill    (start_nofill),
-      .freed             (freed)
+      .freed             (freed),
+      .fence_starve      (fence_starve)
   );
 
   dz_walker #(

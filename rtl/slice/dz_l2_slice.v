@@ -8,6 +8,8 @@ module dz_l2_slice #(
     parameter integer SLICE_ID = 0,
     /* verilator lint_on UNUSEDPARAM */
     parameter integer NUM_SLICES = 4,
+    parameter integer NUM_CORES = 8,
+    parameter integer STARVE_LIMIT = 8,
     parameter integer HYP_EN = 1,
     parameter integer SVADU_EN = 1,
     parameter integer SVNAPOT_EN = 1,
@@ -59,6 +61,7 @@ module dz_l2_slice #(
     output wire [ `DZ_PERM_W-1:0] m_ret_perm,
     output wire [`DZ_GPERM_W-1:0] m_ret_gperm,
     output wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
+    output wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
 
     // Phase-1 fence descriptor
     input  wire                         s_fence_valid,
@@ -72,6 +75,7 @@ module dz_l2_slice #(
     input  wire                         s_fence_vmid_all,
     output wire                         s_fence_ack,
     output wire                         s_fence_settle,
+    output wire                         fence_starve,
 
     // AXI4 master with AtomicCompare
     output wire                        m_axi_awvalid,
@@ -280,6 +284,7 @@ module dz_l2_slice #(
       .m_ret_perm        (m_ret_perm),
       .m_ret_gperm       (m_ret_gperm),
       .m_ret_s1_size     (m_ret_s1_size),
+      .m_ret_epoch       (m_ret_epoch),
       .s_fence_valid     (s_fence_valid),
       .s_fence_type      (s_fence_type),
       .s_fence_vpn       (s_fence_vpn),
@@ -401,6 +406,8 @@ module dz_l2_slice #(
       .SVNAPOT_EN  (SVNAPOT_EN),
       .MSHR_ENTRIES(MSHR_ENTRIES),
       .MSHR_W      (MSHR_W),
+      .NUM_CORES   (NUM_CORES),
+      .STARVE_LIMIT(STARVE_LIMIT),
       .S1WC_ENTRIES(S1WC_ENTRIES),
       .GWC_ENTRIES (GWC_ENTRIES),
       .NTLB_ENTRIES(NTLB_ENTRIES)
@@ -518,6 +525,7 @@ module dz_l2_slice #(
       .m_axi_rresp       (m_axi_rresp),
       .m_axi_rlast       (m_axi_rlast),
       .freed             (s_mshr_freed),
+      .fence_starve      (fence_starve),
       .event_walk        (event_walk),
       .event_pte_read    (event_pte_read),
       .event_ad_retry    (event_ad_retry)

@@ -4,7 +4,9 @@
 
 module dz_mshr #(
     parameter integer MSHR_ENTRIES = 16,
-    parameter integer MSHR_W = 4
+    parameter integer MSHR_W = 4,
+    parameter integer NUM_CORES = 8,
+    parameter integer STARVE_LIMIT = 8
 ) (
     input wire clk,
     input wire rst,
@@ -89,7 +91,8 @@ module dz_mshr #(
     output wire                  m_start_nofill,
 
     // Status
-    output wire freed
+    output wire freed,
+    output wire fence_starve
 );
 
   // Entry states
@@ -104,6 +107,10 @@ module dz_mshr #(
   localparam [`DZ_MODE_W-1:0] MODE_BARE = `DZ_MODE_BARE;
   localparam integer QUEUE_W = MSHR_W + 1;
 
+  // Restart counts reach at most the limit plus one per fence held when the guard takes hold
+  localparam integer RESTART_W = $clog2(STARVE_LIMIT + NUM_CORES + 1);
+  localparam [RESTART_W-1:0] RESTART_LIMIT = STARVE_LIMIT[RESTART_W-1:0];
+
   integer a;
   integer b;
   integer c;
@@ -115,6 +122,8 @@ module dz_mshr #(
   reg [STATE_W-1:0] state_next[MSHR_ENTRIES];
   reg [MSHR_W-1:0] link_reg[MSHR_ENTRIES];
   reg [MSHR_W-1:0] link_next[MSHR_ENTRIES];
+  reg [RESTART_W-1:0] restart_reg[MSHR_ENTRIES];
+  reg [RESTART_W-1:0] restart_next[MSHR_ENTRIES];
   reg [`DZ_PORT_W-1:0] port_reg[MSHR_ENTRIES];
   reg [`DZ_SLOT_W-1:0] slot_reg[MSHR_ENTRIES];
   reg [`DZ_VPN_W-1:0] vpn_reg[MSHR_ENTRIES];
@@ -138,6 +147,8 @@ module dz_mshr #(
 
   reg freed_reg;
   reg freed_next;
+  reg starve_reg;
+  reg starve_next;
 
   // Find merge target
   // A primary from an older epoch fills nothing, so a new miss does not wait on it.
@@ -211,7 +222,8 @@ module dz_mshr #(
   always @(*) begin
     for (d = 0; d < MSHR_ENTRIES; d = d + 1) begin
       state_next[d] = state_reg[d];
-      link_next[d]  = link_reg[d];
+      link_next[d] = link_reg[d];
+      restart_next[d] = restart_reg[d];
 
       // Wake waiters of a finished walk
       if (finish_valid && state_reg[d] == STATE_WAITER && link_reg[d] == finish_index) begin
@@ -219,6 +231,13 @@ module dz_mshr #(
       end
       if (finish_valid && finish_index == d[MSHR_W-1:0]) begin
         state_next[d] = finish_marked ? STATE_REPLAY : STATE_FREE;
+      end
+
+      // Count one restart per marked walk end, for its primary and each waiter
+      if (finish_valid && finish_marked && restart_reg[d] != {RESTART_W{1'b1}} &&
+          ((finish_index == d[MSHR_W-1:0]) ||
+           (state_reg[d] == STATE_WAITER && link_reg[d] == finish_index))) begin
+        restart_next[d] = restart_reg[d] + 1'b1;
       end
       if (start_fire && start_index == d[MSHR_W-1:0]) begin
         state_next[d] = STATE_WALKING;
@@ -235,8 +254,17 @@ module dz_mshr #(
       end
       if (alloc_valid && free_index == d[MSHR_W-1:0]) begin
         state_next[d] = alloc_waiter ? STATE_WAITER : STATE_PENDING;
-        link_next[d]  = alloc_link;
+        link_next[d] = alloc_link;
+        restart_next[d] = {RESTART_W{1'b0}};
       end
+    end
+  end
+
+  // Starve while a live entry has reached the limit
+  always @(*) begin
+    starve_next = 1'b0;
+    for (d = 0; d < MSHR_ENTRIES; d = d + 1) begin
+      if (state_reg[d] != STATE_FREE && restart_reg[d] >= RESTART_LIMIT) starve_next = 1'b1;
     end
   end
 
@@ -253,21 +281,25 @@ module dz_mshr #(
     if (rst) begin
       for (e = 0; e < MSHR_ENTRIES; e = e + 1) begin
         state_reg[e] <= STATE_FREE;
-        link_reg[e]  <= {MSHR_W{1'b0}};
+        link_reg[e] <= {MSHR_W{1'b0}};
+        restart_reg[e] <= {RESTART_W{1'b0}};
       end
       queue_head_reg <= {QUEUE_W{1'b0}};
       queue_tail_reg <= {QUEUE_W{1'b0}};
       replay_ptr_reg <= {MSHR_W{1'b0}};
       freed_reg <= 1'b0;
+      starve_reg <= 1'b0;
     end else begin
       for (e = 0; e < MSHR_ENTRIES; e = e + 1) begin
         state_reg[e] <= state_next[e];
-        link_reg[e]  <= link_next[e];
+        link_reg[e] <= link_next[e];
+        restart_reg[e] <= restart_next[e];
       end
       queue_head_reg <= queue_head_next;
       queue_tail_reg <= queue_tail_next;
       replay_ptr_reg <= replay_ptr_next;
       freed_reg <= freed_next;
+      starve_reg <= starve_next;
     end
   end
 
@@ -335,5 +367,6 @@ module dz_mshr #(
   assign m_start_nofill = nofill_reg[start_index] || (epoch_reg[start_index] != epoch);
 
   assign freed = freed_reg && !rst;
+  assign fence_starve = starve_reg && !rst;
 
 endmodule
