@@ -112,18 +112,34 @@ module dz_mshr_chk #(
   )]);
 
   // Count restarts one per marked walk end, and clear them for a new miss
-  for (genvar r = 0; r < MSHR_ENTRIES; r++) begin : g_restart
-    a_restart_step :
-    assert property (@(posedge clk) disable iff (rst) restart_reg[r] == $past(restart_reg[r]) ||
-        restart_reg[r] == $past(restart_reg[r]) + 1'b1 || restart_reg[r] == '0);
-    a_restart_marked :
-    assert property (@(posedge clk) disable iff (rst) restart_reg[r] == $past(restart_reg[r]) + 1'b1
-        |-> $past(finish_valid && finish_marked && (finish_index == r ||
-        (state_reg[r] == STATE_WAITER && link_reg[r] == finish_index))));
-    a_restart_alloc :
-    assert property (@(posedge clk) disable iff (rst) state_reg[r] == STATE_FREE ##1
-        state_reg[r] != STATE_FREE |-> restart_reg[r] == '0);
+  logic [RESTART_W-1:0] restart_last[MSHR_ENTRIES];
+  logic [MSHR_ENTRIES-1:0] restart_due;
+  logic [MSHR_ENTRIES-1:0] free_last;
+  logic [MSHR_ENTRIES-1:0] restart_bad;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      restart_last[i] <= restart_reg[i];
+      restart_due[i] <= finish_valid && finish_marked && (finish_index == i ||
+          (state_reg[i] == STATE_WAITER && link_reg[i] == finish_index));
+      free_last[i] <= state_reg[i] == STATE_FREE;
+    end
   end
+  always_comb begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      restart_bad[i] = 1'b0;
+      if (free_last[i] && state_reg[i] != STATE_FREE && restart_reg[i] != '0) restart_bad[i] = 1'b1;
+      if (!free_last[i] && restart_reg[i] != restart_last[i] &&
+          !(restart_due[i] && restart_reg[i] == restart_last[i] + 1'b1)) begin
+        restart_bad[i] = 1'b1;
+      end
+      if (!free_last[i] && restart_due[i] && restart_reg[i] != restart_last[i] + 1'b1 &&
+          restart_last[i] != '1) begin
+        restart_bad[i] = 1'b1;
+      end
+    end
+  end
+  a_restart_counted :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> restart_bad == '0);
 
   // Starvation flag while a live entry is at the limit, dropped once it frees
   a_starve_raised :

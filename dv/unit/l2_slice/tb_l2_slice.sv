@@ -55,6 +55,7 @@ module tb_l2_slice;
   wire  [       `DZ_PERM_W-1:0] ret_perm;
   wire  [      `DZ_GPERM_W-1:0] ret_gperm;
   wire  [       `DZ_SIZE_W-1:0] ret_s1_size;
+  wire  [      `DZ_EPOCH_W-1:0] ret_epoch;
   logic                         fence_valid;
   logic [ `DZ_FENCE_TYPE_W-1:0] fence_type;
   logic [        `DZ_VPN_W-1:0] fence_vpn;
@@ -66,6 +67,7 @@ module tb_l2_slice;
   logic                         fence_vmid_all;
   wire                          fence_ack;
   wire                          fence_settle;
+  wire                          fence_starve;
 
   wire                          awvalid;
   wire                          awready;
@@ -148,6 +150,7 @@ module tb_l2_slice;
       .m_ret_perm      (ret_perm),
       .m_ret_gperm     (ret_gperm),
       .m_ret_s1_size   (ret_s1_size),
+      .m_ret_epoch     (ret_epoch),
       .s_fence_valid   (fence_valid),
       .s_fence_type    (fence_type),
       .s_fence_vpn     (fence_vpn),
@@ -159,6 +162,7 @@ module tb_l2_slice;
       .s_fence_vmid_all(fence_vmid_all),
       .s_fence_ack     (fence_ack),
       .s_fence_settle  (fence_settle),
+      .fence_starve    (fence_starve),
       .m_axi_awvalid   (awvalid),
       .m_axi_awready   (awready),
       .m_axi_awid      (awid),
@@ -265,6 +269,7 @@ module tb_l2_slice;
     bit fill;
     bit global_map;
     int gperm;
+    int answer_epoch;
   } treq_t;
 
   typedef struct {
@@ -512,6 +517,12 @@ module tb_l2_slice;
           reqs_all[id].fill = ret_fill;
           reqs_all[id].global_map = ret_global;
           reqs_all[id].gperm = int'(ret_gperm);
+          reqs_all[id].answer_epoch = int'(ret_epoch);
+
+          // The answer counts every fence the slice acknowledged before it, and no other
+          pass_check(ret_epoch == `DZ_EPOCH_W'(fences_acked - int'(fence_ack)), $sformatf(
+                     "request %0d answer epoch %0d after %0d fences acknowledged", id, ret_epoch,
+                     fences_acked - int'(fence_ack)));
           got.fault = ret_fault;
           got.ppn = ret_ppn;
           got.size = ret_size;

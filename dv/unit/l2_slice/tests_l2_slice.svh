@@ -1111,6 +1111,75 @@ task automatic test_walk_cache_global();
   pass_check(ar_count == reads, "other ASID hits the global translation without reads");
 endtask
 
+// Fences that keep marking one walk raise the starvation flag until the miss is answered
+task automatic test_fence_starve();
+  localparam int STARVE_LIMIT = 8;
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 27), 0, 0);
+  longint unsigned va = fresh_va(64'h1000);
+  longint unsigned pa = fresh_pa(64'h1000);
+  int fences_before = fences_acked;
+  int restarts = 0;
+  int starts_seen = 0;
+  int id;
+  int guard;
+  test_name = "fence_starve";
+  $display("tb_l2_slice: running %s", test_name);
+  void'(pt_map(PT_SV48, root, va, pa, 0, PTE_LEAF_RWX, cycle));
+  axi_cfg[SLICE_ID].r_latency_min = 40;
+  axi_cfg[SLICE_ID].r_latency_max = 40;
+  watch_vpn = (va >> 12) & ((64'h1 << `DZ_VPN_W) - 1);
+  watch_starts = 0;
+  id = send(12, 1, va, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+
+  // Fence the address space once during each walk of the miss, as long as the flag is low.
+  // Each fence lands while the first PTE read is outstanding, so it restarts that walk once.
+  forever begin
+    guard = 0;
+    while (watch_starts == starts_seen && !reqs_all[id].answered && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    pass_check(guard < 5000, $sformatf("walk %0d started", starts_seen + 1));
+    if (reqs_all[id].answered) break;
+    starts_seen = watch_starts;
+    wait_cycles(8);
+    pass_check(fence_starve == (restarts >= STARVE_LIMIT), $sformatf(
+               "starvation flag %0d after %0d restarts", fence_starve, restarts));
+    if (fence_starve || restarts > STARVE_LIMIT) break;
+    fence(FENCE_SFENCE, va, 0, 1, 27, 0, 0, 0);
+    restarts++;
+    wait_fences();
+  end
+  $display("tb_l2_slice: fence_starve: %0d restarts, flag %0d", restarts, fence_starve);
+  pass_check(restarts == STARVE_LIMIT, "flag raised at the limit");
+
+  // With fences held off, the last walk answers and the flag drops
+  guard = 0;
+  while (!reqs_all[id].answered && guard < 5000) begin
+    pass_check(fence_starve, "flag held until the miss is answered");
+    @(posedge clk);
+    guard++;
+  end
+  pass_check(reqs_all[id].answered, "starved miss answered");
+  pass_check(reqs_all[id].fault == FAULT_NONE && reqs_all[id].ppn == (pa >> 12),
+             "starved miss answers a walk of the tables");
+  pass_check(!reqs_all[id].fill, "restarted miss answers without fill");
+  pass_check(reqs_all[id].answer_epoch == ((fences_before + restarts) % (1 << `DZ_EPOCH_W)),
+             $sformatf("answer epoch %0d counts all %0d fences", reqs_all[id].answer_epoch,
+                       fences_before + restarts));
+  wait_cycles(2);
+  pass_check(!fence_starve, "flag dropped once the miss is answered");
+
+  // Fences flow again and the flag stays low
+  fence(FENCE_SFENCE, va, 0, 1, 27, 0, 0, 0);
+  wait_fences();
+  drain();
+  pass_check(!fence_starve, "flag low after the next fence");
+  watch_vpn = '1;
+  settle_memory();
+endtask
+
 task automatic run_tests(string only);
   if (only == "" || only == "basic") test_basic();
   if (only == "" || only == "merge_fault") test_merge_fault();
@@ -1124,6 +1193,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "fence_range") test_fence_range();
   if (only == "" || only == "epoch_refill") test_epoch_refill();
   if (only == "" || only == "marked_replay") test_marked_replay();
+  if (only == "" || only == "fence_starve") test_fence_starve();
   if (only == "" || only == "sweep_race") test_sweep_race();
   if (only == "" || only == "gstage_store") test_gstage_store();
   if (only == "" || only == "gstage_hit_perm") test_gstage_hit_perm();

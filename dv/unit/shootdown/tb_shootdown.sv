@@ -63,6 +63,7 @@ module tb_shootdown #(
   wire  [            NUM_PORTS-1:0] m_l1_vmid_all;
   logic [            NUM_PORTS-1:0] m_l1_ack;
   logic [            NUM_PORTS-1:0] m_l1_starve;
+  logic [           NUM_SLICES-1:0] m_slice_starve;
 
   wire                              m_drain_start;
   logic                             m_drain_done;
@@ -100,6 +101,7 @@ module tb_shootdown #(
       .m_slice_vmid_all(m_slice_vmid_all),
       .m_slice_ack     (m_slice_ack),
       .m_slice_settle  (m_slice_settle),
+      .m_slice_starve  (m_slice_starve),
       .m_l1_valid      (m_l1_valid),
       .m_l1_type       (m_l1_type),
       .m_l1_vpn        (m_l1_vpn),
@@ -183,6 +185,7 @@ module tb_shootdown #(
   bit                  random_traffic;
   bit                  starve_traffic;
   bit                  starve_hold;
+  bit                  starve_hold_slice;
 
   task automatic clear_model();
     fresh_accepts = 0;
@@ -341,6 +344,11 @@ module tb_shootdown #(
     else if ($urandom_range(1, 100) <= 3)
       m_l1_starve <= NUM_PORTS'(1) << $urandom_range(0, NUM_PORTS - 1);
     else if ($urandom_range(1, 100) <= 10) m_l1_starve <= '0;
+    if (starve_hold_slice) m_slice_starve <= NUM_SLICES'(1) << (NUM_SLICES - 1);
+    else if (rst || !starve_traffic) m_slice_starve <= '0;
+    else if ($urandom_range(1, 100) <= 2)
+      m_slice_starve <= NUM_SLICES'(1) << $urandom_range(0, NUM_SLICES - 1);
+    else if ($urandom_range(1, 100) <= 10) m_slice_starve <= '0;
   endtask
 
   // Monitor and scoreboard
@@ -357,7 +365,7 @@ module tb_shootdown #(
         if (pending[c] && !s_fence_done[c]) check(!s_fence_ready[c], "ready while a fence is held");
         if (s_fence_valid[c] && s_fence_ready[c]) begin
           check(!pending[c], $sformatf("core %0d accepted a second fence", c));
-          check(!starve_before, "fence accepted the cycle after an L1 starved");
+          check(!starve_before, "fence accepted the cycle after an L1 or a slice starved");
           expected[c] = normalize(
             s_fence_type[c*TYPE_W+:TYPE_W],
             s_fence_addr[c*`DZ_VA_W+:`DZ_VA_W],
@@ -451,7 +459,7 @@ module tb_shootdown #(
                 ));
       end
     end
-    starve_before = !rst && m_l1_starve != '0;
+    starve_before = !rst && (m_l1_starve != '0 || m_slice_starve != '0);
     respond();
     generate_traffic();
   end
@@ -516,9 +524,11 @@ module tb_shootdown #(
     s_fence_vmid = '0;
     s_fence_vmid_all = '0;
     m_l1_starve = '0;
+    m_slice_starve = '0;
     random_traffic = 0;
     starve_traffic = 0;
     starve_hold = 0;
+    starve_hold_slice = 0;
     issue_percent = 0;
     ack_percent = 100;
     lag_percent = 100;
@@ -569,7 +579,7 @@ module tb_shootdown #(
     issue_percent = 20;
 
     // Starvation guard
-    $display("tb_shootdown: random traffic with starving L1s");
+    $display("tb_shootdown: random traffic with starving L1s and slices");
     starve_traffic = 1;
     random_traffic = 1;
     repeat (4000) @(posedge clk);
@@ -586,6 +596,18 @@ module tb_shootdown #(
     #1;
     check(s_fence_valid[0] && !pending[0], "fence accepted while starve was high");
     starve_hold = 0;
+    wait_idle(1000);
+
+    // A starving slice blocks every new fence the same way
+    $display("tb_shootdown: slice starve held high");
+    starve_hold_slice = 1;
+    repeat (2) @(posedge clk);
+    drive_address_fence(1 % NUM_CORES, 64'h6000);
+    repeat (50) @(posedge clk);
+    #1;
+    check(s_fence_valid[1%NUM_CORES] && !pending[1%NUM_CORES],
+          "fence accepted while a slice starved");
+    starve_hold_slice = 0;
     wait_idle(1000);
 
     // Reset in mid-traffic, then a fence in the first cycle after it
