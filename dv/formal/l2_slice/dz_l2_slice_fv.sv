@@ -116,8 +116,10 @@ module dz_l2_slice_fv #(
   wire [`DZ_PERM_W-1:0] m_ret_perm;
   wire [`DZ_GPERM_W-1:0] m_ret_gperm;
   wire [`DZ_SIZE_W-1:0] m_ret_s1_size;
+  wire [`DZ_EPOCH_W-1:0] m_ret_epoch;
   wire s_fence_ack;
   wire s_fence_settle;
+  wire fence_starve;
   wire m_axi_awvalid;
   wire [`DZ_AXI_ID_W-1:0] m_axi_awid;
   wire [`DZ_PA_W-1:0] m_axi_awaddr;
@@ -206,6 +208,7 @@ module dz_l2_slice_fv #(
       .m_ret_perm(m_ret_perm),
       .m_ret_gperm(m_ret_gperm),
       .m_ret_s1_size(m_ret_s1_size),
+      .m_ret_epoch(m_ret_epoch),
       .s_fence_valid(s_fence_valid),
       .s_fence_type(s_fence_type),
       .s_fence_vpn(s_fence_vpn),
@@ -217,6 +220,7 @@ module dz_l2_slice_fv #(
       .s_fence_vmid_all(s_fence_vmid_all),
       .s_fence_ack(s_fence_ack),
       .s_fence_settle(s_fence_settle),
+      .fence_starve(fence_starve),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),
@@ -290,6 +294,10 @@ module dz_l2_slice_fv #(
   reg [`DZ_EPOCH_W-1:0] star_index;
   reg star_acked;
   wire [`DZ_EPOCH_W-1:0] unacked = sent_count - acked_count;
+
+  // Watched fence counted by the answer epoch, compared as a signed difference
+  wire [`DZ_EPOCH_W-1:0] star_behind = m_ret_epoch - star_index - 1'b1;
+  wire star_counted = star_seen && !star_behind[`DZ_EPOCH_W-1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -534,7 +542,8 @@ module dz_l2_slice_fv #(
   always @(*) begin
     if (!rst) begin
       if (CHECK == 0) begin
-        a_no_stale_after_fence : assert (!(star_acked && m_ret_valid && ret_marked && ret_covered));
+        a_no_stale_after_fence : assert (!(star_counted && m_ret_valid && ret_marked && ret_covered));
+        a_answer_epoch_acked : assert (!m_ret_valid || (m_ret_epoch == acked_count));
       end
       if (CHECK == 0) begin
         a_answer_has_request :
