@@ -247,6 +247,15 @@ completion enters the pipeline as one fill-and-respond operation for its primary
 leaf with A set is filled even when the primary's own permission check failed, so that merged
 requesters can hit. A walk that ends in an invalid PTE or an access fault fills nothing.
 
+Each MSHR entry counts its restarts, the times its request is replayed because a fence marked the
+walk it depended on. A primary whose walk ends marked and every waiter on that walk count one restart
+each, however many fences marked the walk. The count clears when the entry is taken for a new miss.
+While any live entry has counted ``STARVE_LIMIT`` restarts (a slice parameter, eight by default), the
+slice raises its starvation flag ``fence_starve``, from the second cycle after that entry's last marked
+completion leaves the compare stage. The flag falls in the cycle after the entry's answer leaves the
+slice. The counter is wide enough for ``STARVE_LIMIT`` plus
+``NUM_CORES`` restarts and saturates above that.
+
 Walker engine and walk caches
 -----------------------------
 
@@ -287,7 +296,8 @@ Each fence passes three phases.
    it enters, it marks every walk context and every walk completion still waiting to enter whose
    address space the fence covers. Its clears of valid bits take effect at the stage where fills set
    them, and younger lookups see them by bypass. It invalidates the superpage array and the walk caches
-   by match, installs a sweep filter entry where a sweep is needed, and acknowledges.
+   by match, installs a sweep filter entry where a sweep is needed, counts the fence and
+   acknowledges.
 2. L1s. Once every slice has acknowledged, every L1 invalidates by match, marks its unanswered miss
    slots of the covered address spaces and acknowledges.
 3. Drain. Once every L1 has acknowledged, a drain request goes to every core. When every core has
@@ -295,10 +305,10 @@ Each fence passes three phases.
    still outstanding, the issuer gets its done pulse.
 
 A marked walk fills neither the L2, the L1 nor the walk caches and issues no new A/D update. It
-answers nobody. Its primary request replays its lookup as a nofill request, walks privately and is
-answered once, and its waiters replay as usual. The L1 slot, which phase 2 marks, discards whatever
-answer it gets for the copy it sent before the fence and sends the miss again. This covers a fence that
-lands between a walk's last PTE read and its fill.
+answers nobody. Its primary request replays its lookup as a nofill request, walks privately from the
+root after the fence and is answered once, and its waiters replay as usual. A marked walk therefore
+never answers, and every answer of a slice is either a lookup or a walk that no earlier fence of its
+address space could mark. This covers a fence that lands between a walk's last PTE read and its fill.
 
 Every miss also carries a fence epoch, the number of phase-2 descriptors its L1 had applied when it
 sent the miss. Each slice counts the phase-1 operations that have entered its pipeline. A walk
@@ -306,6 +316,15 @@ completion whose request epoch differs from the slice's count fills nothing, and
 uses nor fills the walk caches. A request that waited in the network or in an MSHR while a fence went
 by therefore never refills a translation that the fence removed, even when its ASID has meanwhile been
 given new page tables.
+
+Every answer also carries an answer epoch, the slice's count of fence operations at the moment the
+answer's operation entered stage 1 of the pipeline. A fence takes stage 1 alone and marks walks in
+that cycle, so a walk completion taken into stage 1 can no longer be marked, and a fence that enters
+after a lookup clears nothing that the lookup reads. For every fence that the epoch counts, the answer
+is therefore not a covered translation read from the page tables before that fence reached the slice.
+Answers and phase-1 acknowledgements leave the slice from the same register stage in pipeline order,
+so the answer epoch equals the number of acknowledgements the slice has sent before the answer,
+modulo 32. The L1 uses it to tell an answer that predates a covering fence from one that does not.
 
 A single-address fence, or a range of up to 16 pages, clears every way of each addressed set in the
 slice that the page hashes to. An address-specific HFENCE.VVMA also clears every way whose splinter
@@ -337,6 +356,12 @@ The starvation flags of the L1s are ORed in their hub and registered, so the seq
 flag one cycle later than the L1 raises it. A fence presented in that cycle can still be accepted. The
 guard still bounds a miss, because every fence accepted by then is one of the at most ``NUM_CORES``
 fences held, and the L1 is marked at most once more by each.
+
+The slice hubs carry the slices' starvation flags the same way, ORed over the hub's slices and
+registered, and the sequencer holds new fences off while any L1 or slice flag is raised. A fence
+restarts a slice MSHR entry at most once, because the walk that replaces a marked one starts after the
+fence entered the slice. An entry at ``STARVE_LIMIT`` is therefore restarted at most once more by
+each of the at most ``NUM_CORES`` fences held when the guard takes hold.
 
 The order of the phases is unchanged by the tree. The sequencer sends phase 2 of a fence only after
 every slice hub has passed up its acknowledgement, which a hub does only after each of its slices has
@@ -385,5 +410,5 @@ Requests flow from L1 to slice to memory, and every return path into a reserved 
 backpressure, so there is no cycle of waits. A miss that finds every MSHR busy stays in its ingress
 entry, and hits from other entries pass it. Merged and marked requests replay through the ordinary
 path. Fences make progress because their pipeline operation has top priority and never waits on the
-filter. A miss makes progress because the starvation guard holds new fences off once one slot has been
-restarted eight times.
+filter. A miss makes progress because the starvation guard holds new fences off once one L1 slot or one
+slice MSHR entry has been restarted eight times.
