@@ -464,9 +464,11 @@ that many cycles from reset breaks the property. It says nothing about longer tr
      - abc bmc3
      - 24 cycles
      - passes
-   * - ``a_no_stale_after_fence`` (slice): no answer after the cycle in which the slice
-       acknowledges a fence carries a translation that the fence covers and that was read from
-       memory before the fence arrived, including translations of walks in flight when it arrived
+   * - ``a_no_stale_after_fence`` (slice): no answer whose answer epoch counts a fence carries a
+       translation that the fence covers and that was read from memory before the fence arrived,
+       including translations of walks in flight when it arrived. ``a_answer_epoch_acked`` (slice):
+       the answer epoch equals the number of fences the slice acknowledged before the answer, so
+       the first property holds for every fence acknowledged before the answer
      - ``dz_l2_slice``, slice 0 of 4, 4 sets, 2 superpage entries, 2 MSHRs, 4 walkers, one entry
        per walk cache, 1 filter entry, ``HYP_EN=0``
      - abc bmc3
@@ -653,9 +655,13 @@ the twin checker below and by the scoreboard.
    * - F8: the slice never sees read data
      - slice ``a_answer_in_bound``
      - fails at step 18
+   * - F9: the slice stamps each answer one fence ahead of its count
+     - slice ``a_answer_epoch_acked`` (in the fence proof)
+     - fails at step 13
 
-The slice bugs are faults at the slice's ports, written into the copy of the harness, because the
-proofs and their bugs are written from the specification and the module ports alone.
+F5 to F8 are faults at the slice's ports, written into the copy of the harness, because the proofs
+and their bugs are written from the specification and the module ports alone. F9 changes the stage-1
+stamp in ``dz_l2_issue``.
 
 Each property is also written as concurrent SVA for simulation. ``dv/checkers/dz_l1_tlb_prop_chk.sv``
 is bound to every L1 TLB and ``dv/checkers/dz_l2_slice_prop_chk.sv`` to every slice in every top-level
