@@ -63,6 +63,11 @@ module dz_l1_array #(
   localparam integer BLOCK_BITS = 4;
   localparam integer BLOCK_W = `DZ_VPN_W - BLOCK_BITS;
 
+  // The shared helpers read only part of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // VPN bits inside a page of the given size
   function automatic [PAGE_BITS-1:0] page_mask;
     input [`DZ_SIZE_W-1:0] size;
@@ -223,35 +228,29 @@ module dz_l1_array #(
   assign fence_block_last = fence_block_first + 1'b1;
 
   // Match every entry against the fence
+  // Type 3 is reserved and matches nothing.
   always @* begin : match_fence
     integer i;
+    reg [PAGE_BITS-1:0] mask;
+    reg space_hit;
+    reg address_hit;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      case (fence_type)
-        `DZ_FENCE_SFENCE: begin
-          fence_hit[i] = !virt_reg[i] &&
-              (fence_asid_all || (!global_reg[i] && (asid_reg[i] == fence_asid))) &&
-              (fence_every_page ||
-               vpn_equal(vpn_reg[i], {fence_block_first, {BLOCK_BITS{1'b0}}},
-                         page_mask(size_reg[i]) | 27'hF) ||
-              (fence_two_blocks && vpn_equal(vpn_reg[i], {fence_block_last, {BLOCK_BITS{1'b0}}},
-                                             page_mask(size_reg[i]) | 27'hF)));
-        end
-        `DZ_FENCE_HVVMA: begin
-          fence_hit[i] = virt_reg[i] && (vmid_reg[i] == fence_vmid) &&
-              (fence_asid_all || (!global_reg[i] && (asid_reg[i] == fence_asid))) &&
-              (fence_every_page ||
-               vpn_equal(vpn_reg[i], {fence_block_first, {BLOCK_BITS{1'b0}}},
-                         page_mask(s1_size_reg[i]) | 27'hF) ||
-              (fence_two_blocks && vpn_equal(vpn_reg[i], {fence_block_last, {BLOCK_BITS{1'b0}}},
-                                             page_mask(s1_size_reg[i]) | 27'hF)));
-        end
-        `DZ_FENCE_HGVMA: begin
-          fence_hit[i] = virt_reg[i] && (fence_vmid_all || (vmid_reg[i] == fence_vmid));
-        end
-        default: begin
-          fence_hit[i] = 1'b0;
-        end
-      endcase
+      space_hit = dz_fence_space(
+        fence_type,
+        fence_asid,
+        fence_asid_all,
+        fence_vmid,
+        fence_vmid_all,
+        virt_reg[i],
+        global_reg[i],
+        asid_reg[i],
+        vmid_reg[i]
+      );
+      mask = page_mask((fence_type == `DZ_FENCE_HVVMA) ? s1_size_reg[i] : size_reg[i]) | 27'hF;
+      address_hit = (fence_type == `DZ_FENCE_HGVMA) || fence_every_page ||
+          vpn_equal(vpn_reg[i], {fence_block_first, {BLOCK_BITS{1'b0}}}, mask) ||
+          (fence_two_blocks && vpn_equal(vpn_reg[i], {fence_block_last, {BLOCK_BITS{1'b0}}}, mask));
+      fence_hit[i] = space_hit && address_hit;
     end
   end
 

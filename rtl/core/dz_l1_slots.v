@@ -99,6 +99,11 @@ module dz_l1_slots #(
   localparam integer VA_KEEP_W = `DZ_GPA_W;
   localparam integer SLICE_CODES = 1 << `DZ_SLICE_W;
 
+  // The shared helpers read only part of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Slot states
   localparam [1:0] SLOT_FREE = 2'd0;
   localparam [1:0] SLOT_WAIT = 2'd1;
@@ -386,21 +391,18 @@ module dz_l1_slots #(
   // Addresses are not compared, so a slot of a covered address space is always restarted.
   always @* begin : cover_slots
     integer k;
-    reg slot_virt;
-    reg [`DZ_ASID_W-1:0] slot_asid;
-    reg [`DZ_VMID_W-1:0] slot_vmid;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      slot_virt = slot_req_reg[k][REQ_VIRT];
-      slot_asid = slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
-      slot_vmid = slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
-      case (fence_type)
-        `DZ_FENCE_SFENCE:
-        slot_covered[k] = !slot_virt && (fence_asid_all || fence_asid == slot_asid);
-        `DZ_FENCE_HVVMA: slot_covered[k] = slot_virt && fence_vmid == slot_vmid;
-        `DZ_FENCE_HGVMA: slot_covered[k] = slot_virt && (fence_vmid_all || fence_vmid == slot_vmid);
-        default: slot_covered[k] = 1'b1;
-      endcase
-      slot_covered[k] = slot_covered[k] && fence_valid;
+      slot_covered[k] = fence_valid && dz_fence_space(
+        fence_type,
+        fence_asid,
+        fence_asid_all,
+        fence_vmid,
+        fence_vmid_all,
+        slot_req_reg[k][REQ_VIRT],
+        1'b0,
+        slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W],
+        slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W]
+      );
     end
   end
 

@@ -34,3 +34,29 @@ function automatic [7:0] dz_set_of;
     dz_set_of = shifted[7:0] & ((8'd1 << set_bits) - 8'd1);
   end
 endfunction
+
+// Fence cover of an address space by V, ASID and VMID, without the address
+// A miss slot passes global_page low, because its answer's global bit is not known yet. An
+// ASID-specific fence then covers the slot by its ASID alone.
+function automatic dz_fence_space;
+  input [`DZ_FENCE_TYPE_W-1:0] fence_type;
+  input [`DZ_ASID_W-1:0] fence_asid;
+  input fence_asid_all;
+  input [`DZ_VMID_W-1:0] fence_vmid;
+  input fence_vmid_all;
+  input virt;
+  input global_page;
+  input [`DZ_ASID_W-1:0] asid;
+  input [`DZ_VMID_W-1:0] vmid;
+  begin
+    case (fence_type)
+      `DZ_FENCE_SFENCE:
+      dz_fence_space = !virt && (fence_asid_all || (!global_page && (asid == fence_asid)));
+      `DZ_FENCE_HVVMA:
+      dz_fence_space = virt && (vmid == fence_vmid) &&
+          (fence_asid_all || (!global_page && (asid == fence_asid)));
+      `DZ_FENCE_HGVMA: dz_fence_space = virt && (fence_vmid_all || (vmid == fence_vmid));
+      default: dz_fence_space = 1'b0;
+    endcase
+  end
+endfunction
