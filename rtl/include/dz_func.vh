@@ -36,26 +36,26 @@ function automatic [7:0] dz_set_of;
 endfunction
 
 // Fence cover of an address space by V, ASID and VMID, without the address
-// A miss slot passes global_page low, because its answer's global bit is not known yet. An
+// A miss slot passes space_global low, because its answer's global bit is not known yet. An
 // ASID-specific fence then covers the slot by its ASID alone.
 function automatic dz_fence_space;
-  input [`DZ_FENCE_TYPE_W-1:0] fence_type;
-  input [`DZ_ASID_W-1:0] fence_asid;
-  input fence_asid_all;
-  input [`DZ_VMID_W-1:0] fence_vmid;
-  input fence_vmid_all;
-  input virt;
-  input global_page;
-  input [`DZ_ASID_W-1:0] asid;
-  input [`DZ_VMID_W-1:0] vmid;
+  input [`DZ_FENCE_TYPE_W-1:0] fence_kind;
+  input [`DZ_ASID_W-1:0] named_asid;
+  input every_asid;
+  input [`DZ_VMID_W-1:0] named_vmid;
+  input every_vmid;
+  input space_virt;
+  input space_global;
+  input [`DZ_ASID_W-1:0] space_asid;
+  input [`DZ_VMID_W-1:0] space_vmid;
   begin
-    case (fence_type)
+    case (fence_kind)
       `DZ_FENCE_SFENCE:
-      dz_fence_space = !virt && (fence_asid_all || (!global_page && (asid == fence_asid)));
+      dz_fence_space = !space_virt && (every_asid || (!space_global && (space_asid == named_asid)));
       `DZ_FENCE_HVVMA:
-      dz_fence_space = virt && (vmid == fence_vmid) &&
-          (fence_asid_all || (!global_page && (asid == fence_asid)));
-      `DZ_FENCE_HGVMA: dz_fence_space = virt && (fence_vmid_all || (vmid == fence_vmid));
+      dz_fence_space = space_virt && (space_vmid == named_vmid) &&
+          (every_asid || (!space_global && (space_asid == named_asid)));
+      `DZ_FENCE_HGVMA: dz_fence_space = space_virt && (every_vmid || (space_vmid == named_vmid));
       default: dz_fence_space = 1'b0;
     endcase
   end
