@@ -6,7 +6,8 @@ module dz_l1_tlb_chk #(
     parameter integer ENTRIES = 48,
     parameter integer TAG_W = 6,
     parameter integer NUM_SLICES = 4,
-    parameter integer SVNAPOT_EN = 1
+    parameter integer SVNAPOT_EN = 1,
+    parameter integer STARVE_LIMIT = 8
 ) (
     input wire clk,
     input wire rst,
@@ -20,29 +21,43 @@ module dz_l1_tlb_chk #(
     input wire                   m_miss_valid,
     input wire [`DZ_SLICE_W-1:0] m_miss_slice,
     input wire [ `DZ_SLOT_W-1:0] m_miss_slot,
+    input wire                   m_miss_virt,
+    input wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
+    input wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
     input wire [ NUM_SLICES-1:0] m_miss_credit,
 
-    input wire [           NUM_SLICES-1:0] s_ret_valid,
-    input wire [NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
+    input wire [            NUM_SLICES-1:0] s_ret_valid,
+    input wire [ NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
+    input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
 
-    input wire fence_valid,
-    input wire fence_ack,
-    input wire fence_starve,
-    input wire event_lookup,
-    input wire event_hit,
+    input wire                        fence_valid,
+    input wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
+    input wire [      `DZ_ASID_W-1:0] fence_asid,
+    input wire                        fence_asid_all,
+    input wire [      `DZ_VMID_W-1:0] fence_vmid,
+    input wire                        fence_vmid_all,
+    input wire                        fence_ack,
+    input wire                        fence_starve,
+    input wire                        event_lookup,
+    input wire                        event_hit,
 
     // Internal state
-    input wire               req_accept,
-    input wire               req_lookup,
-    input wire [ENTRIES-1:0] lookup_match,
-    input wire               answer_valid,
-    input wire               fill_valid,
-    input wire               hold_full,
-    input wire               hold_valid_reg,
-    input wire [        1:0] slot_state_reg[4],
-    input wire               pend_miss_reg,
-    input wire               pend_hold_reg,
-    input wire [        1:0] pend_slot_reg,
+    input wire                   req_accept,
+    input wire                   req_lookup,
+    input wire [    ENTRIES-1:0] lookup_match,
+    input wire                   answer_valid,
+    input wire [            1:0] answer_slot,
+    input wire                   fill_valid,
+    input wire                   hold_full,
+    input wire                   hold_valid_reg,
+    input wire [            1:0] slot_state_reg [4],
+    input wire [            1:0] slot_state_next[4],
+    input wire [            3:0] slot_fenced_reg,
+    input wire [            3:0] slot_covered,
+    input wire [`DZ_EPOCH_W-1:0] slot_need_reg  [4],
+    input wire                   pend_miss_reg,
+    input wire                   pend_hold_reg,
+    input wire [            1:0] pend_slot_reg,
 
     // Entry array
     input wire [   ENTRIES-1:0] entry_valid,
@@ -56,13 +71,155 @@ module dz_l1_tlb_chk #(
 );
 
   localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_WAIT = 2'd1;
   localparam logic [1:0] SLOT_SENT = 2'd2;
+  localparam logic [1:0] SLOT_RETURNED = 2'd3;
   localparam integer TAGS = 1 << TAG_W;
+  localparam integer SLOTS = 4;
+  localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
+  localparam integer HALF = EPOCHS / 2;
+  localparam integer STREAM_MAX = 8;
 
-  bit   [TAGS-1:0] tag_open;
-  logic [     3:0] credit_any;
-  logic            returns_ok;
-  logic            entries_ok;
+  bit     [      TAGS-1:0] tag_open;
+  logic   [           3:0] credit_any;
+  logic                    returns_ok;
+  logic                    entries_ok;
+
+  // Fence stream as this L1 sees it, counted without wrap
+  longint                  fence_count;
+  longint                  fence_index;
+  longint                  send_epoch  [SLOTS];
+  logic                    slot_virt   [SLOTS];
+  logic   [`DZ_ASID_W-1:0] slot_asid   [SLOTS];
+  logic   [`DZ_VMID_W-1:0] slot_vmid   [SLOTS];
+  bit     [     SLOTS-1:0] slot_live;
+  bit     [     SLOTS-1:0] cover_seen;
+  longint                  cover_need  [SLOTS];
+  longint                  answer_epoch[SLOTS];
+  int                      restarts    [SLOTS];
+  logic                    epochs_ok;
+  logic                    window_ok;
+  logic                    answer_ok;
+  logic                    starve_ok;
+  logic   [`DZ_ASID_W-1:0] miss_asid;
+  logic   [`DZ_VMID_W-1:0] miss_vmid;
+
+  // Address space covered by the fence, restated apart from the RTL
+  function automatic logic space_covered(logic virt, logic [`DZ_ASID_W-1:0] asid,
+                                         logic [`DZ_VMID_W-1:0] vmid);
+    case (fence_type)
+      `DZ_FENCE_SFENCE: return !virt && (fence_asid_all || (asid == fence_asid));
+      `DZ_FENCE_HVVMA:
+      return virt && (vmid == fence_vmid) && (fence_asid_all || (asid == fence_asid));
+      `DZ_FENCE_HGVMA: return virt && (fence_vmid_all || (vmid == fence_vmid));
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Recorded index without wrap: the latest count that equals it modulo the range
+  function automatic longint unwrap_need(logic [`DZ_EPOCH_W-1:0] need);
+    return fence_index - longint'((fence_index[`DZ_EPOCH_W-1:0] - need) & (EPOCHS - 1));
+  endfunction
+
+  // Answer epoch without wrap: at or after the epoch its miss carried
+  function automatic longint unwrap_answer(int k, logic [`DZ_EPOCH_W-1:0] epoch);
+    return send_epoch[k] + longint'((epoch - send_epoch[k][`DZ_EPOCH_W-1:0]) & (EPOCHS - 1));
+  endfunction
+
+  function automatic logic within_half(longint a, longint b);
+    return (a - b < HALF) && (b - a < HALF);
+  endfunction
+
+  assign fence_index = fence_count + longint'(fence_valid);
+  assign miss_asid   = m_miss_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+  assign miss_vmid   = m_miss_ctx[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
+
+  // Check every epoch compare of the slots, and the window of every answer epoch
+  always_comb begin
+    int k;
+    longint epoch;
+    epochs_ok = 1'b1;
+    window_ok = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (s_ret_valid[s]) begin
+        k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
+        epoch = unwrap_answer(k, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        if (epoch > fence_count + STREAM_MAX) window_ok = 1'b0;
+        if (slot_covered[k] && !within_half(epoch, fence_index)) epochs_ok = 1'b0;
+        if (!slot_covered[k] && slot_fenced_reg[k] && !within_half(
+                epoch, unwrap_need(slot_need_reg[k])
+            )) begin
+          epochs_ok = 1'b0;
+        end
+      end
+    end
+    for (k = 0; k < SLOTS; k++) begin
+      if ((slot_state_reg[k] == SLOT_RETURNED) && slot_covered[k] && !within_half(
+              answer_epoch[k], fence_index
+          )) begin
+        epochs_ok = 1'b0;
+      end
+    end
+  end
+
+  // Check that an answer is at or after every covering fence since its send
+  always_comb begin
+    answer_ok = 1'b1;
+    if (answer_valid && cover_seen[answer_slot] &&
+        (answer_epoch[answer_slot] < cover_need[answer_slot])) begin
+      answer_ok = 1'b0;
+    end
+  end
+
+  // Check that a raised flag has a slot with the restarts behind it
+  always_comb begin
+    starve_ok = 1'b0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (restarts[k] >= STARVE_LIMIT) starve_ok = 1'b1;
+    end
+  end
+
+  // Track sends, answer epochs, covering fences and restarts
+  always @(posedge clk) begin
+    if (rst) begin
+      fence_count <= 0;
+      slot_live   <= '0;
+      cover_seen  <= '0;
+      for (int k = 0; k < SLOTS; k++) restarts[k] <= 0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if ((slot_state_reg[k] == SLOT_SENT || slot_state_reg[k] == SLOT_RETURNED) &&
+            (slot_state_next[k] == SLOT_WAIT)) begin
+          restarts[k] <= restarts[k] + 1;
+        end else if (slot_state_reg[k] == SLOT_FREE) begin
+          restarts[k] <= 0;
+        end
+        if (fence_valid && slot_live[k] && space_covered(
+                slot_virt[k], slot_asid[k], slot_vmid[k]
+            )) begin
+          cover_seen[k] <= 1'b1;
+          cover_need[k] <= fence_index;
+        end
+      end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (s_ret_valid[s]) begin
+          answer_epoch[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= unwrap_answer(
+              int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]), s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        end
+      end
+      if (answer_valid) slot_live[answer_slot] <= 1'b0;
+      if (m_miss_valid) begin
+        slot_live[m_miss_slot]  <= 1'b1;
+        cover_seen[m_miss_slot] <= fence_valid && space_covered(m_miss_virt, miss_asid, miss_vmid);
+        cover_need[m_miss_slot] <= fence_index;
+        send_epoch[m_miss_slot] <= fence_count;
+        slot_virt[m_miss_slot]  <= m_miss_virt;
+        slot_asid[m_miss_slot]  <= miss_asid;
+        slot_vmid[m_miss_slot]  <= miss_vmid;
+      end
+      fence_count <= fence_index;
+    end
+  end
 
   // VPN bits inside a page of the given size
   function automatic logic [26:0] page_mask(input logic [`DZ_SIZE_W-1:0] size);
@@ -172,13 +329,27 @@ module dz_l1_tlb_chk #(
   a_fence_beats_fill :
   assert property (@(posedge clk) disable iff (rst) !(fill_valid && fence_valid));
 
+  // Answer epochs and restarts
+  a_miss_epoch_counts_fences :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_miss_valid |-> m_miss_epoch == fence_count[`DZ_EPOCH_W-1:0]);
+  a_answer_epoch_in_window :
+  assert property (@(posedge clk) disable iff (rst) window_ok);
+  a_epoch_difference_below_half :
+  assert property (@(posedge clk) disable iff (rst) epochs_ok);
+  a_answer_after_covering_fences :
+  assert property (@(posedge clk) disable iff (rst) answer_ok);
+  a_starve_after_restarts :
+  assert property (@(posedge clk) disable iff (rst) fence_starve |-> starve_ok);
+
 endmodule
 
 bind dz_l1_tlb dz_l1_tlb_chk #(
     .ENTRIES(ENTRIES),
     .TAG_W(TAG_W),
     .NUM_SLICES(NUM_SLICES),
-    .SVNAPOT_EN(SVNAPOT_EN)
+    .SVNAPOT_EN(SVNAPOT_EN),
+    .STARVE_LIMIT(STARVE_LIMIT)
 ) checker_l1 (
     .clk(clk),
     .rst(rst),
@@ -190,10 +361,19 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .m_miss_valid(m_miss_valid),
     .m_miss_slice(m_miss_slice),
     .m_miss_slot(m_miss_slot),
+    .m_miss_virt(m_miss_virt),
+    .m_miss_ctx(m_miss_ctx),
+    .m_miss_epoch(m_miss_epoch),
     .m_miss_credit(m_miss_credit),
     .s_ret_valid(s_ret_valid),
     .s_ret_slot(s_ret_slot),
+    .s_ret_epoch(s_ret_epoch),
     .fence_valid(fence_valid),
+    .fence_type(fence_type),
+    .fence_asid(fence_asid),
+    .fence_asid_all(fence_asid_all),
+    .fence_vmid(fence_vmid),
+    .fence_vmid_all(fence_vmid_all),
     .fence_ack(fence_ack),
     .fence_starve(fence_starve),
     .event_lookup(event_lookup),
@@ -202,10 +382,15 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .req_lookup(req_lookup),
     .lookup_match(lookup_match),
     .answer_valid(answer_valid),
+    .answer_slot(slots.answer_slot),
     .fill_valid(fill_valid),
     .hold_full(hold_full),
     .hold_valid_reg(slots.hold_valid_reg),
     .slot_state_reg(slots.slot_state_reg),
+    .slot_state_next(slots.slot_state_next),
+    .slot_fenced_reg(slots.slot_fenced_reg),
+    .slot_covered(slots.slot_covered),
+    .slot_need_reg(slots.slot_need_reg),
     .pend_miss_reg(slots.pend_miss_reg),
     .pend_hold_reg(slots.pend_hold_reg),
     .pend_slot_reg(slots.pend_slot_reg),

@@ -41,6 +41,7 @@ module dz_l1_tlb_prop_chk #(
     input wire [ NUM_SLICES*`DZ_PBMT_W-1:0] s_ret_pbmt,
     input wire [            NUM_SLICES-1:0] s_ret_global,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
+    input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
 
     input wire                         fence_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] fence_type,
@@ -59,6 +60,7 @@ module dz_l1_tlb_prop_chk #(
   localparam integer SLOTS = 1 << `DZ_SLOT_W;
   localparam integer FENCE_LOG = 256;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
 
   // Bound on the answer to a request with no fence in its life, from the L1 TLB section of the
   // microarchitecture: the request waits in the holding register for the first of four slots to
@@ -89,6 +91,7 @@ module dz_l1_tlb_prop_chk #(
     logic [`DZ_VPN_W-1:0]  vpn;
     logic [`DZ_SIZE_W-1:0] s1_size;
     longint                sent;
+    longint                epoch;
     longint                dead;
   } life_t;
 
@@ -102,10 +105,12 @@ module dz_l1_tlb_prop_chk #(
     logic [`DZ_VMID_W-1:0]        vmid;
     logic                         vmid_all;
     longint                       at;
+    longint                       index;
   } fence_t;
 
   // Checker state
   longint                 cycle;
+  longint                 fence_count;
   life_t                  lives               [     key_t];
   fence_t                 fences              [         $];
   logic   [     TAGS-1:0] tag_open;
@@ -211,7 +216,14 @@ module dz_l1_tlb_prop_chk #(
     return (found != 0) && (found == dead);
   endfunction
 
-  // Record a slice answer with the first fence after its send that covers it
+  // Answer epoch without wrap, near the fences this L1 has applied
+  function automatic longint unwrap_epoch(logic [`DZ_EPOCH_W-1:0] epoch);
+    longint offset = longint'((epoch - fence_count[`DZ_EPOCH_W-1:0]) & (EPOCHS - 1));
+    return fence_count + ((offset >= EPOCHS / 2) ? offset - EPOCHS : offset);
+  endfunction
+
+  // Record a slice answer with the first fence after its send that covers it and is not already
+  // behind the answer's epoch
   function automatic void record_return(int s);
     int k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
     key_t key;
@@ -229,9 +241,13 @@ module dz_l1_tlb_prop_chk #(
     life.vpn = slot_vpn[k];
     life.s1_size = s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
     life.sent = slot_sent[k];
+    life.epoch = unwrap_epoch(s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
     life.dead = NEVER;
     foreach (fences[i]) begin
-      if ((fences[i].at > life.sent) && (life.dead == NEVER) && covers(fences[i], key, life)) begin
+      if ((fences[i].at > life.sent) && (fences[i].index > life.epoch) && (life.dead == NEVER) &&
+          covers(
+              fences[i], key, life
+          )) begin
         life.dead = fences[i].at;
       end
     end
@@ -250,10 +266,12 @@ module dz_l1_tlb_prop_chk #(
     f.vmid = fence_vmid;
     f.vmid_all = fence_vmid_all;
     f.at = cycle;
+    f.index = fence_count + 1;
     fences.push_back(f);
     if (fences.size() > FENCE_LOG) void'(fences.pop_front());
     foreach (lives[key]) begin
-      if ((lives[key].dead == NEVER) && (lives[key].sent < cycle) && covers(
+      if ((lives[key].dead == NEVER) && (lives[key].sent < cycle) &&
+          (f.index > lives[key].epoch) && covers(
               f, key, lives[key]
           )) begin
         lives[key].dead = cycle;
@@ -284,6 +302,7 @@ module dz_l1_tlb_prop_chk #(
     if (rst) begin
       lives.delete();
       fences.delete();
+      fence_count = 0;
       tag_open <= '0;
       tag_excused <= '0;
       slot_out <= '0;
@@ -329,7 +348,10 @@ module dz_l1_tlb_prop_chk #(
         slot_virt[m_miss_slot]  <= m_miss_virt;
         slot_space[m_miss_slot] <= space_of_snapshot(m_miss_virt, m_miss_ctx);
       end
-      if (fence_valid) record_fence();
+      if (fence_valid) begin
+        record_fence();
+        fence_count = fence_count + 1;
+      end
     end
     cycle <= cycle + 1;
   end
@@ -385,6 +407,7 @@ bind dz_l1_tlb dz_l1_tlb_prop_chk #(
     .s_ret_pbmt(s_ret_pbmt),
     .s_ret_global(s_ret_global),
     .s_ret_s1_size(s_ret_s1_size),
+    .s_ret_epoch(s_ret_epoch),
     .fence_valid(fence_valid),
     .fence_type(fence_type),
     .fence_vpn(fence_vpn),

@@ -83,6 +83,7 @@ module dz_l1_slots #(
     input wire [ NUM_SLICES*`DZ_PERM_W-1:0] s_ret_perm,
     input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
+    input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
 
     // Phase-2 fence applied this cycle
     input  wire                        fence_valid,
@@ -99,10 +100,27 @@ module dz_l1_slots #(
   localparam integer VA_KEEP_W = `DZ_GPA_W;
   localparam integer SLICE_CODES = 1 << `DZ_SLICE_W;
 
+  // Lag of a recorded fence index behind the fence count
+  // The sequencer holds at most eight fences, so a slice is at most eight fences ahead of the L1s.
+  // Holding the recorded index at most seven behind keeps every compared difference below half the
+  // epoch range.
+  localparam integer STREAM_MAX = 8;
+  localparam integer NEED_LAG = (1 << (`DZ_EPOCH_W - 1)) - 1 - STREAM_MAX;
+  localparam [`DZ_EPOCH_W-1:0] EPOCH_TOP = 1 << (`DZ_EPOCH_W - 1);
+
   // The shared helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
   `include "dz_func.vh"
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Epoch at or after another, compared modulo the epoch width
+  function automatic epoch_at_or_after;
+    input [`DZ_EPOCH_W-1:0] epoch;
+    input [`DZ_EPOCH_W-1:0] need;
+    begin
+      epoch_at_or_after = ((epoch - need) & EPOCH_TOP) == {`DZ_EPOCH_W{1'b0}};
+    end
+  endfunction
 
   // Slot states
   localparam [1:0] SLOT_FREE = 2'd0;
@@ -149,8 +167,11 @@ module dz_l1_slots #(
   reg  [            1:0] slot_state_next   [ 0:NUM_SLOTS-1];
   reg  [    COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
   reg  [    COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
-  reg  [  NUM_SLOTS-1:0] slot_marked_reg;
-  reg  [  NUM_SLOTS-1:0] slot_marked_next;
+  reg  [  NUM_SLOTS-1:0] slot_fenced_reg;
+  reg  [  NUM_SLOTS-1:0] slot_fenced_next;
+  reg  [`DZ_EPOCH_W-1:0] slot_need_reg     [ 0:NUM_SLOTS-1];
+  reg  [`DZ_EPOCH_W-1:0] slot_need_next    [ 0:NUM_SLOTS-1];
+  reg  [`DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
   reg  [  NUM_SLOTS-1:0] slot_nofill_reg;
   reg  [  NUM_SLOTS-1:0] slot_nofill_next;
   reg  [      REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
@@ -160,6 +181,9 @@ module dz_l1_slots #(
   reg  [  NUM_SLOTS-1:0] slot_stale;
   reg  [  NUM_SLOTS-1:0] slot_sendable;
   reg  [  NUM_SLOTS-1:0] slot_covered;
+  reg  [  NUM_SLOTS-1:0] slot_lagging;
+  reg  [  NUM_SLOTS-1:0] arrival_fresh;
+  reg  [  NUM_SLOTS-1:0] held_fresh;
 
   // Holding register
   reg                    hold_valid_reg;
@@ -171,6 +195,7 @@ module dz_l1_slots #(
   reg  [      RET_W-1:0] ret_word          [0:NUM_SLICES-1];
   reg  [  NUM_SLOTS-1:0] ret_arrive;
   reg  [      RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
+  reg  [`DZ_EPOCH_W-1:0] ret_slot_epoch    [ 0:NUM_SLOTS-1];
 
   // Slot selection
   wire                   alloc_valid;
@@ -208,6 +233,7 @@ module dz_l1_slots #(
   wire [`DZ_EPOCH_W-1:0] epoch_next;
 
   // Starvation flag
+  reg  [  NUM_SLOTS-1:0] slot_restart;
   reg                    starve_reg;
   reg                    starve_next;
 
@@ -241,10 +267,12 @@ module dz_l1_slots #(
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
       ret_arrive[k] = 1'b0;
       ret_slot_word[k] = {RET_W{1'b0}};
+      ret_slot_epoch[k] = {`DZ_EPOCH_W{1'b0}};
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         if (s_ret_valid[s] && (s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W] == k[`DZ_SLOT_W-1:0])) begin
           ret_arrive[k] = 1'b1;
           ret_slot_word[k] = ret_slot_word[k] | ret_word[s];
+          ret_slot_epoch[k] = ret_slot_epoch[k] | s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W];
         end
       end
     end
@@ -331,7 +359,7 @@ module dz_l1_slots #(
     send_pointer_next = send_valid ? (send_slot + 1'b1) : send_pointer_reg;
   end
 
-  // Pick a returned slot to answer; a fence this cycle discards every return instead
+  // Pick a returned slot to answer, never in a fence cycle, because the fence may restart it
   always @* begin : pick_answer
     integer k;
     pick_valid  = 1'b0;
@@ -406,58 +434,78 @@ module dz_l1_slots #(
     end
   end
 
+  // Judge answers against the recorded fence index
+  // An answer is fresh when its epoch is at or after the index of every covering fence applied
+  // since the miss was sent. A fence in this cycle counts with its own index.
+  always @* begin : judge_answers
+    integer k;
+    reg [`DZ_EPOCH_W-1:0] lag;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      arrival_fresh[k] = slot_covered[k] ? epoch_at_or_after(ret_slot_epoch[k], epoch_next) :
+          (!slot_fenced_reg[k] || epoch_at_or_after(ret_slot_epoch[k], slot_need_reg[k]));
+      held_fresh[k] = epoch_at_or_after(slot_epoch_reg[k], epoch_next);
+      lag = epoch_next - slot_need_reg[k];
+      slot_lagging[k] = slot_fenced_reg[k] && (lag > NEED_LAG[`DZ_EPOCH_W-1:0]);
+    end
+  end
+
   // Advance every slot
-  // A covering fence marks a sent slot so that its answer is dropped on return, and sends a
-  // returned slot back to wait, because either answer may predate the fence.
+  // A covering fence records its index in a sent slot and restarts a returned slot whose answer
+  // predates it. Restarts, not fences, are counted toward the starvation limit.
   always @* begin : advance_slots
     integer k;
-    slot_marked_next = slot_marked_reg;
+    slot_fenced_next = slot_fenced_reg;
     slot_nofill_next = slot_nofill_reg;
+    slot_restart = {NUM_SLOTS{1'b0}};
     starve_next = 1'b0;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
       slot_state_next[k] = slot_state[k];
       slot_count_next[k] = slot_count_reg[k];
+      slot_need_next[k]  = slot_need_reg[k];
       if (pend_claim[k]) begin
         slot_count_next[k]  = {COUNT_W{1'b0}};
-        slot_marked_next[k] = 1'b0;
+        slot_fenced_next[k] = 1'b0;
       end
       case (slot_state[k])
         SLOT_FREE: begin
           if (alloc_valid && (free_slot == k[`DZ_SLOT_W-1:0])) begin
             slot_state_next[k]  = SLOT_WAIT;
             slot_count_next[k]  = {COUNT_W{1'b0}};
-            slot_marked_next[k] = 1'b0;
+            slot_fenced_next[k] = 1'b0;
           end
         end
         SLOT_WAIT: begin
           if (send_valid && (send_slot == k[`DZ_SLOT_W-1:0])) begin
             slot_state_next[k]  = SLOT_SENT;
             slot_nofill_next[k] = slot_stale[k];
+            slot_fenced_next[k] = 1'b0;
           end
         end
         SLOT_SENT: begin
           if (ret_arrive[k]) begin
-            slot_state_next[k]  = (slot_marked_reg[k] || slot_covered[k]) ? SLOT_WAIT : SLOT_RETURNED;
-            slot_marked_next[k] = 1'b0;
+            slot_state_next[k]  = arrival_fresh[k] ? SLOT_RETURNED : SLOT_WAIT;
+            slot_restart[k]     = !arrival_fresh[k];
+            slot_fenced_next[k] = 1'b0;
           end else if (slot_covered[k]) begin
-            slot_marked_next[k] = 1'b1;
-          end
-          if (slot_covered[k] && (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0])) begin
-            slot_count_next[k] = slot_count_reg[k] + 1'b1;
+            slot_fenced_next[k] = 1'b1;
+            slot_need_next[k]   = epoch_next;
+          end else if (slot_lagging[k]) begin
+            slot_need_next[k] = epoch_next - NEED_LAG[`DZ_EPOCH_W-1:0];
           end
         end
         default: begin
-          if (slot_covered[k]) begin
+          if (slot_covered[k] && !held_fresh[k]) begin
             slot_state_next[k] = SLOT_WAIT;
-            if (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0]) begin
-              slot_count_next[k] = slot_count_reg[k] + 1'b1;
-            end
+            slot_restart[k] = 1'b1;
           end else if (answer_valid && (answer_slot == k[`DZ_SLOT_W-1:0])) begin
             slot_state_next[k] = SLOT_FREE;
             slot_count_next[k] = {COUNT_W{1'b0}};
           end
         end
       endcase
+      if (slot_restart[k] && (slot_count_reg[k] != STARVE_LIMIT[COUNT_W-1:0])) begin
+        slot_count_next[k] = slot_count_reg[k] + 1'b1;
+      end
       if (slot_count_next[k] == STARVE_LIMIT[COUNT_W-1:0]) begin
         starve_next = 1'b1;
       end
@@ -477,7 +525,7 @@ module dz_l1_slots #(
         slot_state_reg[k] <= SLOT_FREE;
         slot_count_reg[k] <= {COUNT_W{1'b0}};
       end
-      slot_marked_reg <= {NUM_SLOTS{1'b0}};
+      slot_fenced_reg <= {NUM_SLOTS{1'b0}};
       slot_nofill_reg <= {NUM_SLOTS{1'b0}};
       pend_miss_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
@@ -490,7 +538,7 @@ module dz_l1_slots #(
         slot_state_reg[k] <= slot_state_next[k];
         slot_count_reg[k] <= slot_count_next[k];
       end
-      slot_marked_reg <= slot_marked_next;
+      slot_fenced_reg <= slot_fenced_next;
       slot_nofill_reg <= slot_nofill_next;
       pend_miss_reg <= req_lookup && !lookup_hit;
       hold_valid_reg <= hold_valid_next;
@@ -511,8 +559,10 @@ module dz_l1_slots #(
       if (any_free && (free_slot == k[`DZ_SLOT_W-1:0]) && (hold_valid || req_accept)) begin
         slot_req_reg[k] <= alloc_req;
       end
+      slot_need_reg[k] <= slot_need_next[k];
       if (ret_arrive[k]) begin
-        slot_ret_reg[k] <= ret_slot_word[k];
+        slot_ret_reg[k]   <= ret_slot_word[k];
+        slot_epoch_reg[k] <= ret_slot_epoch[k];
       end
     end
     if (req_accept && !any_free) begin

@@ -62,6 +62,7 @@ module dz_l1_tlb #(
     input wire [ NUM_SLICES*`DZ_PERM_W-1:0] s_ret_perm,
     input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
+    input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
 
     // Phase-2 fence descriptor
     input  wire                         fence_valid,
@@ -392,6 +393,7 @@ module dz_l1_tlb #(
       .s_ret_perm(s_ret_perm),
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
+      .s_ret_epoch(s_ret_epoch),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_asid(fence_asid),
