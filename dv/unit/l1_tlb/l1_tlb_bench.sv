@@ -23,6 +23,8 @@ module l1_tlb_bench
   localparam int SLOT_IDLE = 0;
   localparam int SLOT_OUT = 1;
   localparam int SLOT_RET = 2;
+  localparam int EPOCHS = 1 << `DZ_EPOCH_W;
+  localparam int STREAM_MAX = 8;
 
   // Device under test
   logic                     rst;
@@ -66,6 +68,7 @@ module l1_tlb_bench
   logic [ NUM_SLICES*5-1:0] s_ret_perm;
   logic [ NUM_SLICES*4-1:0] s_ret_gperm;
   logic [ NUM_SLICES*3-1:0] s_ret_s1_size;
+  logic [ NUM_SLICES*5-1:0] s_ret_epoch;
   logic                     fence_valid;
   logic [              1:0] fence_type;
   logic [    `DZ_VPN_W-1:0] fence_vpn;
@@ -130,6 +133,7 @@ module l1_tlb_bench
       .s_ret_perm(s_ret_perm),
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
+      .s_ret_epoch(s_ret_epoch),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_vpn(fence_vpn),
@@ -169,6 +173,8 @@ module l1_tlb_bench
     longint             sent;
     longint             returned;
     ret_t               ret;
+    int                 epoch;
+    bit                 frozen;
   } slot_t;
 
   typedef struct {
@@ -242,6 +248,11 @@ module l1_tlb_bench
   int                 latency_max;
   bit                 force_fill_nofill;
   bit                 drop_fills;
+  int                 fence_lead;
+  int                 retake_percent;
+  int                 slice_epoch;
+  longint             retakes;
+  longint             last_return_at;
   bit          [63:0] rng_state;
 
   // Counters
@@ -318,6 +329,11 @@ module l1_tlb_bench
     latency_max = 12;
     force_fill_nofill = 0;
     drop_fills = 0;
+    fence_lead = 3;
+    retake_percent = 0;
+    slice_epoch = 0;
+    retakes = 0;
+    last_return_at = 0;
   end
 
   // Random numbers
@@ -582,22 +598,27 @@ module l1_tlb_bench
     end
   endfunction
 
-  // Fence that covers a slot answer after it was computed
+  // Fence that covers a slot answer and entered the slice after the answer was taken
   function automatic bit stale(slot_t slot, longint answered);
     entry_t e = entry_of(slot);
     foreach (fence_log[i]) begin
-      if (fence_log[i].at >= slot.sent && fence_log[i].at <= answered - 1 && fence_covers(
-              fence_log[i], e
-          )) begin
+      if (fence_log[i].at >= slot.sent && fence_log[i].at <= answered - 1 &&
+          fence_log[i].index > slot.epoch && fence_covers(fence_log[i], e)) begin
         return 1;
       end
     end
     return 0;
   endfunction
 
-  function automatic bit fence_between(longint first, longint last);
+  // Fence applied since the send that covers the miss's address space and whose index is after
+  // the answer's epoch: the L1 must discard that answer
+  function automatic bit outdated(slot_t slot, longint last);
     foreach (fence_log[i]) begin
-      if (fence_log[i].at >= first && fence_log[i].at <= last) return 1;
+      if (fence_log[i].at >= slot.sent && fence_log[i].at <= last &&
+          fence_log[i].index > slot.epoch && fence_covers_miss(fence_log[i], slot.virt, slot.ctx))
+      begin
+        return 1;
+      end
     end
     return 0;
   endfunction
@@ -620,6 +641,8 @@ module l1_tlb_bench
     previous_accept = 0;
     previous_fence  = 0;
     fence_epoch     = 0;
+    slice_epoch     = 0;
+    foreach (fence_queue[i]) fence_queue[i].entered = 0;
   endfunction
 
   // Response from the L1
@@ -691,6 +714,10 @@ module l1_tlb_bench
                 slots[k], cyc
             )) begin
           found = 1;
+          if (outdated(slots[k], cyc - 1)) begin
+            fail($sformatf("slot %0d answered with epoch %0d after a covering fence with a later index",
+                           k, slots[k].epoch));
+          end
           if (slots[k].ret.fault == `DZ_FAULT_NONE && slots[k].ret.fill && !slots[k].nofill) begin
             fills_expected++;
             shadow_add(entry_of(slots[k]));
@@ -767,8 +794,9 @@ module l1_tlb_bench
         if (!same_request(slots[k], probe)) begin
           fail($sformatf("slot %0d resent with other fields", k));
         end
-        if (!fence_between(slots[k].sent, cyc - 2)) begin
-          fail($sformatf("slot %0d discarded an answer without a fence", k));
+        if (!outdated(slots[k], cyc - 2)) begin
+          fail($sformatf("slot %0d discarded an answer with epoch %0d that no covering fence outdates",
+                         k, slots[k].epoch));
         end
       end
       default: begin
@@ -784,6 +812,8 @@ module l1_tlb_bench
       end
     endcase
     slot.ret = translate(m_miss_vpn, m_miss_access, m_miss_priv, m_miss_virt, carried);
+    slot.epoch = slice_epoch;
+    slot.frozen = 0;
     if (m_miss_nofill) slot.ret.fill = force_fill_nofill && slot.ret.fill;
     if (drop_fills && rnd() % 16 == 0) slot.ret.fill = 0;
     slots[k]   = slot;
@@ -807,6 +837,7 @@ module l1_tlb_bench
     f.at = cyc;
     fences_seen++;
     fence_epoch++;
+    f.index = fence_epoch;
     fence_log.push_back(f);
     foreach (shadow[i]) begin
       if (shadow[i].removed == NEVER && fence_covers(f, shadow[i])) shadow[i].removed = cyc;
@@ -861,6 +892,7 @@ module l1_tlb_bench
         if (s_ret_valid[s]) begin
           slots[s_ret_slot[s*2+:2]].state = SLOT_RET;
           slots[s_ret_slot[s*2+:2]].returned = cyc;
+          last_return_at = cyc;
         end
       end
       if (fence_ack != previous_fence) fail("fence_ack does not follow fence_valid");
@@ -886,6 +918,46 @@ module l1_tlb_bench
       if (!requests[t].open && !tag_reserved[t]) return t;
     end
     return -1;
+  endfunction
+
+  // Slice model: a fence enters the slices some cycles before the L1 applies it, and the slices
+  // count it then. An unanswered miss takes the new count as its epoch when the fence does not
+  // cover it, because its walk is still running. A covering fence either has the answer taken again
+  // after it, as a slice replays a marked walk, or leaves the answer older than the fence, as for
+  // an answer already on its way. An answer is never held back more than eight fences, which a
+  // slice's return path cannot do.
+  function automatic void enter_fences();
+    int ahead = 0;
+    bit retake;
+    foreach (fence_queue[i]) if (fence_queue[i].entered) ahead++;
+    foreach (fence_queue[i]) begin
+      if (fence_queue[i].entered) continue;
+      if (ahead >= STREAM_MAX || fence_queue[i].at > cyc + 64'(fence_lead)) break;
+      fence_queue[i].entered = 1;
+      ahead++;
+      slice_epoch++;
+      foreach (slots[k]) begin
+        if (slots[k].state != SLOT_OUT) continue;
+        if (fence_covers_miss(fence_queue[i], slots[k].virt, slots[k].ctx)) begin
+          retake = urange(1, 100) <= retake_percent;
+          slots[k].frozen = slots[k].frozen || !retake;
+        end else begin
+          retake = 0;
+        end
+        if (slots[k].frozen && (slice_epoch - slots[k].epoch >= STREAM_MAX)) retake = 1;
+        if (retake) begin
+          slots[k].ret = translate(slots[k].vpn, slots[k].access, slots[k].priv, slots[k].virt,
+                                   slots[k].ctx);
+          if (slots[k].nofill) slots[k].ret.fill = force_fill_nofill && slots[k].ret.fill;
+          slots[k].frozen = 0;
+          retakes++;
+          foreach (schedule[j]) begin
+            if (schedule[j].slot == k && schedule[j].due <= cyc) schedule[j].due = cyc + 1;
+          end
+        end
+        if (!slots[k].frozen) slots[k].epoch = slice_epoch;
+      end
+    end
   endfunction
 
   // Driver: inputs change at the falling edge
@@ -937,6 +1009,9 @@ module l1_tlb_bench
       m_miss_credit[s] = credit_count[s] > 0 && !credit_block[s] && !rst;
     end
 
+    // Run queued fences through the slices ahead of the L1, at most eight ahead
+    if (!rst) enter_fences();
+
     // Returns, one per slice per cycle, oldest due first
     s_ret_valid = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -963,9 +1038,11 @@ module l1_tlb_bench
         s_ret_perm[s*5+:5] = slots[schedule[pick].slot].ret.perm;
         s_ret_gperm[s*4+:4] = slots[schedule[pick].slot].ret.gperm;
         s_ret_s1_size[s*3+:3] = slots[schedule[pick].slot].ret.s1_size;
+        s_ret_epoch[s*5+:5] = 5'(slots[schedule[pick].slot].epoch);
         schedule.delete(pick);
       end else begin
-        s_ret_slot[s*2+:2] = 2'(rnd());
+        s_ret_slot[s*2+:2]  = 2'(rnd());
+        s_ret_epoch[s*5+:5] = 5'(rnd());
       end
     end
 
@@ -1150,6 +1227,8 @@ module l1_tlb_bench
     latency_max = 12;
     force_fill_nofill = 0;
     drop_fills = 0;
+    fence_lead = 3;
+    retake_percent = 0;
   endtask
 
   task automatic hold_all(bit value);

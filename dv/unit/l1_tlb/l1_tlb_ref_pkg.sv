@@ -61,6 +61,8 @@ package l1_tlb_ref_pkg;
     bit [`DZ_VMID_W-1:0]        vmid;
     bit                         vmid_all;
     longint                     at;
+    longint                     index;
+    bit                         entered;
   } fence_t;
 
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -285,6 +287,19 @@ package l1_tlb_ref_pkg;
       `DZ_FENCE_SFENCE: return !e.virt && asid_hit && addr_hit;
       `DZ_FENCE_HVVMA: return e.virt && e.vmid == f.vmid && asid_hit && addr_hit;
       `DZ_FENCE_HGVMA: return e.virt && (f.vmid_all || e.vmid == f.vmid);
+      default: return 0;
+    endcase
+  endfunction
+
+  // Fence covers the address space of a miss: V, ASID and VMID as the fence type names them, with
+  // the global bit of the answer not yet known
+  function automatic bit fence_covers_miss(fence_t f, bit virt, ctx_t ctx);
+    bit [`DZ_ASID_W-1:0] asid = virt ? asid_of(vsatp_of(ctx)) : asid_of(satp_of(ctx));
+    bit [`DZ_VMID_W-1:0] vmid = vmid_of(hgatp_of(ctx));
+    case (f.kind)
+      `DZ_FENCE_SFENCE: return !virt && (f.asid_all || asid == f.asid);
+      `DZ_FENCE_HVVMA: return virt && vmid == f.vmid && (f.asid_all || asid == f.asid);
+      `DZ_FENCE_HGVMA: return virt && (f.vmid_all || vmid == f.vmid);
       default: return 0;
     endcase
   endfunction

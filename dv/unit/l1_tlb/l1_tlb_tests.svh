@@ -525,44 +525,130 @@ task automatic test_fence_marking();
   end_test("fence_marking");
 endtask
 
-// Starvation guard
+// Restart one sent miss with a covering fence whose index is after its answer's epoch
+task automatic restart_once(bit [63:0] va, ctx_t c, bit wide, longint base_sends);
+  int slot = slot_of_vpn(va[49:12]);
+  longint at = cyc + 3;
+  fence_queue.push_back(fence_for(va, 0, c, wide, at));
+  set_due(slot, at + 1);
+  hold_all(0);
+  wait_sends(base_sends + 1, 200);
+  hold_all(1);
+endtask
+
+// Starvation guard: the flag rises after the restart that reaches the limit
 task automatic test_starvation();
   ctx_t c = context_v0(`DZ_MODE_SV48, 16'h4);
   bit [`DZ_VPN_W-1:0] avoid[$];
   bit [63:0] va;
   longint base_sends;
+  longint base_resends;
   longint first_fence;
-  longint last_fence;
+  longint last_restart;
   longint answered;
   int index;
   begin_test("starvation");
   c[`DZ_CTX_SUM] = 1;
+  latency_min = 6;
   va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
   hold_all(1);
   base_sends = sends;
+  base_resends = resends;
   push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
   wait_sends(base_sends + 1, 200);
-  first_fence = cyc + 2;
+  first_fence = cyc;
   for (int i = 0; i < STARVE_LIMIT; i++) begin
-    fence_queue.push_back(fence_for(va, 0, c, i[0], first_fence + 64'(3 * i)));
+    restart_once(va, c, i[0], sends);
   end
-  wait_cycles(3 * STARVE_LIMIT + 6);
-  last_fence = last_fence_at();
-  for (longint t = first_fence; t <= last_fence; t++) begin
+  last_restart = last_return_at;
+  if (resends != base_resends + STARVE_LIMIT) begin
+    fail($sformatf("%0d restarts, want %0d", resends - base_resends, STARVE_LIMIT));
+  end
+  for (longint t = first_fence; t <= last_restart; t++) begin
     if (starve_at.exists(t) && starve_at[t]) fail($sformatf("fence_starve early at %0d", t));
   end
-  if (!starve_at.exists(last_fence + 1) || !starve_at[last_fence+1]) begin
-    fail("fence_starve not raised after the last mark");
+  if (!starve_at.exists(last_restart + 1) || !starve_at[last_restart+1]) begin
+    fail("fence_starve not raised after the last restart");
   end
   hold_all(0);
   wait_idle(500);
   index = response_log.size() - 1;
   answered = response_log[index].answered;
-  for (longint t = last_fence + 1; t < answered; t++) begin
+  for (longint t = last_restart + 1; t < answered; t++) begin
     if (!starve_at[t]) fail($sformatf("fence_starve low at %0d before the answer", t));
   end
   if (starve_at[answered] || starve_at[answered+1]) fail("fence_starve high after the answer");
   end_test("starvation");
+endtask
+
+// Answer epochs: an answer taken after a covering fence is kept, one taken before it is discarded
+// and sent again, whether it arrives before, with or after the fence
+task automatic test_answer_epoch();
+  ctx_t c = context_v0(`DZ_MODE_SV48, 16'h9);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  int slot;
+  longint at;
+  longint due;
+  longint last;
+  longint base_sends;
+  longint base_resends;
+  longint base_retakes;
+  longint kept = 0;
+  longint resent = 0;
+  bit taken_after;
+  bit want_resend;
+  begin_test("answer_epoch");
+  c[`DZ_CTX_SUM] = 1;
+  for (int variant = 0; variant < 6; variant++) begin
+    for (int round = 0; round < 3; round++) begin
+      taken_after = variant >= 3;
+      retake_percent = taken_after ? 100 : 0;
+      va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+      avoid.push_back(va[49:12]);
+      base_sends = sends;
+      base_resends = resends;
+      base_retakes = retakes;
+      hold_all(1);
+      push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+      wait_sends(base_sends + 1, 200);
+      slot = slot_of_vpn(va[49:12]);
+
+      // Land the answer after, with or before the fence at the L1
+      at = cyc + 64'(fence_lead) + 3;
+      case (variant % 3)
+        0: due = at + 2;
+        1: due = at;
+        default: due = at - 1;
+      endcase
+      remap_and_fence(va, 0, c, at);
+      set_due(slot, due);
+      hold_all(0);
+
+      // Ask the model whether the answer predates the fence, before any resend replaces it
+      last = (due > at) ? due : at;
+      while (cyc <= last + 1) @(negedge clk);
+      want_resend = outdated(slots[slot], last);
+      if (taken_after && (retakes != base_retakes + 1)) fail("answer not taken again");
+      if (want_resend == taken_after) begin
+        fail($sformatf("variant %0d: model says resend %0d", variant, want_resend));
+      end
+      wait_idle(500);
+      if (resends != base_resends + 64'(want_resend)) begin
+        fail($sformatf("variant %0d: %0d resends, want %0d", variant, resends - base_resends,
+                       want_resend));
+      end
+      if (sends != base_sends + 1 + 64'(want_resend)) begin
+        fail($sformatf("variant %0d: %0d sends, want %0d", variant, sends - base_sends,
+                       1 + want_resend));
+      end
+      if (want_resend) resent++;
+      else kept++;
+    end
+  end
+  $display("[%s] %0d: answer_epoch: %0d answers kept, %0d discarded and resent", NAME, cyc, kept,
+           resent);
+  end_test("answer_epoch");
 endtask
 
 // Epoch: misses carry the count of applied fences, through its wrap and in the fence cycle
@@ -598,41 +684,55 @@ task automatic test_epoch();
   end_test("epoch");
 endtask
 
-// The mark count saturates: fences beyond the limit keep fence_starve high until the answer
-task automatic test_mark_saturation();
+// Fences alone do not raise the flag; restarts past the limit keep it high until the answer
+task automatic test_restart_saturation();
   ctx_t c = context_v0(`DZ_MODE_SV48, 16'h4);
   bit [`DZ_VPN_W-1:0] avoid[$];
   bit [63:0] va;
   longint base_sends;
   longint first_fence;
-  longint limit_fence;
+  longint limit_restart;
   longint answered;
-  int extra;
+  int burst;
   int base_log;
-  begin_test("mark_saturation");
+  begin_test("restart_saturation");
   c[`DZ_CTX_SUM] = 1;
-  extra = 2 * STARVE_LIMIT + 3;
+  latency_min = 6;
+  burst = 2 * STARVE_LIMIT + 3;
   va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
   hold_all(1);
   base_sends = sends;
   base_log   = fence_log.size();
   push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
   wait_sends(base_sends + 1, 200);
+
+  // Cover the unanswered miss with a burst of fences
   first_fence = cyc + 2;
-  for (int i = 0; i < extra; i++) begin
+  for (int i = 0; i < burst; i++) begin
     fence_queue.push_back(fence_for(va, 0, c, i[0], first_fence + 64'(2 * i)));
   end
-  wait_cycles(2 * extra + 6);
-  if (fence_log.size() != base_log + extra) fail("fences missing");
-  limit_fence = fence_log[base_log+STARVE_LIMIT-1].at;
+  wait_cycles(2 * burst + 6);
+  if (fence_log.size() != base_log + burst) fail("fences missing");
+  foreach (starve_at[t]) begin
+    if (t >= first_fence && starve_at[t]) fail($sformatf("fence_starve raised by fences at %0d", t));
+  end
+
+  // Restart it past the limit
+  for (int i = 0; i < STARVE_LIMIT + 3; i++) begin
+    restart_once(va, c, i[0], sends);
+    if (i == STARVE_LIMIT - 1) limit_restart = last_return_at;
+  end
   hold_all(0);
   wait_idle(500);
   answered = response_log[response_log.size()-1].answered;
-  for (longint t = limit_fence + 1; t < answered; t++) begin
+  for (longint t = first_fence; t <= limit_restart; t++) begin
+    if (starve_at[t]) fail($sformatf("fence_starve early at %0d", t));
+  end
+  for (longint t = limit_restart + 1; t < answered; t++) begin
     if (!starve_at[t]) fail($sformatf("fence_starve low at %0d before the answer", t));
   end
   if (starve_at[answered] || starve_at[answered+1]) fail("fence_starve high after the answer");
-  end_test("mark_saturation");
+  end_test("restart_saturation");
 endtask
 
 // Stale context: sent with nofill, answered but not filled
@@ -711,11 +811,12 @@ task automatic test_random(int count);
   drop_fills  = 1;
   latency_min = 1;
   latency_max = 40;
+  retake_percent = 50;
   run_random(count);
   wait_idle(50000);
   $display(
-      "[%s] %0d: random: %0d hits, %0d misses, %0d local, %0d sends, %0d resends, %0d nofill, %0d fences, %0d fills",
-      NAME, cyc, hits, misses, local_answers, sends, resends, nofill_sends, fences_seen,
+      "[%s] %0d: random: %0d hits, %0d misses, %0d local, %0d sends, %0d resends, %0d nofill, %0d fences, %0d retakes, %0d fills",
+      NAME, cyc, hits, misses, local_answers, sends, resends, nofill_sends, fences_seen, retakes,
       fills_expected);
   end_test("random");
 endtask
@@ -727,8 +828,9 @@ task automatic run_all(int random_count);
   test_fence_marking();
   test_fence_range();
   if (HYP_EN != 0) test_splinter();
+  test_answer_epoch();
   test_starvation();
-  test_mark_saturation();
+  test_restart_saturation();
   test_epoch();
   test_stale_context();
   test_reset_mid_traffic();
