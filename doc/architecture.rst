@@ -170,12 +170,28 @@ field that tags or walks its translation has changed.
 A fence descriptor is applied in one cycle by match on address, ASID, VMID and V as its type requires.
 An address-specific HFENCE.VVMA compares V=1 entries at their VS-stage leaf size, because a guest may
 name any address in its superpage. A range of up to 16 pages matches every entry that overlaps the two
-aligned 16-page blocks holding its first and last page. The fence also marks every miss slot that has
-not answered its core and whose address space it covers. It compares V, ASID and VMID as its type
-requires, but not the address. A marked slot waits for the response to the copy it already sent,
-discards it and sends the miss again. A slot of another address space keeps its answer, since that
-answer is not a translation the fence covers. Each slot counts its marks, and at eight it raises the
-starvation guard until it has answered.
+aligned 16-page blocks holding its first and last page.
+
+The fence also judges every miss slot that has not answered its core and whose address space it
+covers. The slot match uses the same V, ASID and VMID terms as the entry match (``dz_fence_space``),
+with the global bit taken as clear and no address, because the answer is not known yet. Every slice
+answer carries an answer epoch, the slice's fence count at the point where the translation was taken.
+A covered slot whose miss is out records the fence's stream index, which is the L1's fence count
+including that fence. When the answer arrives, the slot keeps it if its epoch is at or after the
+recorded index, and otherwise returns to waiting and sends the miss again. A covered slot that already
+holds its answer keeps it if the stored epoch is at or after the fence's own index, and otherwise
+sends the miss again. A slot that no fence has covered since it sent its miss keeps its answer, and a
+slot of another address space is not touched. No answer is picked in a fence cycle.
+
+Epochs are five bits wide and compared by the sign of their difference modulo 32, so the comparison is
+exact while the two epochs lie less than 16 apart. A slice runs at most eight fences ahead of the L1s,
+because the sequencer holds at most eight fences, and an answer reaches its slot a few cycles after it
+is taken, before a fence that entered the slice later can reach phase 2. An answer epoch is therefore
+at least the L1's count when it arrives and at most eight above it. The slot keeps its recorded index
+at most seven fences behind the L1's count by moving it up with every further fence. That could only
+discard an answer whose epoch is below the L1's count when it arrives, and no such answer arrives. Each slot counts its restarts, the
+answers it discarded, and at eight it raises the starvation guard until it has answered. Fences that
+leave the answer in place are not counted.
 
 Request network
 ---------------
@@ -288,8 +304,8 @@ Each fence passes three phases.
    address space the fence covers. Its clears of valid bits take effect at the stage where fills set
    them, and younger lookups see them by bypass. It invalidates the superpage array and the walk caches
    by match, installs a sweep filter entry where a sweep is needed, and acknowledges.
-2. L1s. Once every slice has acknowledged, every L1 invalidates by match, marks its unanswered miss
-   slots of the covered address spaces and acknowledges.
+2. L1s. Once every slice has acknowledged, every L1 invalidates by match, records the fence in its
+   unanswered miss slots of the covered address spaces and acknowledges.
 3. Drain. Once every L1 has acknowledged, a drain request goes to every core. When every core has
    acknowledged it, and every slice has reported that no A/D update of a walk marked by the fence is
    still outstanding, the issuer gets its done pulse.
