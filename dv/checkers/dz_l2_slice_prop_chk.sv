@@ -142,8 +142,7 @@ module dz_l2_slice_prop_chk #(
     logic [`DZ_PPN_W-1:0] base;
     logic [`DZ_VPN_W-1:0] offset;
     foreach (fences[i]) begin
-      if ((fences[i].index <= counted) &&
-          (fences[i].kind != `DZ_FENCE_HVVMA) && dz_fence_covers(
+      if ((fences[i].index <= counted) && (fences[i].kind != `DZ_FENCE_HVVMA) && dz_fence_covers(
               fences[i].kind,
               fences[i].vpn,
               fences[i].addr_all,

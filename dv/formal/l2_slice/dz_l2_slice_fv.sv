@@ -542,7 +542,8 @@ module dz_l2_slice_fv #(
   always @(*) begin
     if (!rst) begin
       if (CHECK == 0) begin
-        a_no_stale_after_fence : assert (!(star_counted && m_ret_valid && ret_marked && ret_covered));
+        a_no_stale_after_fence :
+        assert (!(star_counted && m_ret_valid && ret_marked && ret_covered));
         a_answer_epoch_acked : assert (!m_ret_valid || (m_ret_epoch == acked_count));
       end
       if (CHECK == 0) begin

@@ -521,8 +521,11 @@ module tb_l2_slice;
 
           // The answer counts every fence the slice acknowledged before it, and no other
           pass_check(ret_epoch == `DZ_EPOCH_W'(fences_acked - int'(fence_ack)), $sformatf(
-                     "request %0d answer epoch %0d after %0d fences acknowledged", id, ret_epoch,
-                     fences_acked - int'(fence_ack)));
+                     "request %0d answer epoch %0d after %0d fences acknowledged",
+                     id,
+                     ret_epoch,
+                     fences_acked - int'(fence_ack)
+                     ));
           got.fault = ret_fault;
           got.ppn = ret_ppn;
           got.size = ret_size;

@@ -153,28 +153,28 @@ module tb_shootdown #(
   endfunction
 
   // Core side: one fence per core
-  logic   [DESC_W-1:0] expected       [ NUM_CORES];
-  bit                  pending        [ NUM_CORES];
-  bit                  streamed       [ NUM_CORES];
-  longint              accepted_at    [ NUM_CORES];
-  int                  latency        [ NUM_CORES];
+  logic   [DESC_W-1:0] expected          [ NUM_CORES];
+  bit                  pending           [ NUM_CORES];
+  bit                  streamed          [ NUM_CORES];
+  longint              accepted_at       [ NUM_CORES];
+  int                  latency           [ NUM_CORES];
   int                  fences_done;
   int                  accepts;
   int                  fresh_accepts;
   int                  events;
 
   // Stream as seen at the ports
-  int                  order          [MAX_STREAM];
+  int                  order             [MAX_STREAM];
   int                  slice_sent;
   int                  l1_sent;
   int                  drain_sent;
   int                  drain_done;
   int                  done_count;
-  int                  slice_recv     [NUM_SLICES];
-  int                  slice_acks     [NUM_SLICES];
-  int                  slice_settles  [NUM_SLICES];
-  int                  l1_recv        [ NUM_PORTS];
-  int                  l1_acks        [ NUM_PORTS];
+  int                  slice_recv        [NUM_SLICES];
+  int                  slice_acks        [NUM_SLICES];
+  int                  slice_settles     [NUM_SLICES];
+  int                  l1_recv           [ NUM_PORTS];
+  int                  l1_acks           [ NUM_PORTS];
   bit                  starve_before;
 
   // Responder behaviour
