@@ -31,6 +31,9 @@ module dz_l2_fence_op #(
     output wire                        m_mark_asid_all,
     output wire [      `DZ_VMID_W-1:0] m_mark_vmid,
     output wire                        m_mark_vmid_all,
+    output wire                        m_mark_address,
+    output wire [       `DZ_VPN_W-1:4] m_mark_first,
+    output wire [       `DZ_VPN_W-1:4] m_mark_last,
 
     // Step in stage 2
     input  wire                        is_fence,
@@ -136,6 +139,12 @@ module dz_l2_fence_op #(
   assign m_mark_asid_all = step_asid_all;
   assign m_mark_vmid = step_vmid;
   assign m_mark_vmid_all = step_vmid_all;
+
+  // Limit the marks of address SFENCE.VMA and HFENCE.VVMA to walks that can reach the range
+  assign m_mark_address = !step_addr_all &&
+      ((step_type == `DZ_FENCE_SFENCE) || (step_type == `DZ_FENCE_HVVMA));
+  assign m_mark_first = step_block_first;
+  assign m_mark_last = step_block_last;
 
   // Decode the step in stage 2
   assign fence_first = is_fence && p2_first_reg;

@@ -109,6 +109,9 @@ module dz_l2_miss #(
     input  wire                        s_mark_asid_all,
     input  wire [      `DZ_VMID_W-1:0] s_mark_vmid,
     input  wire                        s_mark_vmid_all,
+    input  wire                        s_mark_address,
+    input  wire [       `DZ_VPN_W-1:4] s_mark_first,
+    input  wire [       `DZ_VPN_W-1:4] s_mark_last,
     output wire                        s_mark_settle,
 
     // AXI4 master with AtomicCompare
@@ -302,6 +305,9 @@ module dz_l2_miss #(
       .s_mark_asid_all(s_mark_asid_all),
       .s_mark_vmid    (s_mark_vmid),
       .s_mark_vmid_all(s_mark_vmid_all),
+      .s_mark_address (s_mark_address),
+      .s_mark_first   (s_mark_first),
+      .s_mark_last    (s_mark_last),
       .s_mark_settle  (s_mark_settle),
       .m_rd_valid     (rd_valid),
       .m_rd_ready     (rd_ready),

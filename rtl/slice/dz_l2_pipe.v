@@ -71,6 +71,9 @@ module dz_l2_pipe #(
     output wire                        m_mark_asid_all,
     output wire [      `DZ_VMID_W-1:0] m_mark_vmid,
     output wire                        m_mark_vmid_all,
+    output wire                        m_mark_address,
+    output wire [       `DZ_VPN_W-1:4] m_mark_first,
+    output wire [       `DZ_VPN_W-1:4] m_mark_last,
 
     // Walk completions
     input  wire                   s_done_valid,
@@ -393,6 +396,9 @@ module dz_l2_pipe #(
       .m_mark_asid_all     (m_mark_asid_all),
       .m_mark_vmid         (m_mark_vmid),
       .m_mark_vmid_all     (m_mark_vmid_all),
+      .m_mark_address      (m_mark_address),
+      .m_mark_first        (m_mark_first),
+      .m_mark_last         (m_mark_last),
       .is_fence            (is_fence),
       .filter_full         (filter_full),
       .fence_first         (fence_first),

@@ -212,6 +212,9 @@ module dz_l2_slice #(
   wire mark_asid_all;
   wire [`DZ_VMID_W-1:0] mark_vmid;
   wire mark_vmid_all;
+  wire mark_address;
+  wire [`DZ_VPN_W-1:4] mark_first;
+  wire [`DZ_VPN_W-1:4] mark_last;
 
   // Sweep engine links
   wire sweep_valid;
@@ -301,6 +304,9 @@ module dz_l2_slice #(
       .m_mark_asid_all   (mark_asid_all),
       .m_mark_vmid       (mark_vmid),
       .m_mark_vmid_all   (mark_vmid_all),
+      .m_mark_address    (mark_address),
+      .m_mark_first      (mark_first),
+      .m_mark_last       (mark_last),
       .s_done_valid      (done_valid),
       .s_done_ready      (done_ready),
       .s_done_mshr       (done_mshr),
@@ -489,6 +495,9 @@ module dz_l2_slice #(
       .s_mark_asid_all   (mark_asid_all),
       .s_mark_vmid       (mark_vmid),
       .s_mark_vmid_all   (mark_vmid_all),
+      .s_mark_address    (mark_address),
+      .s_mark_first      (mark_first),
+      .s_mark_last       (mark_last),
       .s_mark_settle     (s_fence_settle),
       .m_axi_awvalid     (m_axi_awvalid),
       .m_axi_awready     (m_axi_awready),

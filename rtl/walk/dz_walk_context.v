@@ -118,6 +118,9 @@ module dz_walk_context #(
     input  wire                        s_mark_asid_all,
     input  wire [      `DZ_VMID_W-1:0] s_mark_vmid,
     input  wire                        s_mark_vmid_all,
+    input  wire                        s_mark_address,
+    input  wire [       `DZ_VPN_W-1:4] s_mark_first,
+    input  wire [       `DZ_VPN_W-1:4] s_mark_last,
     input  wire [       ORDINAL_W-1:0] mark_count,
     input  wire [       ORDINAL_W-1:0] settle_count,
     output reg  [                 3:0] mark_hit,
@@ -164,6 +167,12 @@ module dz_walk_context #(
   localparam [1:0] PURPOSE_PTE = 2'd0;
   localparam [1:0] PURPOSE_UPDATE = 2'd1;
 
+  // VPN bits inside a 16-page block and inside the larger pages
+  localparam [`DZ_VPN_W-1:0] SPAN_BLOCK = {{(`DZ_VPN_W - 4) {1'b0}}, 4'hF};
+  localparam [`DZ_VPN_W-1:0] SPAN_2M = {{(`DZ_VPN_W - 9) {1'b0}}, 9'h1FF};
+  localparam [`DZ_VPN_W-1:0] SPAN_1G = {{(`DZ_VPN_W - 18) {1'b0}}, 18'h3_FFFF};
+  localparam [`DZ_VPN_W-1:0] SPAN_512G = {{(`DZ_VPN_W - 27) {1'b0}}, 27'h7FF_FFFF};
+
   integer i;
 
   // Context state
@@ -175,6 +184,8 @@ module dz_walk_context #(
   reg marked_next[0:CONTEXTS-1];
   reg [ORDINAL_W-1:0] ordinal_reg[0:CONTEXTS-1];
   reg [ORDINAL_W-1:0] ordinal_next[0:CONTEXTS-1];
+  reg s1_started_reg[0:CONTEXTS-1];
+  reg s1_started_next[0:CONTEXTS-1];
 
   // Walk request
   reg [MSHR_W-1:0] mshr_reg[0:CONTEXTS-1];
@@ -283,6 +294,51 @@ module dz_walk_context #(
   assign atomic_compare = compare_reg[atomic_index];
   assign atomic_swap = swap_reg[atomic_index];
 
+  // Find the span of VPN bits within the largest page a walk can still return
+  // A walk before its first stage-1 read, or a completed fault, is taken to reach every address.
+  function automatic [`DZ_VPN_W-1:0] level_span;
+    input [1:0] level;
+    begin
+      case (level)
+        2'd0: level_span = SPAN_BLOCK;
+        2'd1: level_span = SPAN_2M;
+        2'd2: level_span = SPAN_1G;
+        default: level_span = SPAN_512G;
+      endcase
+    end
+  endfunction
+
+  function automatic [`DZ_VPN_W-1:0] size_span;
+    input [`DZ_SIZE_W-1:0] size;
+    begin
+      case (size)
+        `DZ_SIZE_2M: size_span = SPAN_2M;
+        `DZ_SIZE_1G: size_span = SPAN_1G;
+        `DZ_SIZE_512G: size_span = SPAN_512G;
+        default: size_span = SPAN_BLOCK;
+      endcase
+    end
+  endfunction
+
+  // Compare each walk's reach with the fence's two 16-page blocks
+  wire [`DZ_VPN_W-1:0] mark_first_vpn = {s_mark_first, 4'd0};
+  wire [`DZ_VPN_W-1:0] mark_last_vpn = {s_mark_last, 4'd0};
+  reg [`DZ_VPN_W-1:0] reach_span;
+  reg reach_known;
+  reg [CONTEXTS-1:0] reach_hit;
+  always @* begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      reach_known = s1_started_reg[i];
+      reach_span  = level_span(s1_level_reg[i]);
+      if (phase_reg[i] == PHASE_DONE) begin
+        reach_known = fault_reg[i] == `DZ_FAULT_NONE;
+        reach_span  = size_span(virt_reg[i] ? s1_size_reg[i] : size_reg[i]);
+      end
+      reach_hit[i] = !reach_known || (((vpn_reg[i] ^ mark_first_vpn) & ~reach_span) == 0) ||
+          (((vpn_reg[i] ^ mark_last_vpn) & ~reach_span) == 0);
+    end
+  end
+
   // Match fence marks per context
   reg [`DZ_ASID_W-1:0] context_asid;
   reg [`DZ_VMID_W-1:0] context_vmid;
@@ -298,7 +354,7 @@ module dz_walk_context #(
         mark_hit[i] = virt_reg[i] && (s_mark_vmid_all || (s_mark_vmid == context_vmid));
         default: mark_hit[i] = 1'b0;
       endcase
-      mark_hit[i] = mark_hit[i] && s_mark_valid && !idle[i];
+      mark_hit[i] = mark_hit[i] && s_mark_valid && !idle[i] && (!s_mark_address || reach_hit[i]);
     end
   end
 
@@ -364,6 +420,7 @@ module dz_walk_context #(
       event_next[i] = event_reg[i];
       marked_next[i] = marked_reg[i];
       ordinal_next[i] = ordinal_reg[i];
+      s1_started_next[i] = s1_started_reg[i];
       mshr_next[i] = mshr_reg[i];
       vpn_next[i] = vpn_reg[i];
       access_next[i] = access_reg[i];
@@ -401,6 +458,7 @@ module dz_walk_context #(
         phase_next[i] = PHASE_QUEUED;
         event_next[i] = EVENT_START;
         marked_next[i] = 1'b0;
+        s1_started_next[i] = 1'b0;
         mshr_next[i] = start_mshr;
         vpn_next[i] = start_vpn;
         access_next[i] = start_access;
@@ -438,8 +496,9 @@ module dz_walk_context #(
               swap_next[i] = step_swap;
             end
             ACTION_S1_START: begin
-              s1_level_next[i]  = start_level;
-              s1_addr_next[i]   = start_addr;
+              s1_started_next[i] = 1'b1;
+              s1_level_next[i] = start_level;
+              s1_addr_next[i] = start_addr;
               s1_global_next[i] = start_global;
               if (step_g_paged) begin
                 phase_next[i] = PHASE_QUEUED;
@@ -517,13 +576,15 @@ module dz_walk_context #(
   always @(posedge clk) begin
     if (rst) begin
       for (i = 0; i < CONTEXTS; i = i + 1) begin
-        phase_reg[i]  <= PHASE_IDLE;
+        phase_reg[i] <= PHASE_IDLE;
         marked_reg[i] <= 1'b0;
+        s1_started_reg[i] <= 1'b0;
       end
     end else begin
       for (i = 0; i < CONTEXTS; i = i + 1) begin
-        phase_reg[i]  <= phase_next[i];
+        phase_reg[i] <= phase_next[i];
         marked_reg[i] <= marked_next[i];
+        s1_started_reg[i] <= s1_started_next[i];
       end
     end
     for (i = 0; i < CONTEXTS; i = i + 1) begin

@@ -49,6 +49,9 @@ module dz_walker #(
     input  wire                        s_mark_asid_all,
     input  wire [      `DZ_VMID_W-1:0] s_mark_vmid,
     input  wire                        s_mark_vmid_all,
+    input  wire                        s_mark_address,
+    input  wire [       `DZ_VPN_W-1:4] s_mark_first,
+    input  wire [       `DZ_VPN_W-1:4] s_mark_last,
     output wire                        s_mark_settle,
 
     // PTE reads
@@ -517,6 +520,9 @@ module dz_walker #(
       .s_mark_asid_all(s_mark_asid_all),
       .s_mark_vmid    (s_mark_vmid),
       .s_mark_vmid_all(s_mark_vmid_all),
+      .s_mark_address (s_mark_address),
+      .s_mark_first   (s_mark_first),
+      .s_mark_last    (s_mark_last),
       .mark_count     (mark_count_reg),
       .settle_count   (settle_count_reg),
       .mark_hit       (mark_hit),
