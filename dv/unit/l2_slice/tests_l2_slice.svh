@@ -1180,6 +1180,54 @@ task automatic test_fence_starve();
   settle_memory();
 endtask
 
+// An address fence restarts only walks that can still reach its pages
+task automatic test_address_marks();
+  test_name = "address_marks";
+  $display("tb_l2_slice: running %s", test_name);
+  axi_cfg[SLICE_ID].r_latency_min = 40;
+  axi_cfg[SLICE_ID].r_latency_max = 40;
+  for (int variant = 0; variant < 3; variant++) begin
+    longint unsigned root = pt_new_root(PT_SV48);
+    int asid = 40 + variant;
+    ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, asid), 0, 0);
+    longint unsigned va = fresh_va(64'h1000);
+    longint unsigned pa = fresh_pa(64'h1000);
+    longint unsigned fenced;
+    int reads_before;
+    int reads_wanted;
+    int id;
+    int guard = 0;
+    bit restart_expected;
+    void'(pt_map(PT_SV48, root, va, pa, 0, PTE_LEAF_RWX, cycle));
+
+    // Variant 0: the walk has passed the root, and the fence names another 1 GiB region.
+    // Variant 1: the root read is still out, so the walk may return a 512 GiB page that holds
+    // the fenced one. Variant 2: the walk has passed the root, and the fence names its own page.
+    fenced = (variant == 2) ? va : (va ^ 64'h4000_0000);
+    reads_wanted = (variant == 1) ? 1 : 2;
+    restart_expected = variant != 0;
+    watch_vpn = (va >> 12) & ((64'h1 << `DZ_VPN_W) - 1);
+    watch_starts = 0;
+    reads_before = ar_count;
+    id = send(12, 2, va, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+    while (ar_count - reads_before < reads_wanted && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    pass_check(guard < 2000, $sformatf("variant %0d: walk reached read %0d", variant, reads_wanted));
+    fence(FENCE_SFENCE, fenced, 0, 1, asid, 0, 0, 0);
+    wait_fences();
+    drain();
+    pass_check(reqs_all[id].fault == FAULT_NONE && reqs_all[id].ppn == (pa >> 12), $sformatf(
+               "variant %0d: answer is a walk of the tables", variant));
+    pass_check(watch_starts == (restart_expected ? 2 : 1), $sformatf(
+               "variant %0d: %0d walk starts, restart expected %0d", variant, watch_starts,
+               restart_expected));
+  end
+  watch_vpn = '1;
+  settle_memory();
+endtask
+
 task automatic run_tests(string only);
   if (only == "" || only == "basic") test_basic();
   if (only == "" || only == "merge_fault") test_merge_fault();
@@ -1194,6 +1242,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "epoch_refill") test_epoch_refill();
   if (only == "" || only == "marked_replay") test_marked_replay();
   if (only == "" || only == "fence_starve") test_fence_starve();
+  if (only == "" || only == "address_marks") test_address_marks();
   if (only == "" || only == "sweep_race") test_sweep_race();
   if (only == "" || only == "gstage_store") test_gstage_store();
   if (only == "" || only == "gstage_hit_perm") test_gstage_hit_perm();
