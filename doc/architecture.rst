@@ -310,7 +310,8 @@ Each fence passes three phases.
 
 1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills. When
    it enters, it marks every walk context and every walk completion still waiting to enter whose
-   address space the fence covers. Its clears of valid bits take effect at the stage where fills set
+   address space the fence covers, and for an address fence whose pages the walk can still return
+   (below). Its clears of valid bits take effect at the stage where fills set
    them, and younger lookups see them by bypass. It invalidates the superpage array and the walk caches
    by match, installs a sweep filter entry where a sweep is needed, counts the fence and
    acknowledges.
@@ -319,6 +320,18 @@ Each fence passes three phases.
 3. Drain. Once every L1 has acknowledged, a drain request goes to every core. When every core has
    acknowledged it, and every slice has reported that no A/D update of a walk marked by the fence is
    still outstanding, the issuer gets its done pulse.
+
+An address-specific SFENCE.VMA or HFENCE.VVMA marks a walk only if one of the two aligned 16-page
+blocks that hold its range overlaps the largest page the walk can still return. That page is 512 GiB
+while an Sv48 walk reads its root (1 GiB for Sv39), 1 GiB once the root entry was a pointer, 2 MiB
+after the next one and a 16-page block at the last level, so that 64 KiB NAPOT pages are included.
+At V=1 the levels are those of the VS-stage walk. A walk that has not yet started its stage-1 walk
+(a G-stage-only walk, or one still in its first step) is marked by address space, as is every walk
+for HFENCE.GVMA and for a fence of all addresses. A walk completion waiting to enter is marked when
+the fence's blocks overlap its leaf page (its VS-stage leaf at V=1), and a completion that carries a
+fault is marked by address space. A walk that the fence leaves unmarked completes normally, and its
+answer carries an epoch that counts the fence, which is safe because the fence covers none of the
+pages the walk can return. Whether it fills still follows the epoch rule below.
 
 A marked walk fills neither the L2, the L1 nor the walk caches and issues no new A/D update. It
 answers nobody. Its primary request replays its lookup as a nofill request, walks privately from the

@@ -432,15 +432,16 @@ point, at most ``NUM_CORES``. This bounds the time any request waits, whatever t
 fence presented while the guard holds fences off waits for that response, so its time to completion
 includes the walk that the restarted miss needs after the last fence.
 
-A slice also restarts a miss when a fence that covers its address space marks the walk the miss
-depends on, and answers it from a walk that starts after that fence. Each of the slice's MSHR entries
-counts these restarts for its miss, once per marked walk however many fences marked it, and counts a
-waiter on a marked walk the same as its primary. If one entry has been restarted ``STARVE_LIMIT``
-times (eight), the block accepts no new fence from the third cycle after the slice decides that
-restart until the second cycle after the slice's answer for that miss. A fence restarts an entry at
-most once, because the walk that replaces a marked one starts after the fence. The entry is therefore
-restarted at most eight times plus once for each fence held when the guard takes hold, at most
-``NUM_CORES``.
+A slice also restarts a miss when a fence marks the walk the miss depends on, and answers it from a
+walk that starts after that fence. A fence marks the walks of the address spaces it covers, but an
+address-specific SFENCE.VMA or HFENCE.VVMA marks a walk only while it can still return a page that
+overlaps the fence's range. Each of the slice's MSHR entries counts these restarts for its miss,
+once per marked walk however many fences marked it, and counts a waiter on a marked walk the same as
+its primary. If one entry has been restarted ``STARVE_LIMIT`` times (eight), the block accepts no
+new fence from the third cycle after the slice decides that restart until the second cycle after the
+slice's answer for that miss. A fence restarts an entry at most once, because the walk that replaces
+a marked one starts after the fence. The entry is therefore restarted at most eight times plus once
+for each fence held when the guard takes hold, at most ``NUM_CORES``.
 
 Drain handshake
 ---------------
