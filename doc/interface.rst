@@ -423,14 +423,14 @@ an L1 carries the number of fences that had entered the slice before the transla
 L1 keeps the answer to a miss if that number includes every covering fence that the L1 has applied
 since it sent the miss. Otherwise it discards the answer and sends the miss again, which is a
 restart of the miss. A covering fence that leaves the answer in place, because the slice took it
-after that fence, does not restart the miss and is not counted. If one miss has been restarted eight
-times, the block accepts no new fence from the second cycle after that restart until the cycle after
-that miss's response. A fence presented in the cycle right after the restart can still be accepted,
-because the guard reaches the sequencer through the broadcast tree. Fences already accepted complete
-normally. A miss is therefore restarted at most eight times plus once for each fence held at that
-point, at most ``NUM_CORES``. This bounds the time any request waits, whatever the fence rate. A
-fence presented while the guard holds fences off waits for that response, so its time to completion
-includes the walk that the restarted miss needs after the last fence.
+after that fence, does not restart the miss and is not counted. If an L1 has restarted one miss
+eight times, the block accepts no new fence from the second cycle after that restart until the cycle
+after that miss's response. A fence presented in the cycle right after the restart can still be
+accepted, because the guard reaches the sequencer through the broadcast tree. Fences already
+accepted complete normally. A miss is therefore restarted at most eight times plus once for each
+fence held at that point, at most ``NUM_CORES``. This bounds the time any request waits, whatever
+the fence rate. A fence presented while the guard holds fences off waits for that response, so its
+time to completion includes the walk that the restarted miss needs after the last fence.
 
 A slice also restarts a miss when a fence that covers its address space marks the walk the miss
 depends on, and answers it from a walk that starts after that fence. Each of the slice's MSHR entries

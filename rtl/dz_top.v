@@ -347,6 +347,7 @@ module dz_top #(
             .s_ret_perm(ret_perm),
             .s_ret_gperm(ret_gperm),
             .s_ret_s1_size(ret_s1_size),
+            .s_ret_epoch(ret_epoch),
             .fence_valid(l1_fence_valid[PORT]),
             .fence_type(l1_fence_type[PORT*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
             .fence_vpn(l1_fence_vpn[PORT*`DZ_VPN_W+:`DZ_VPN_W]),

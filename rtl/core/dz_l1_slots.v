@@ -12,16 +12,15 @@ module dz_l1_slots #(
     input wire rst,
 
     // Accepted request and its lookup result
-    input wire                   req_accept,
-    input wire                   req_lookup,
-    input wire                   lookup_hit,
-    input wire [  `DZ_GPA_W-1:0] req_va,
-    input wire [  `DZ_ACC_W-1:0] req_access,
-    input wire [ `DZ_PRIV_W-1:0] req_priv,
-    input wire                   req_virt,
-    input wire [      TAG_W-1:0] req_tag,
-    input wire [ `DZ_SNAP_W-1:0] req_snapshot,
-    input wire [`DZ_SLICE_W-1:0] req_slice,
+    input wire                  req_accept,
+    input wire                  req_lookup,
+    input wire                  lookup_hit,
+    input wire [ `DZ_GPA_W-1:0] req_va,
+    input wire [ `DZ_ACC_W-1:0] req_access,
+    input wire [`DZ_PRIV_W-1:0] req_priv,
+    input wire                  req_virt,
+    input wire [     TAG_W-1:0] req_tag,
+    input wire [`DZ_SNAP_W-1:0] req_snapshot,
 
     // Current address translation registers, by V
     input wire [`DZ_SNAP_ATP_W-1:0] current_atp_v0,
@@ -153,6 +152,7 @@ module dz_l1_slots #(
   localparam integer RET_W = RET_FAULT_LO + `DZ_FAULT_W;
 
   // Request word
+  wire [`DZ_SLICE_W-1:0] req_slice;
   wire [      REQ_W-1:0] req_word;
 
   // Lookup of the last accepted request, resolved in this cycle
@@ -237,8 +237,9 @@ module dz_l1_slots #(
   reg                    starve_reg;
   reg                    starve_next;
 
-  // Pack the request
-  assign req_word = {req_va, req_access, req_priv, req_virt, req_tag, req_snapshot, req_slice};
+  // Pick the slice by the hash of the 4 KiB VPN, then pack the request
+  assign req_slice = dz_slice_of(req_va[`DZ_GPA_W-1:`DZ_OFFSET_W], NUM_SLICES);
+  assign req_word  = {req_va, req_access, req_priv, req_virt, req_tag, req_snapshot, req_slice};
 
   // Pack each return bus
   always @* begin : pack_returns

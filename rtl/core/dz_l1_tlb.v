@@ -84,11 +84,6 @@ module dz_l1_tlb #(
 
   localparam integer SNAP_G_W = `DZ_SNAP_G_MODE_HI - `DZ_SNAP_G_ROOT_LO + 1;
 
-  // The shared helpers read only part of their arguments
-  /* verilator lint_off UNUSEDSIGNAL */
-  `include "dz_func.vh"
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Supported translation modes
   function automatic mode_supported;
     input [`DZ_MODE_W-1:0] mode;
@@ -114,7 +109,6 @@ module dz_l1_tlb #(
   // Request decode
   wire                   req_accept;
   wire [  `DZ_VPN_W-1:0] req_vpn;
-  wire [`DZ_SLICE_W-1:0] req_slice;
   wire                   req_machine;
   wire [ `DZ_MODE_W-1:0] req_s1_mode;
   wire                   req_first_bad;
@@ -228,7 +222,6 @@ module dz_l1_tlb #(
   // Classify the request
   assign req_accept = s_req_valid && s_req_ready;
   assign req_vpn = s_req_va[`DZ_GPA_W-1:`DZ_OFFSET_W];
-  assign req_slice = dz_slice_of(req_vpn, NUM_SLICES);
   assign req_machine = s_req_priv == `DZ_PRIV_M;
   assign req_s1_mode = s_req_virt ? vsatp_mode : satp_mode;
   assign satp_supported = mode_supported(satp_mode);
@@ -343,7 +336,6 @@ module dz_l1_tlb #(
       .req_virt(s_req_virt),
       .req_tag(s_req_tag),
       .req_snapshot(req_snapshot),
-      .req_slice(req_slice),
       .current_atp_v0(snapshot_v0[`DZ_SNAP_ATP_W-1:0]),
       .current_atp_v1(snapshot_v1[`DZ_SNAP_ATP_W-1:0]),
       .hold_full(hold_full),
