@@ -508,8 +508,9 @@ marker, a value of PPN bits 43 to 27. Because those bits never come from the vir
 response that carries the marker is a translation made from marked data.
 
 - In the L1 proof the responder may put the marker only on a translation that the chosen fence
-  covers, returned for a miss sent before that fence. A response that carries the marker two cycles
-  or more after the chosen fence is stale. The marker also needs a non-zero PBMT, because the L1
+  covers, returned for a miss sent before that fence, with an answer epoch before the chosen fence's
+  stream index (before the next index while that fence has not reached the L1). A response that
+  carries the marker two cycles or more after the chosen fence is stale. The marker also needs a non-zero PBMT, because the L1
   answers some requests with the identity.
 - In the slice proof the memory may return a PTE whose PPN holds the marker only in a cycle before
   the chosen fence arrives, or for a read whose address holds the marker. Page tables reached
@@ -533,7 +534,8 @@ The proofs rest on these assumptions, stated in the harnesses.
      - L1
    * - A return names a slot whose miss was sent to that slice and not yet answered, one return per
        send. Its page sizes are legal, a fill carries no fault, and a translation has no reserved
-       PBMT.
+       PBMT. Its answer epoch lies between the epoch its miss carried and two fences beyond the
+       fences the L1 has applied.
      - L1
    * - A fence descriptor has a type other than 3 and a range of at most 16 pages.
      - all
@@ -582,6 +584,9 @@ reachable. Each must be reached for its run to pass.
    * - ``c_fence_then_hit``, ``c_fence_then_answer``
      - L1 fence
      - hits and miss answers continue after the chosen fence
+   * - ``c_fresh_return_after_fence``
+     - L1 fence
+     - a miss sent before the chosen fence gets an answer taken after it, after the L1 applied it
    * - ``c_four_misses``
      - L1 fence, L1 response
      - all four miss slots are outstanding
@@ -628,7 +633,7 @@ the twin checker below and by the scoreboard.
    * - Bug
      - Proof
      - Result
-   * - F1: a miss slot is not marked by a fence that arrives while its miss is out
+   * - F1: a miss slot does not record a fence that arrives while its miss is out
      - L1 ``a_no_stale_after_fence``
      - fails at step 7
    * - F2: the L1 array ignores a fence
@@ -662,8 +667,8 @@ is bound to every L1 TLB and ``dv/checkers/dz_l2_slice_prop_chk.sv`` to every sl
 test. Each prints its counts at the end of a run.
 
 - The L1 fence property keeps every translation returned by a slice with the cycle of the first
-  covering fence after its miss was sent, and fails a response whose every candidate translation was
-  removed by a fence acknowledged before it. The L1 bound property uses ``RET_BOUND`` 16 and
+  covering fence after its miss was sent whose stream index is after the answer's epoch, and fails a
+  response whose every candidate translation was removed by a fence acknowledged before it. The L1 bound property uses ``RET_BOUND`` 16 and
   ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer credit wait or a fence
   in its life.
 - The slice fence property records the PPN of every valid leaf PTE read from memory, for every page

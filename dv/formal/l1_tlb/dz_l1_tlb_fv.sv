@@ -34,6 +34,7 @@ module dz_l1_tlb_fv #(
   input wire [NUM_SLICES*`DZ_PERM_W-1:0] s_ret_perm,
   input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
   input wire [NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
+  input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
     input wire fence_valid,
   input wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
   input wire [  `DZ_VPN_W-1:0] fence_vpn_in,
@@ -65,6 +66,9 @@ module dz_l1_tlb_fv #(
   localparam integer MAGIC_LO = 27;
   localparam integer MAGIC_W = `DZ_PPN_W - MAGIC_LO;
   localparam integer SIZES = 5;
+
+  // Fences a slice may have run beyond this L1 when it answers
+  localparam integer AHEAD = 2;
 
   // Bound on the answer to a request with no fence in its life, from the L1 TLB section of the
   // microarchitecture: the request waits in the holding register for the first of four slots to
@@ -172,6 +176,7 @@ module dz_l1_tlb_fv #(
       .s_ret_perm(s_ret_perm),
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
+      .s_ret_epoch(s_ret_epoch),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_vpn(fence_vpn),
@@ -238,10 +243,20 @@ module dz_l1_tlb_fv #(
     stall_tag <= s_req_tag;
   end
 
-  // Watched fence
+  // Fences applied, counted like the slices and L1s count them
+  reg [`DZ_EPOCH_W-1:0] fence_count;
+  wire [`DZ_EPOCH_W-1:0] fence_index = fence_count + {{(`DZ_EPOCH_W - 1) {1'b0}}, fence_valid};
+
+  always @(posedge clk) begin
+    if (rst) fence_count <= {`DZ_EPOCH_W{1'b0}};
+    else fence_count <= fence_index;
+  end
+
+  // Watched fence and its stream index
   reg star_seen;
   reg star_acked;
   reg star_done;
+  reg [`DZ_EPOCH_W-1:0] star_index;
   wire star_now = !rst && fence_valid && star_pick && !star_seen;
 
   always @(posedge clk) begin
@@ -254,7 +269,12 @@ module dz_l1_tlb_fv #(
       star_acked <= star_seen;
       star_done  <= star_acked;
     end
+    if (star_now) star_index <= fence_index;
   end
+
+  // First index the watched fence can have: its own once applied, else a later one
+  wire [`DZ_EPOCH_W-1:0] star_bound = star_seen ? star_index :
+      star_now ? fence_index : fence_index + 1'b1;
 
   // Address space of a miss as sent
   wire [`DZ_ASID_W-1:0] miss_asid = m_miss_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
@@ -297,6 +317,7 @@ module dz_l1_tlb_fv #(
   reg [`DZ_SLICE_W-1:0] slot_slice[NUM_SLOTS];
   reg [2*SIZES-1:0] slot_cover[NUM_SLOTS];
   reg [AGE_W-1:0] slot_age[NUM_SLOTS];
+  reg [`DZ_EPOCH_W-1:0] slot_epoch[NUM_SLOTS];
 
   integer k;
   integer s;
@@ -313,6 +334,7 @@ module dz_l1_tlb_fv #(
         slot_virt[m_miss_slot] <= m_miss_virt;
         slot_slice[m_miss_slot] <= m_miss_slice;
         slot_cover[m_miss_slot] <= miss_cover;
+        slot_epoch[m_miss_slot] <= m_miss_epoch;
       end
     end
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
@@ -362,6 +384,12 @@ module dz_l1_tlb_fv #(
   reg [NUM_SLICES-1:0] ret_marked;
   reg [NUM_SLICES-1:0] ret_covered;
   reg [NUM_SLICES-1:0] ret_legal;
+  reg [NUM_SLICES-1:0] ret_in_window;
+  reg [NUM_SLICES-1:0] ret_before_star;
+  reg [`DZ_EPOCH_W-1:0] ret_epoch;
+  reg [`DZ_EPOCH_W-1:0] ret_offset;
+  reg [`DZ_EPOCH_W-1:0] ret_span;
+  reg [`DZ_EPOCH_W-1:0] ret_star_offset;
   reg [`DZ_SLOT_W-1:0] ret_slot;
   reg [`DZ_SIZE_W-1:0] ret_size;
   reg [`DZ_SIZE_W-1:0] ret_s1_size;
@@ -377,7 +405,15 @@ module dz_l1_tlb_fv #(
           (s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W] == magic_pbmt);
       ret_covered[s] = slot_early[ret_slot] && (ret_match < SIZES) &&
           slot_cover[ret_slot][s_ret_global[s]*SIZES+ret_match];
-      ret_legal[s] = slot_out[ret_slot] && (slot_slice[ret_slot] == s) &&
+      // Stamp each answer between its miss's epoch and the slices' count, and a stale one before
+      // the watched fence
+      ret_epoch = s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W];
+      ret_offset = ret_epoch - slot_epoch[ret_slot];
+      ret_star_offset = ret_epoch - star_bound;
+      ret_span = fence_index - slot_epoch[ret_slot];
+      ret_in_window[s] = ret_offset <= ret_span + AHEAD;
+      ret_before_star[s] = ret_star_offset[`DZ_EPOCH_W-1];
+      ret_legal[s] = slot_out[ret_slot] && (slot_slice[ret_slot] == s) && ret_in_window[s] &&
           (ret_size <= `DZ_SIZE_512G) && (ret_s1_size <= `DZ_SIZE_512G) &&
           (slot_virt[ret_slot] ? (ret_s1_size >= ret_size) : (ret_s1_size == ret_size)) &&
           (!s_ret_fill[s] || (s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] == `DZ_FAULT_NONE)) &&
@@ -412,7 +448,7 @@ module dz_l1_tlb_fv #(
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         if (s_ret_valid[s]) begin
           assume (ret_legal[s]);
-          if ((CHECK == 0) && ret_marked[s]) assume (ret_covered[s]);
+          if ((CHECK == 0) && ret_marked[s]) assume (ret_covered[s] && ret_before_star[s]);
         end
       end
 
@@ -475,6 +511,9 @@ module dz_l1_tlb_fv #(
         c_fence_then_hit : cover (star_done && m_rsp_valid && event_hit);
         c_fence_then_answer : cover (star_done && m_rsp_valid && !event_hit &&
                                      (m_rsp_fault == `DZ_FAULT_NONE));
+        c_fresh_return_after_fence : cover (star_acked && s_ret_valid[0] && !ret_marked[0] &&
+                                            slot_early[s_ret_slot[0+:`DZ_SLOT_W]] &&
+                                            !ret_before_star[0]);
       end
       if (CHECK == 1) begin
         c_answer_not_hit : cover (m_rsp_valid && !event_hit && (m_rsp_fault == `DZ_FAULT_NONE));
