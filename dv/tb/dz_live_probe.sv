@@ -40,7 +40,7 @@ module dz_l1_probe #(
     input logic               rst,
     input logic [        1:0] slot_state_reg[NUM_SLOTS],
     input logic [COUNT_W-1:0] slot_count_reg[NUM_SLOTS],
-    input logic [NUM_SLOTS-1:0] slot_marked_reg,
+    input logic [NUM_SLOTS-1:0] slot_fenced_reg,
     input logic               fence_valid,
     input logic               starve_reg
 );
@@ -50,10 +50,12 @@ module dz_l1_probe #(
   longint unsigned stamp = 0;
   int age[NUM_SLOTS];
   bit told[NUM_SLOTS];
+  logic [1:0] state_before[NUM_SLOTS];
 
-  // Track slot ages and restarts
+  // Track slot ages and restarts, a return from sent or returned to waiting
   always @(posedge clk) begin
     stamp <= stamp + 1;
+    foreach (state_before[k]) state_before[k] <= slot_state_reg[k];
     if (rst || get_period() == 0) begin
       foreach (age[k]) begin
         age[k]  <= 0;
@@ -67,18 +69,18 @@ module dz_l1_probe #(
           told[k] <= 1'b0;
         end else begin
           age[k] <= age[k] + 1;
-          if (fence_valid && slot_state_reg[k] != 2'd1) slot_restarts++;
+          if (slot_state_reg[k] == 2'd1 && state_before[k] >= 2'd2) slot_restarts++;
           if (age[k] >= stuck_age && !told[k]) begin
             told[k] <= 1'b1;
-            $display("[%0d] probe %m: slot %0d open %0d cycles, state %0d marks %0d marked %0d",
-                     stamp, k, age[k], slot_state_reg[k], slot_count_reg[k], slot_marked_reg[k]);
+            $display("[%0d] probe %m: slot %0d open %0d cycles, state %0d restarts %0d fenced %0d",
+                     stamp, k, age[k], slot_state_reg[k], slot_count_reg[k], slot_fenced_reg[k]);
           end
         end
       end
       if (period > 0 && stamp % period == 0) begin
         string line = "";
         foreach (age[k]) line = {line, $sformatf(" %0d/%0d/%0d", slot_state_reg[k], slot_count_reg[k], age[k])};
-        $display("[%0d] probe %m: slots state/marks/age%s starve %0d", stamp, line, starve_reg);
+        $display("[%0d] probe %m: slots state/restarts/age%s starve %0d", stamp, line, starve_reg);
       end
     end
   end
@@ -221,7 +223,7 @@ bind dz_l1_slots dz_l1_probe #(
     .rst(rst),
     .slot_state_reg(slot_state_reg),
     .slot_count_reg(slot_count_reg),
-    .slot_marked_reg(slot_marked_reg),
+    .slot_fenced_reg(slot_fenced_reg),
     .fence_valid(fence_valid),
     .starve_reg(starve_reg)
 );
