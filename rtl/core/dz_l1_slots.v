@@ -417,7 +417,7 @@ module dz_l1_slots #(
   assign fill_s1_size = answer_ret[RET_S1_SIZE_LO+:`DZ_SIZE_W];
 
   // Find the slots whose address space the fence covers
-  // Addresses are not compared, so a slot of a covered address space is always restarted.
+  // Addresses are not compared, so every slot of a covered address space is judged by its epoch.
   always @* begin : cover_slots
     integer k;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin

@@ -23,7 +23,6 @@ module l1_tlb_bench
   localparam int SLOT_IDLE = 0;
   localparam int SLOT_OUT = 1;
   localparam int SLOT_RET = 2;
-  localparam int EPOCHS = 1 << `DZ_EPOCH_W;
   localparam int STREAM_MAX = 8;
 
   // Device under test
@@ -715,8 +714,8 @@ module l1_tlb_bench
             )) begin
           found = 1;
           if (outdated(slots[k], cyc - 1)) begin
-            fail($sformatf("slot %0d answered with epoch %0d after a covering fence with a later index",
-                           k, slots[k].epoch));
+            fail($sformatf("slot %0d kept epoch %0d past a covering fence with a later index", k,
+                           slots[k].epoch));
           end
           if (slots[k].ret.fault == `DZ_FAULT_NONE && slots[k].ret.fill && !slots[k].nofill) begin
             fills_expected++;
@@ -795,8 +794,8 @@ module l1_tlb_bench
           fail($sformatf("slot %0d resent with other fields", k));
         end
         if (!outdated(slots[k], cyc - 2)) begin
-          fail($sformatf("slot %0d discarded an answer with epoch %0d that no covering fence outdates",
-                         k, slots[k].epoch));
+          fail($sformatf("slot %0d discarded epoch %0d that no covering fence outdates", k,
+                         slots[k].epoch));
         end
       end
       default: begin

@@ -714,7 +714,7 @@ task automatic test_restart_saturation();
   wait_cycles(2 * burst + 6);
   if (fence_log.size() != base_log + burst) fail("fences missing");
   foreach (starve_at[t]) begin
-    if (t >= first_fence && starve_at[t]) fail($sformatf("fence_starve raised by fences at %0d", t));
+    if (t >= first_fence && starve_at[t]) fail($sformatf("fence_starve raised at %0d", t));
   end
 
   // Restart it past the limit
