@@ -264,13 +264,13 @@ leaf with A set is filled even when the primary's own permission check failed, s
 requesters can hit. A walk that ends in an invalid PTE or an access fault fills nothing.
 
 Each MSHR entry counts its restarts, the times its request is replayed because a fence marked the
-walk it depended on. A primary whose walk ends marked and every waiter on that walk count one restart
-each, however many fences marked the walk. The count clears when the entry is taken for a new miss.
-While any live entry has counted ``STARVE_LIMIT`` restarts (a slice parameter, eight by default), the
-slice raises its starvation flag ``fence_starve``, from the second cycle after that entry's last marked
-completion leaves the compare stage. The flag falls in the cycle after the entry's answer leaves the
-slice. The counter is wide enough for ``STARVE_LIMIT`` plus
-``NUM_CORES`` restarts and saturates above that.
+walk it depended on. A primary whose walk ends marked and every waiter on that walk count one
+restart each, however many fences marked the walk. The count clears when the entry is taken for a
+new miss. While any live entry has counted ``STARVE_LIMIT`` restarts (a slice parameter, eight by
+default), the slice raises its starvation flag ``fence_starve``, from the second cycle after that
+entry's last marked completion leaves the compare stage. The flag falls in the cycle after the
+entry's answer leaves the slice. The counter is wide enough for ``STARVE_LIMIT`` plus ``NUM_CORES``
+restarts and saturates above that.
 
 Walker engine and walk caches
 -----------------------------
@@ -308,13 +308,13 @@ the descriptors in order and acknowledges each one, the hubs of the tree reduce 
 by counting, and the sequencer counts what the hubs pass up to know how far each phase has reached.
 Each fence passes three phases.
 
-1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills. When
-   it enters, it marks every walk context and every walk completion still waiting to enter whose
-   address space the fence covers, and for an address fence whose pages the walk can still return
-   (below). Its clears of valid bits take effect at the stage where fills set
-   them, and younger lookups see them by bypass. It invalidates the superpage array and the walk caches
-   by match, installs a sweep filter entry where a sweep is needed, counts the fence and
-   acknowledges.
+1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills.
+   When it enters, it marks every walk context and every walk completion still waiting to enter
+   whose address space the fence covers. An address fence marks only the walks that can still return
+   a page in its range, as described below. Its clears of valid bits take effect at the stage where
+   fills set them, and younger lookups see them by bypass. It invalidates the superpage array and
+   the walk caches by match, installs a sweep filter entry where a sweep is needed, counts the fence
+   and acknowledges.
 2. L1s. Once every slice has acknowledged, every L1 invalidates by match, records the fence in its
    unanswered miss slots of the covered address spaces and acknowledges.
 3. Drain. Once every L1 has acknowledged, a drain request goes to every core. When every core has
