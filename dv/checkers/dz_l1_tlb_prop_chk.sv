@@ -251,7 +251,14 @@ module dz_l1_tlb_prop_chk #(
         life.dead = fences[i].at;
       end
     end
-    if (!lives.exists(key) || (lives[key].sent <= life.sent)) lives[key] = life;
+    // Keep the record that shows the translation still valid. A miss sent before a fence may now
+    // return a translation taken after it, while a later miss returned an older copy.
+    if (!lives.exists(
+            key
+        ) || (life.dead == NEVER) ||
+            ((lives[key].dead != NEVER) && (lives[key].sent <= life.sent))) begin
+      lives[key] = life;
+    end
   endfunction
 
   // Apply a fence to every recorded translation
