@@ -674,7 +674,8 @@ test. Each prints its counts at the end of a run.
 
 - The L1 fence property keeps every translation returned by a slice with the cycle of the first
   covering fence after its miss was sent whose stream index is after the answer's epoch, and fails a
-  response whose every candidate translation was removed by a fence acknowledged before it. The L1 bound property uses ``RET_BOUND`` 16 and
+  response whose every candidate translation was removed by a fence acknowledged before it. A copy
+  of a translation that no fence has removed replaces a removed one. The L1 bound property uses ``RET_BOUND`` 16 and
   ``CREDIT_BOUND`` 8 and excuses a request that sees a slower slice, a longer credit wait or a fence
   in its life.
 - The slice fence property records the PPN of every valid leaf PTE read from memory, for every page
