@@ -121,9 +121,13 @@ module dz_l1_tlb_chk #(
     return fence_index - longint'((fence_index[`DZ_EPOCH_W-1:0] - need) & (EPOCHS - 1));
   endfunction
 
-  // Answer epoch without wrap: at or after the epoch its miss carried
-  function automatic longint unwrap_answer(int k, logic [`DZ_EPOCH_W-1:0] epoch);
-    return send_epoch[k] + longint'((epoch - send_epoch[k][`DZ_EPOCH_W-1:0]) & (EPOCHS - 1));
+  // Answer epoch without wrap: the latest count no further ahead of this L1 than the stream holds
+  // An answer is stamped in the cycle it leaves its slice, so it is never a whole range behind,
+  // however many fences passed while its miss waited.
+  function automatic longint unwrap_answer(logic [`DZ_EPOCH_W-1:0] epoch);
+    longint anchor;
+    anchor = fence_count + STREAM_MAX;
+    return anchor - longint'((anchor[`DZ_EPOCH_W-1:0] - epoch) & (EPOCHS - 1));
   endfunction
 
   function automatic logic within_half(longint a, longint b);
@@ -143,8 +147,8 @@ module dz_l1_tlb_chk #(
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (s_ret_valid[s]) begin
         k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
-        epoch = unwrap_answer(k, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
-        if (epoch > fence_count + STREAM_MAX) window_ok = 1'b0;
+        epoch = unwrap_answer(s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        if (epoch < send_epoch[k]) window_ok = 1'b0;
         if (slot_covered[k] && !within_half(epoch, fence_index)) epochs_ok = 1'b0;
         if (!slot_covered[k] && slot_fenced_reg[k] && !within_half(
                 epoch, unwrap_need(slot_need_reg[k])
@@ -204,7 +208,7 @@ module dz_l1_tlb_chk #(
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (s_ret_valid[s]) begin
           answer_epoch[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= unwrap_answer(
-              int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]), s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+              s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
         end
       end
       if (answer_valid) slot_live[answer_slot] <= 1'b0;

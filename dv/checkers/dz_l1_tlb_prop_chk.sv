@@ -87,7 +87,7 @@ module dz_l1_tlb_prop_chk #(
     logic [`DZ_VMID_W-1:0] vmid;
   } space_t;
 
-  typedef struct {
+  typedef struct packed {
     logic [`DZ_VPN_W-1:0]  vpn;
     logic [`DZ_SIZE_W-1:0] s1_size;
     longint                sent;
@@ -95,7 +95,7 @@ module dz_l1_tlb_prop_chk #(
     longint                dead;
   } life_t;
 
-  typedef struct {
+  typedef struct packed {
     logic [`DZ_FENCE_TYPE_W-1:0]  kind;
     logic [`DZ_VPN_W-1:0]         vpn;
     logic                         addr_all;
