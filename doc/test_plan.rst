@@ -313,25 +313,33 @@ the nested walks of the whole guest working set must refill the L2 before the ne
 Stress
 ------
 
-``fence_cold_stress`` keeps the cold-page load. Every port sends one request per 20 cycles, each to a
-page that has not been read before, with memory at 50 to 70 cycles, for 20,000 cycles, while one fence
-of a kind in turn arrives every 400 cycles from each core in turn without waiting for the previous
-one. This offers more walks than the walkers serve, so requests queue up to the tag limit of every
-port. The test then stops the load and decides between oversubscription and deadlock. Every request
-and fence open at that point needs at most one walk, so it must finish within 5,000 cycles plus 400
-cycles for every open request on the busiest slice divided by its four walkers. If it does not, the
-test lists the open requests of every port with the oldest one, the open fences, and the cycle of the
-last response, and says deadlock when no response came for 3,000 cycles. Requests may wait longer
-than the scoreboard's usual 20,000 cycles here, so its run sets ``+sb_timeout=100000``. The fence
-latencies of this run are printed without a target, because the load is not the one the requirements
-state.
+``fence_drain`` runs the load on cold pages only. Every port sends one request per 20 cycles, each
+to a page that has not been read before, with memory at 50 to 70 cycles, which offers more walks
+than the walkers serve, so requests queue up to the tag limit of every port. It presents rounds of
+fence bursts without waiting for them. In each round every core presents one fence of each kind
+that the build has, 60 to 160 cycles apart, and the rounds are 300 to 500 cycles apart (25 rounds
+by default, ``+rounds=N``). It then stops the load. Once every port has stopped, it bounds the
+drain of every request and fence still open. The bound is 5,000 cycles plus the walker time that
+the busiest slice needs for every walk still owed, over its four walkers. Each open request is owed
+one walk, or three when a fence that covers its address space was accepted after it (its marked
+walk in flight, the slice's replay and the L1's resend), and two more for each open fence that
+covers its address space, up to the guard's eight restarts plus one per core. Each walk
+is counted as a full walk of its space (4 PTE reads for the host, 24 for the guest) at the memory
+model's longest latency plus the walker's 4 cycles per read. The test prints how many requests and
+fences are open every 1,000 cycles. If the bound passes, it lists the open requests of every port
+with the oldest one, the open fences and the cycle of the last response, and says deadlock when no
+response came for 3,000 cycles. The scoreboard checks every response with its usual 20,000-cycle
+time-out, and the remapped pages are read again at the end. The fence latencies of this run are
+printed without a target, because the load is not the one the requirements state.
 
-``fence_drain`` runs the same load and presents four rounds of fence bursts without waiting for them.
-It then stops the load and checks that every open request and fence is answered within 80,000
-cycles, printing how many are still open every 1,000 cycles. With ``+live_probe=N`` the probes of
-``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and walk that stays open longer than
-``+live_probe_age`` cycles (4,000 by default), and every N cycles the state of the slots, MSHRs, walk
-contexts and the sequencer's stream.
+With ``+live_probe=N`` the probes of ``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and
+walk that stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles
+the state of the slots, MSHRs, walk contexts and the sequencer's stream. With ``+stuck_report=N``
+the random test reports up to three requests that stay open N cycles, and the three slowest
+answered ones at the end: their port, V, address space and acceptance cycle, the fences accepted
+while they waited and which of those cover their address space, the cycles in which the guard was
+seen at the fence ports, and their slice's memory reads in that time, including the reads of each
+PTE of their own walk.
 
 Cover points
 ------------

@@ -1,5 +1,115 @@
 // Fence tests, included in tb_top
 
+// Restarts of one miss after which the starvation guard holds new fences off
+localparam int GUARD_RESTARTS = 8;
+
+// Starvation guard seen at the ports: a core presents a fence, has none of its own in the block
+// and is not ready
+typedef struct {
+  longint unsigned first;
+  longint unsigned last;
+} span_t;
+span_t guard_spans[$];
+int fence_inside[MAX_CORES];
+longint unsigned fence_last_done[MAX_CORES];
+
+always @(posedge clk) begin
+  if (rst) begin
+    for (int c = 0; c < MAX_CORES; c++) begin
+      fence_inside[c] = 0;
+      fence_last_done[c] = cycle;
+    end
+  end else begin
+    bit held;
+    held = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (s_fence_valid[c] && !s_fence_ready[c] && fence_inside[c] == 0 &&
+          cycle > fence_last_done[c] + 1)
+        held = 1'b1;
+    if (held) begin
+      if (guard_spans.size() > 0 && guard_spans[$].last + 1 == cycle) guard_spans[$].last = cycle;
+      else guard_spans.push_back('{first: cycle, last: cycle});
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (s_fence_valid[c] && s_fence_ready[c]) fence_inside[c]++;
+      if (s_fence_done[c]) begin
+        fence_inside[c]--;
+        fence_last_done[c] = cycle;
+      end
+    end
+  end
+end
+
+// First cycle at or after a given one in which the guard was seen, or 0
+function automatic longint unsigned guard_seen_from(longint unsigned from_cycle);
+  foreach (guard_spans[i])
+    if (guard_spans[i].last >= from_cycle)
+      return guard_spans[i].first > from_cycle ? guard_spans[i].first : from_cycle;
+  return 0;
+endfunction
+
+// PTE addresses of a request's walk in the tables as they stand at a cycle
+function automatic void request_walk(int id, longint unsigned at_cycle, ref_trace trace);
+  req_rec_t r = reqs[id];
+  ref_req_t req;
+  ref_ctx_t ctx;
+  ref_build_t build;
+  req.va = r.va;
+  req.access = r.access;
+  req.priv = r.priv;
+  req.virt = r.virt;
+  ctx.satp = r.ctx.satp;
+  ctx.vsatp = r.ctx.vsatp;
+  ctx.hgatp = r.ctx.hgatp;
+  build.hyp_en = HYP_EN != 0;
+  build.svadu_en = SVADU_EN != 0;
+  build.svnapot_en = SVNAPOT_EN != 0;
+  trace.clear();
+  void'(ref_translate(req, ctx, build, at_cycle, trace));
+endfunction
+
+// Cycles of the reads of a request's first PTE on its slice while it was open, from the memory
+// log; every walk of the request, a restarted one included, starts with that read when no walk
+// cache serves it
+function automatic void walk_starts(int id, ref longint unsigned starts[$]);
+  req_rec_t r = reqs[id];
+  ref_trace trace = new;
+  int slice = slice_of(r.va);
+  starts.delete();
+  request_walk(id, r.accept_cycle, trace);
+  if (trace.words.size() == 0) return;
+  foreach (axi_log[slice][i]) begin
+    axi_rec_t a = axi_log[slice][i];
+    if (a.atomic || a.addr != trace.words[0] || a.start_cycle < r.accept_cycle) continue;
+    if (r.answered && a.start_cycle > r.rsp_cycle) continue;
+    starts.push_back(a.start_cycle);
+  end
+endfunction
+
+// Address-space match of a fence and a miss: the type against V, then ASID and VMID, any address
+function automatic bit fence_covers_space(fence_t fence, req_rec_t r);
+  case (fence.ftype)
+    `DZ_FENCE_SFENCE: return !r.virt && (fence.asid_all || fence.asid == atp_asid(r.ctx.satp));
+    `DZ_FENCE_HVVMA:
+    return r.virt && fence.vmid == atp_vmid(r.ctx.hgatp) &&
+        (fence.asid_all || fence.asid == atp_asid(r.ctx.vsatp));
+    `DZ_FENCE_HGVMA: return r.virt && (fence.vmid_all || fence.vmid == atp_vmid(r.ctx.hgatp));
+    default: return 1'b0;
+  endcase
+endfunction
+
+// Short name of a fence for logs
+function automatic string fence_kind(fence_t fence);
+  string name = fence.ftype == `DZ_FENCE_SFENCE ? "sfence" :
+      fence.ftype == `DZ_FENCE_HVVMA ? "hfence.vvma" : "hfence.gvma";
+  name = {name, fence.addr_all ? " all addresses" : $sformatf(" %0d pages", fence.pages)};
+  if (fence.ftype != `DZ_FENCE_HGVMA)
+    name = {name, fence.asid_all ? " all asids" : $sformatf(" asid %0d", fence.asid)};
+  if (fence.ftype != `DZ_FENCE_SFENCE)
+    name = {name, fence.vmid_all ? " all vmids" : $sformatf(" vmid %0d", fence.vmid)};
+  return name;
+endfunction
+
 // Remap pages and check that a fence makes every core see the new mapping
 task automatic fence_case(string what, fence_t fence, pt_mode_e mode, longint unsigned root,
                           int asid, longint unsigned va[$], longint unsigned bits);

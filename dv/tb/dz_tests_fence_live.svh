@@ -27,11 +27,6 @@ localparam int LK_GVMA_ALL = 4;
 localparam int LK_ASID_B2B = 5;
 localparam int LK_KINDS = 6;
 
-// Hang check of the cold-page stress load
-localparam int LIVE_HANG_BASE = 5000;
-localparam int LIVE_HANG_PER_WALK = 400;
-localparam int LIVE_HANG_QUIET = 3000;
-
 // One request of the load
 typedef struct {
   int space;
@@ -60,6 +55,7 @@ int live_drain_max = 0;
 
 // Load state
 int live_running = 0;
+int live_ports = 0;
 bit live_cold_only = 1'b0;
 int live_requests = 0;
 int live_probes = 0;
@@ -302,6 +298,7 @@ endtask
 task automatic live_port(int core, int side);
   int space = live_is_guest(core) ? LS_GUEST : LS_HOST;
   int port = 2 * core + side;
+  live_ports++;
   tick($urandom_range(LIVE_PERIOD - 1));
   while (live_running) begin
     if (live_cold_only || $urandom_range(99) < LIVE_COLD_PCT) begin
@@ -313,6 +310,7 @@ task automatic live_port(int core, int side);
     end
     tick(LIVE_PERIOD);
   end
+  live_ports--;
 endtask
 
 // Mark a page warm once a request accepted after its last covering fence is answered
@@ -746,129 +744,5 @@ task automatic test_perf_fence_b2b();
   live_stop();
   live_report(LK_ASID_B2B, "");
   live_load_report();
-  live_counters();
-endtask
-
-// Report what is still open when the hang bound has passed
-function automatic void live_report_open(longint unsigned stop_cycle, int stress_fences[$]);
-  int per_port[32];
-  longint unsigned oldest[32];
-  longint unsigned oldest_va[32];
-  for (int p = 0; p < 32; p++) begin
-    per_port[p] = 0;
-    oldest[p] = 0;
-    oldest_va[p] = 0;
-  end
-  foreach (live_open[i]) begin
-    int id = live_open[i];
-    int p;
-    if (!reqs.exists(id) || reqs[id].answered) continue;
-    p = 2 * reqs[id].core + reqs[id].side;
-    per_port[p]++;
-    if (oldest[p] == 0 || (reqs[id].accepted && reqs[id].accept_cycle < oldest[p])) begin
-      oldest[p] = reqs[id].accepted ? reqs[id].accept_cycle : cycle;
-      oldest_va[p] = reqs[id].va;
-    end
-  end
-  for (int p = 0; p < 2 * NUM_CORES; p++)
-    if (per_port[p] > 0)
-      $display("[%0d] fence_cold_stress: core %0d %s side has %0d open, oldest va %h accepted at %0d",
-               cycle, p / 2, p % 2 == SIDE_D ? "D" : "I", per_port[p], oldest_va[p], oldest[p]);
-  foreach (stress_fences[i]) begin
-    fence_rec_t rec = fences[stress_fences[i]];
-    if (!rec.done)
-      $display("[%0d] fence_cold_stress: fence %0d of core %0d open, presented at %0d, %s", cycle,
-               stress_fences[i], rec.core, rec.present_cycle,
-               rec.accepted ? $sformatf("accepted at %0d", rec.accept_cycle) : "not accepted");
-  end
-  $display(
-      "[%0d] fence_cold_stress: last response at %0d, %0d cycles after the load stopped at %0d",
-      cycle, live_last_answer, int'(live_last_answer - stop_cycle), stop_cycle);
-endfunction
-
-// Walks still owed by the most loaded slice, one per open request
-function automatic int live_open_per_slice();
-  int per_slice[MAX_SLICES];
-  int worst = 0;
-  for (int s = 0; s < MAX_SLICES; s++) per_slice[s] = 0;
-  foreach (live_open[i])
-    if (reqs.exists(live_open[i]) && !reqs[live_open[i]].answered)
-      per_slice[slice_of(reqs[live_open[i]].va)]++;
-  for (int s = 0; s < MAX_SLICES; s++) if (per_slice[s] > worst) worst = per_slice[s];
-  return worst;
-endfunction
-
-function automatic int live_fences_open(int ids[$]);
-  int count = 0;
-  foreach (ids[i]) if (!fences[ids[i]].done) count++;
-  return count;
-endfunction
-
-// Every port misses on cold pages while fences of every kind arrive; then everything must drain
-task automatic test_fence_cold_stress();
-  int kinds[$];
-  int stress_fences[$];
-  int load_cycles = 20000;
-  int open_requests;
-  int open_fences;
-  int slice_open;
-  int bound;
-  int worst_fence = 0;
-  longint unsigned stop_cycle;
-  bit drained;
-  live_kinds(kinds);
-  live_setup(1'b1);
-  live_start();
-
-  // Fences from each core in turn, without waiting for done
-  for (int n = 0; n * 400 < load_cycles; n++) begin
-    stress_fences.push_back(live_push(kinds[n%kinds.size()], n % NUM_CORES));
-    tick(400);
-    if (n % 10 == 9)
-      $display("[%0d] fence_cold_stress: %0d fences pushed, %0d requests open, %0d answered",
-               cycle, n + 1, live_open.size(), live_answered);
-  end
-  live_probe_va.delete();
-  live_probe_guest.delete();
-
-  // Stop the load and allow each open request one walk on the busiest slice's four walkers
-  live_running = 0;
-  live_measuring = 1'b0;
-  stop_cycle = cycle;
-  open_requests = live_open.size();
-  open_fences = live_fences_open(stress_fences);
-  slice_open = live_open_per_slice();
-  bound = LIVE_HANG_BASE + LIVE_HANG_PER_WALK * slice_open / 4;
-  $display(
-      "[%0d] fence_cold_stress: load stopped with %0d requests and %0d fences open, %0d on the busiest slice, bound %0d cycles",
-      cycle, open_requests, open_fences, slice_open, bound);
-  while ((live_open.size() > 0 || live_fences_open(stress_fences) > 0) &&
-         cycle - stop_cycle < bound)
-    tick(16);
-  drained = live_open.size() == 0 && live_fences_open(stress_fences) == 0;
-  if (drained) begin
-    $display("[%0d] fence_cold_stress: drained %0d cycles after the load stopped, within %0d",
-             cycle, int'(cycle - stop_cycle), bound);
-  end else begin
-    live_report_open(stop_cycle, stress_fences);
-    $display("[%0d] fence_cold_stress: %s", cycle, cycle - live_last_answer > LIVE_HANG_QUIET ?
-             "no response for more than the quiet limit: deadlock" :
-             "responses still arrive: oversubscribed past the bound");
-  end
-  check(drained, $sformatf(
-        "fence_cold_stress: %0d requests and %0d fences open at the stop finished within %0d cycles",
-        open_requests, open_fences, bound));
-  if (!drained) begin
-    $display("tb_top %s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
-    $fatal(1, "tb_top %s: open work did not drain", test_name);
-  end
-  wait fork;
-  foreach (stress_fences[i]) begin
-    int latency_fence = int'(fences[stress_fences[i]].done_cycle - fences[stress_fences[i]].present_cycle);
-    if (latency_fence > worst_fence) worst_fence = latency_fence;
-  end
-  $display(
-      "[%0d] fence_cold_stress: %0d requests, %0d fences, slowest fence %0d cycles from presentation to done (no target: this is not the requirements' load)",
-      cycle, live_requests, stress_fences.size(), worst_fence);
   live_counters();
 endtask

@@ -461,7 +461,6 @@ module tb_top
   `DZ_TEST(perf_fence_burst)
   `DZ_TEST(perf_fence_serial)
   `DZ_TEST(perf_fence_b2b)
-  `DZ_TEST(fence_cold_stress)
   `DZ_TEST(fence_drain)
   `DZ_TEST(fence_splinter)
   `DZ_TEST(fence_leaf_race)
