@@ -76,7 +76,8 @@ module dz_l1_probe #(
         end
       end
       if (period > 0 && stamp % period == 0) begin
-        string line = "";
+        string line;
+        line = "";
         foreach (age[k]) line = {line, $sformatf(" %0d/%0d/%0d", slot_state_reg[k], slot_count_reg[k], age[k])};
         $display("[%0d] probe %m: slots state/marks/age%s starve %0d", stamp, line, starve_reg);
       end
@@ -127,7 +128,8 @@ module dz_mshr_probe #(
       end
       if (period > 0 && stamp % period == 0) begin
         int count[8];
-        int nofill = 0;
+        int nofill;
+        nofill = 0;
         foreach (count[s]) count[s] = 0;
         foreach (state_reg[k]) begin
           count[state_reg[k]]++;
@@ -167,7 +169,8 @@ module dz_walk_probe #(
         if (start_nofill) walk_nofill_starts++;
       end
       if (period > 0 && stamp % period == 0) begin
-        string line = "";
+        string line;
+        line = "";
         for (int i = 0; i < CONTEXTS; i++)
           line = {line, $sformatf(" %0d%s%s", phase_reg[i], marked_reg[i] ? "m" : "",
                                   nofill_reg[i] ? "n" : "")};

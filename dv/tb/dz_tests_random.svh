@@ -826,6 +826,151 @@ task automatic random_summary(int first_id);
   end
 endtask
 
+// Reports on requests that wait long, from the ports only (+stuck_report=N cycles, 0 off)
+localparam int STUCK_CASES = 3;
+int stuck_age = 0;
+int stuck_told = 0;
+space_t random_spaces[$];
+
+function automatic string space_of(req_rec_t r);
+  foreach (random_spaces[i])
+    if (random_spaces[i].ctx.satp == r.ctx.satp && random_spaces[i].ctx.vsatp == r.ctx.vsatp &&
+        random_spaces[i].ctx.hgatp == r.ctx.hgatp)
+      return random_spaces[i].name;
+  return "unknown";
+endfunction
+
+// Print one waiting request as a case: what it is, what fences and memory did while it waited
+function automatic void stuck_case(int id, longint unsigned window_end);
+  req_rec_t r = reqs[id];
+  ref_rsp_t want = model_result(id);
+  ref_req_t req;
+  ref_ctx_t ctx;
+  ref_build_t build;
+  ref_trace trace = new;
+  int slice = slice_of(r.va);
+  int covering = 0;
+  int covering_translation = 0;
+  int total = 0;
+  int accept_wait_max = 0;
+  int guard_count = 0;
+  longint unsigned guard_total = 0;
+  longint unsigned last_cover = 0;
+  int reads = 0;
+  int read_errors = 0;
+  int own_reads[$];
+  int port_open = 0;
+  int slice_open = 0;
+  longint unsigned read_latency = 0;
+  string line;
+  req.va = r.va;
+  req.access = r.access;
+  req.priv = r.priv;
+  req.virt = r.virt;
+  ctx.satp = r.ctx.satp;
+  ctx.vsatp = r.ctx.vsatp;
+  ctx.hgatp = r.ctx.hgatp;
+  build.hyp_en = HYP_EN != 0;
+  build.svadu_en = SVADU_EN != 0;
+  build.svnapot_en = SVNAPOT_EN != 0;
+  void'(ref_translate(req, ctx, build, window_end, trace));
+  $display(
+      "[%0d] stuck: request %0d, core %0d %s side, tag %0d, va %h, access %0d, priv %0d, V=%0d, space %s (satp %h vsatp %h hgatp %h), slice %0d, accepted at %0d, %s",
+      cycle, id, r.core, r.side == SIDE_I ? "I" : "D", r.tag, r.va, r.access, r.priv, r.virt,
+      space_of(r), r.ctx.satp, r.ctx.vsatp, r.ctx.hgatp, slice, r.accept_cycle,
+      r.answered ? $sformatf("answered at %0d after %0d cycles", r.rsp_cycle, latency(id)) :
+      $sformatf("unanswered after %0d cycles", window_end - r.accept_cycle));
+  $display("[%0d] stuck: request %0d expects (model at %0d) %s, walk of %0d PTE reads", cycle, id,
+           window_end, rsp_string_ref(want), trace.words.size());
+
+  // Requests open beside it, on its port and on its slice, at the end of the window
+  foreach (reqs[k]) begin
+    if (!reqs[k].accepted || reqs[k].accept_cycle > window_end) continue;
+    if (reqs[k].answered && reqs[k].rsp_cycle <= window_end) continue;
+    if (reqs[k].core == r.core && reqs[k].side == r.side) port_open++;
+    if (slice_of(reqs[k].va) == slice) slice_open++;
+  end
+  $display("[%0d] stuck: request %0d, at %0d its port had %0d requests accepted and open, its slice %0d",
+           cycle, id, window_end, port_open, slice_open);
+
+  // Fences accepted while it waited
+  foreach (fences[f]) begin
+    fence_rec_t rec = fences[f];
+    if (!rec.accepted || rec.accept_cycle < r.accept_cycle || rec.accept_cycle > window_end) continue;
+    total++;
+    if (int'(rec.accept_cycle - rec.present_cycle) > accept_wait_max)
+      accept_wait_max = int'(rec.accept_cycle - rec.present_cycle);
+    if (fence_covers_space(rec.fence, r)) begin
+      ref_fence_t rf;
+      covering++;
+      last_cover = rec.accept_cycle;
+      rf.ftype = rec.fence.ftype;
+      rf.addr = rec.fence.addr;
+      rf.addr_all = rec.fence.addr_all;
+      rf.pages = rec.fence.pages;
+      rf.asid = rec.fence.asid;
+      rf.asid_all = rec.fence.asid_all;
+      rf.vmid = rec.fence.vmid;
+      rf.vmid_all = rec.fence.vmid_all;
+      if (ref_fence_covers(rf, req, ctx, build, trace)) covering_translation++;
+      $display("[%0d] stuck: request %0d, covering fence %0d of core %0d (%s) presented %0d accepted %0d done %0d",
+               cycle, id, f, rec.core, fence_kind(rec.fence), rec.present_cycle, rec.accept_cycle,
+               rec.done ? rec.done_cycle : 0);
+    end
+  end
+  foreach (guard_spans[i]) begin
+    if (guard_spans[i].last < r.accept_cycle || guard_spans[i].first > window_end) continue;
+    guard_count++;
+    guard_total += guard_spans[i].last - guard_spans[i].first + 1;
+    $display("[%0d] stuck: request %0d, guard seen at the fence ports from %0d to %0d", cycle, id,
+             guard_spans[i].first, guard_spans[i].last);
+  end
+  $display(
+      "[%0d] stuck: request %0d, %0d fences accepted while it waited, %0d of them cover its address space (last at %0d), %0d its translation; longest wait for acceptance %0d cycles; fence ready low with no fence of that core inside in %0d spans, %0d cycles",
+      cycle, id, total, covering, last_cover, covering_translation, accept_wait_max, guard_count,
+      guard_total);
+
+  // Reads of its slice while it waited, and reads of its own walk
+  foreach (axi_log[slice][i]) begin
+    axi_rec_t a = axi_log[slice][i];
+    if (a.atomic || a.start_cycle < r.accept_cycle || a.start_cycle > window_end) continue;
+    reads++;
+    if (a.resp != 0) read_errors++;
+    if (a.end_cycle > a.start_cycle) read_latency += a.end_cycle - a.start_cycle;
+    foreach (trace.words[w]) if (a.addr == trace.words[w]) own_reads.push_back(w);
+  end
+  line = "";
+  for (int w = 0; w < trace.words.size(); w++) begin
+    int count = 0;
+    foreach (own_reads[k]) if (own_reads[k] == w) count++;
+    line = {line, $sformatf(" %0d", count)};
+  end
+  $display(
+      "[%0d] stuck: request %0d, slice %0d memory: %0d reads issued while it waited, %0d with an error response, mean latency %0d; reads of each PTE of its walk:%s",
+      cycle, id, slice, reads, read_errors, reads > 0 ? int'(read_latency / reads) : 0, line);
+endfunction
+
+// Watch for requests older than +stuck_report cycles. It runs in its own initial process, so
+// that the random test's own sequence of random numbers stays as it is without the report.
+bit stuck_armed = 1'b0;
+
+initial begin
+  bit told[int];
+  wait (stuck_armed);
+  while (!traffic_done || outstanding_reqs() > 0) begin
+    tick(500);
+    if (stuck_told >= STUCK_CASES) continue;
+    foreach (reqs[id]) begin
+      if (stuck_told >= STUCK_CASES) break;
+      if (!reqs[id].accepted || reqs[id].answered || told.exists(id)) continue;
+      if (cycle - reqs[id].accept_cycle < stuck_age) continue;
+      told[id] = 1'b1;
+      stuck_told++;
+      stuck_case(id, cycle);
+    end
+  end
+end
+
 task automatic test_random();
   int requests;
   int resets;
@@ -842,6 +987,7 @@ task automatic test_random();
   if (!$value$plusargs("apb_period=%d", apb_period)) apb_period = 150;
   if (!$value$plusargs("resets=%d", resets)) resets = 1;
   if (!$value$plusargs("latency_max=%d", latency_max)) latency_max = 30;
+  if (!$value$plusargs("stuck_report=%d", stuck_age)) stuck_age = 0;
 
   // Memory with backpressure, random latency, reordering and error words
   for (int s = 0; s < NUM_SLICES; s++) begin
@@ -877,6 +1023,7 @@ task automatic test_random();
     descs.push_back(space_desc(SPACE_VSONLY, "vs_only", PT_SV39, PT_SV39X4, 4, 0, 3, 128, 0));
   end
   foreach (descs[i]) spaces.push_back(space_new(descs[i]));
+  random_spaces = spaces;
   foreach (spaces[i]) begin
     int pages = 0;
     for (int p = 0; p < POOL_COUNT; p++) pages += spaces[i].pool[p].size();
@@ -892,6 +1039,13 @@ task automatic test_random();
            cycle, requests, fence_pct, resets, race_pct);
   traffic_done  = 1'b0;
   cores_running = NUM_CORES;
+
+  // Log memory and watch for long waits when asked
+  if (stuck_age > 0) begin
+    axi_log_on = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) axi_log[s].delete();
+    stuck_armed = 1'b1;
+  end
   for (int c = 0; c < NUM_CORES; c++) begin
     fork
       automatic int core = c;
@@ -915,4 +1069,17 @@ task automatic test_random();
   $display("[%0d] random: %0d agent edits (%0d racing an AtomicCompare), %0d requests, %0d resets",
            cycle, u_agent.edits_done, u_agent.race_edits, next_req_id - first_id, resets_done);
   random_summary(first_id);
+
+  // Give the whole wait of the slowest answered requests
+  if (stuck_age > 0) begin
+    int slow[$];
+    foreach (reqs[id])
+      if (id >= first_id && reqs[id].answered && latency(id) >= stuck_age) slow.push_back(id);
+    slow.sort() with (-latency(item));
+    $display("[%0d] stuck: %0d requests answered %0d or more cycles after acceptance", cycle,
+             slow.size(), stuck_age);
+    foreach (slow[i]) if (i < STUCK_CASES) stuck_case(slow[i], reqs[slow[i]].rsp_cycle);
+    axi_log_on = 1'b0;
+  end
 endtask
+
