@@ -297,4 +297,7 @@ Slot marked without limit (starvation guard off)
   Stimulus: one core misses on slow memory while the other seven issue address fences back to back.
   The missing core must be answered, and no fence may be accepted while fence_starve is high. The
   top-level test ``top_model_starve`` applies this stimulus. Since fence_starve is not a port, it
-  checks that at most eight fences plus one per core are accepted while the miss is outstanding.
+  counts the walks of the miss in the memory model's log by the read of its root PTE and checks that
+  the miss is restarted at most eight times plus once per core. It sees the guard at the fence ports,
+  as a core that presents a fence with none of its own in the block and is not ready, and checks
+  that the guard rises once the miss has been restarted eight times and not before its eighth walk.

@@ -125,7 +125,17 @@ at the ``default`` configuration only, except the sweep race, which also runs at
        entry.
      - ``top_merge``
    * - Slot marked without limit.
-     - Fences arrive every 375 cycles while one slow miss is outstanding. The miss must be answered.
+     - An ASID-wide fence of the miss's address space arrives every 375 cycles for as long as one
+       miss on 150-cycle memory is outstanding, so every walk of it is longer than the gap between
+       fences. A second miss then gets the same fences back to back, each presented as soon as the
+       previous one is done, so that many fences land on each walk. Each miss must be answered
+       within twice the time of a four-read walk for each restart the guard allows (eight plus one
+       per core). The memory model's log gives each walk of the miss by the read of its root PTE,
+       and the test checks that the miss was restarted at most eight times plus once per core, that
+       the guard is seen at the fence port once it was restarted eight times, and that the guard is
+       not seen before its eighth walk began, because the guard counts restarts and not fences. The
+       guard is seen at the port when a core presents a fence while none of its own is in the block
+       and ``s_fence_ready`` stays low.
      - ``top_review_e``
 
 Random regression

@@ -412,15 +412,20 @@ endtask
 task automatic test_model_starve();
   longint unsigned root = pt_new_root(PT_SV48);
   longint unsigned va = 64'h0000_0000_4f00_0000;
+  longint unsigned starts[$];
+  longint unsigned guard_first;
   int last_fence[MAX_CORES];
   int fences_sent = 0;
   int accepted_during = 0;
-  int bound = 8 + NUM_CORES;
+  int restart_limit = GUARD_RESTARTS + NUM_CORES;
+  int restarts;
   int id;
   if (!model_size_ok("model_starve")) return;
   void'(pt_map(PT_SV48, root, va, 64'h5_4f00_0000, 0, PTE_LEAF_RWX, cycle));
   slow_memory(150);
   set_ctx(0, ctx_make(pt_atp(PT_SV48, root, 31), 0, 0));
+  axi_log_on = 1'b1;
+  for (int s = 0; s < NUM_SLICES; s++) axi_log[s].delete();
   for (int c = 0; c < MAX_CORES; c++) last_fence[c] = -1;
   issue(0, SIDE_D, va + 64'h8, ACC_LOAD, PRIV_S, 0, id);
   while (!reqs[id].accepted) tick();
@@ -449,18 +454,25 @@ task automatic test_model_starve();
         ));
   wait_idle(200000);
 
-  // Fences accepted during the miss: the guard's eight marks plus at most one per core in flight
+  // The guard counts restarts of the miss, each a walk from its first PTE, not fences
   foreach (fences[f])
     if (fences[f].accepted && fences[f].accept_cycle > reqs[id].accept_cycle &&
         fences[f].accept_cycle < reqs[id].rsp_cycle)
       accepted_during++;
-  $display("[%0d] model_starve: %0d fences sent, %0d accepted during the miss, latency %0d", cycle,
-           fences_sent, accepted_during, latency(id));
-  check(accepted_during <= bound, $sformatf(
-        "starve: %0d fences accepted while the miss was outstanding, at most %0d",
-        accepted_during,
-        bound
-        ));
+  walk_starts(id, starts);
+  restarts = starts.size() - 1;
+  guard_first = guard_seen_from(reqs[id].accept_cycle);
+  $display(
+      "[%0d] model_starve: %0d fences sent, %0d accepted during the miss, %0d walks of the miss, guard first seen at %0d, latency %0d",
+      cycle, fences_sent, accepted_during, starts.size(), guard_first, latency(id));
+  check(starts.size() > 0 && restarts <= restart_limit, $sformatf(
+        "starve: the miss restarted %0d times, at most %0d", restarts, restart_limit));
+  check(restarts < GUARD_RESTARTS || guard_first != 0, $sformatf(
+        "starve: guard seen at the fence ports after %0d restarts", restarts));
+  check(guard_first == 0 || (starts.size() >= GUARD_RESTARTS && guard_first > starts[GUARD_RESTARTS-1]),
+        $sformatf("starve: guard held fences off only after the eighth restart (first seen at %0d)",
+                  guard_first));
   expect_ok(id, 64'h5_4f00_0000, `DZ_SIZE_4K, 0, "starve: the answer");
+  axi_log_on = 1'b0;
   bfm_defaults();
 endtask

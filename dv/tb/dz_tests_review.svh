@@ -155,30 +155,68 @@ task automatic test_review_d();
   bfm_defaults();
 endtask
 
-// (e) fences every 375 cycles while a slow walk is outstanding
-task automatic test_review_e();
+// (e) covering fences for as long as one slow miss is outstanding, every 375 cycles, then back to
+// back. Every walk is longer than the gap, so each one is restarted until the guard holds the fences
+// off. Back to back, many fences land on one walk, and the guard must still wait for eight restarts.
+task automatic starve_case(string what, longint unsigned va, longint unsigned pa, int gap);
   longint unsigned root = pt_new_root(PT_SV48);
-  longint unsigned va = 64'h0000_0000_4700_0000;
+  longint unsigned starts[$];
+  longint unsigned guard_first;
+  longint unsigned limit;
+  int restart_limit = GUARD_RESTARTS + NUM_CORES;
+  int restarts;
   int id;
   int fid;
   int fences_sent = 0;
   int fencer = NUM_CORES > 1 ? 1 : 0;
-  void'(pt_map(PT_SV48, root, va, 64'h5_e000_0000, 0, PTE_LEAF_RWX, cycle));
-  slow_memory(150);
+  void'(pt_map(PT_SV48, root, va, pa, 0, PTE_LEAF_RWX, cycle));
   set_ctx(0, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
+  for (int s = 0; s < NUM_SLICES; s++) axi_log[s].delete();
+  guard_spans.delete();
+
+  // Allow every restart the guard permits as a full four-read walk, twice over
+  limit = 2 * (restart_limit + 1) * 4 * (150 + 4);
   issue(0, SIDE_D, va, ACC_LOAD, PRIV_S, 0, id);
-  while (!reqs[id].answered && fences_sent < 40) begin
-    fid = fence_push(fencer, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 0, 1, 0, 0));
+  while (!reqs[id].accepted) tick();
+  while (!reqs[id].answered && cycle - reqs[id].accept_cycle < limit) begin
+    fid = fence_push(fencer, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, 1, 0, 0, 0));
     fences_sent++;
-    tick(375);
+    if (gap > 0) for (int t = 0; t < gap && !reqs[id].answered; t++) tick();
+    else while (!fences[fid].done && cycle - reqs[id].accept_cycle < limit) tick();
+    walk_starts(id, starts);
+    if (starts.size() > restart_limit + 1) break;
   end
+  walk_starts(id, starts);
+  restarts = starts.size() - 1;
+  guard_first = guard_seen_from(reqs[id].accept_cycle);
+  $display(
+      "[%0d] review_e: %s: %s after %0d fences, %0d walks of the miss, guard first seen at %0d (miss accepted at %0d)",
+      cycle, what, reqs[id].answered ? $sformatf("answered in %0d cycles", latency(id)) :
+      "unanswered", fences_sent, starts.size(), guard_first, reqs[id].accept_cycle);
+  foreach (starts[i]) $display("[%0d] review_e: walk %0d began at %0d", cycle, i + 1, starts[i]);
+
+  // Restarts are counted, not fences: the guard rises after the eighth restart and holds fences
+  // off until the miss is answered
   check(reqs[id].answered, $sformatf(
-        "(e) request answered while fences arrive every 375 cycles (%0d fences sent)", fences_sent
-        ));
-  $display("[%0d] review_e: answered after %0d fences, latency %0d cycles", cycle, fences_sent,
-           reqs[id].answered ? latency(id) : -1);
+        "(e) %s: request answered within %0d cycles while covering fences keep arriving (%0d sent)",
+        what, limit, fences_sent));
+  check(starts.size() > 0 && restarts <= restart_limit, $sformatf(
+        "(e) %s: miss restarted %0d times, at most %0d", what, restarts, restart_limit));
+  check(restarts < GUARD_RESTARTS || guard_first != 0, $sformatf(
+        "(e) %s: guard seen at the fence port after %0d restarts", what, restarts));
+  check(guard_first == 0 || (starts.size() >= GUARD_RESTARTS && guard_first > starts[GUARD_RESTARTS-1]),
+        $sformatf("(e) %s: guard held fences off only after the eighth restart (first seen at %0d)",
+                  what, guard_first));
   wait_req(id);
-  if (reqs[id].answered) expect_ok(id, 64'h5_e000_0000, `DZ_SIZE_4K, 0, "(e) the answer");
+  if (reqs[id].answered) expect_ok(id, pa, `DZ_SIZE_4K, 0, {"(e) ", what, ": the answer"});
   wait_idle(200000);
+endtask
+
+task automatic test_review_e();
+  slow_memory(150);
+  axi_log_on = 1'b1;
+  starve_case("a fence every 375 cycles", 64'h0000_0000_4700_0000, 64'h5_e000_0000, 375);
+  starve_case("fences back to back", 64'h0000_0000_4780_0000, 64'h5_e080_0000, 0);
+  axi_log_on = 1'b0;
   bfm_defaults();
 endtask
