@@ -316,9 +316,19 @@ fence kinds are the single-address and ASID-wide SFENCE.VMA. ``+live_kind=NAME``
 build ``dv/tb/perf_live.txt`` runs each kind as its own line (``perf_fence_burst_asid`` and so on), so
 that the long runs go in parallel. You run that list with ``make perf-live``, outside CI, because each
 of its runs takes a few hundred thousand to a few million cycles of the eight-core, four-slice build.
-The same list holds ``perf_fence_b2b``, ``fence_cold_stress`` and ``fence_drain`` at the default
-build. CI runs their one-core, one-slice lines. The wide guest fences are the slowest, because after each one
-the nested walks of the whole guest working set must refill the L2 before the next is issued.
+The same list holds ``perf_fence_b2b`` and ``fence_drain`` at the default build. CI runs their
+one-core, one-slice lines. The wide guest fences are the slowest, because after each one the nested
+walks of the whole guest working set must refill the L2 before the next is issued.
+
+Each run lists every measured fence with its issue, acceptance and done cycles and the drain time
+it subtracts. ``scripts/fence_figures.py`` reads those logs (by default the logs of ``make
+perf-live`` in ``build/perf_live``, or the logs you name, such as
+``build/results/top_perf_fence_serial_c1s1.log``). For each fence kind of each run it computes the
+count, the maximum and the 99th percentile of done minus issue minus the slowest drain again from
+the fence lines, compares them with the summary line of the run, and prints them with the run's
+L2-hit 99th percentile and the targets. It fails when a log, a summary line, the fence lines of a
+kind or the L2-hit line is missing or cannot be parsed, when its figures differ from the summary,
+and when fewer than 100 fences of a kind were measured.
 
 Stress
 ------

@@ -87,6 +87,8 @@ int live_figure[LK_KINDS][$];
 int live_after_accept[LK_KINDS][$];
 int live_accept_wait[LK_KINDS][$];
 int live_reads_at_issue[LK_KINDS][$];
+int live_fence_ids[LK_KINDS][$];
+longint unsigned live_issue_cycles[LK_KINDS][$];
 
 // PTE reads by address, and reads in flight, from the AXI read channels
 live_read_t live_reads[longint unsigned][$];
@@ -237,6 +239,8 @@ task automatic live_setup(bit cold_only);
     live_after_accept[k].delete();
     live_accept_wait[k].delete();
     live_reads_at_issue[k].delete();
+    live_fence_ids[k].delete();
+    live_issue_cycles[k].delete();
   end
   for (int p = 0; p < 32; p++) live_port_recent[p].delete();
   for (int space = 0; space < 2; space++) begin
@@ -533,6 +537,8 @@ function automatic void live_record(int kind, int id, longint unsigned issue_cyc
   live_after_accept[kind].push_back(int'(rec.done_cycle - rec.accept_cycle) - live_drain_max);
   live_accept_wait[kind].push_back(int'(rec.accept_cycle - issue_cycle));
   live_reads_at_issue[kind].push_back(reads);
+  live_fence_ids[kind].push_back(id);
+  live_issue_cycles[kind].push_back(issue_cycle);
 endfunction
 
 // Fences from every core at once
@@ -589,6 +595,15 @@ function automatic void live_report(int kind, string mode);
   int reads[$] = live_reads_at_issue[kind];
   int walking = 0;
   foreach (reads[i]) if (reads[i] > 0) walking++;
+
+  // List every fence, so that the figures can be computed again from the log
+  foreach (live_fence_ids[kind][i]) begin
+    fence_rec_t rec = fences[live_fence_ids[kind][i]];
+    $display(
+        "[%0d] fence_figure: %s fence %0d core %0d issue %0d accept %0d done %0d drain %0d beyond_drain %0d",
+        cycle, name, live_fence_ids[kind][i], rec.core, live_issue_cycles[kind][i],
+        rec.accept_cycle, rec.done_cycle, live_drain_max, live_figure[kind][i]);
+  end
   $display(
       "[%0d] %s: %0d fences, beyond drain median %0d p99 %0d max %0d, acceptance wait max %0d, from acceptance max %0d, PTE reads in flight at issue of %0d of them",
       cycle, name, count, percentile(live_figure[kind], 50), percentile(live_figure[kind], 99),
