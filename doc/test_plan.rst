@@ -125,7 +125,17 @@ at the ``default`` configuration only, except the sweep race, which also runs at
        entry.
      - ``top_merge``
    * - Slot marked without limit.
-     - Fences arrive every 375 cycles while one slow miss is outstanding. The miss must be answered.
+     - An ASID-wide fence of the miss's address space arrives every 375 cycles for as long as one
+       miss on 150-cycle memory is outstanding, so every walk of it is longer than the gap between
+       fences. A second miss then gets the same fences back to back, each presented as soon as the
+       previous one is done, so that many fences land on each walk. Each miss must be answered
+       within twice the time of a four-read walk for each restart the guard allows (eight plus one
+       per core). The memory model's log gives each walk of the miss by the read of its root PTE,
+       and the test checks that the miss was restarted at most eight times plus once per core, that
+       the guard is seen at the fence port once it was restarted eight times, and that the guard is
+       not seen before its eighth walk began, because the guard counts restarts and not fences. The
+       guard is seen at the port when a core presents a fence while none of its own is in the block
+       and ``s_fence_ready`` stays low.
      - ``top_review_e``
 
 Random regression
@@ -306,32 +316,50 @@ fence kinds are the single-address and ASID-wide SFENCE.VMA. ``+live_kind=NAME``
 build ``dv/tb/perf_live.txt`` runs each kind as its own line (``perf_fence_burst_asid`` and so on), so
 that the long runs go in parallel. You run that list with ``make perf-live``, outside CI, because each
 of its runs takes a few hundred thousand to a few million cycles of the eight-core, four-slice build.
-The same list holds ``perf_fence_b2b``, ``fence_cold_stress`` and ``fence_drain`` at the default
-build. CI runs their one-core, one-slice lines. The wide guest fences are the slowest, because after each one
-the nested walks of the whole guest working set must refill the L2 before the next is issued.
+The same list holds ``perf_fence_b2b`` and ``fence_drain`` at the default build. CI runs their
+one-core, one-slice lines. The wide guest fences are the slowest, because after each one the nested
+walks of the whole guest working set must refill the L2 before the next is issued.
+
+Each run lists every measured fence with its issue, acceptance and done cycles and the drain time
+it subtracts. ``scripts/fence_figures.py`` reads those logs (by default the logs of ``make
+perf-live`` in ``build/perf_live``, or the logs you name, such as
+``build/results/top_perf_fence_serial_c1s1.log``). For each fence kind of each run it computes the
+count, the maximum and the 99th percentile of done minus issue minus the slowest drain again from
+the fence lines, compares them with the summary line of the run, and prints them with the run's
+L2-hit 99th percentile and the targets. It fails when a log, a summary line, the fence lines of a
+kind or the L2-hit line is missing or cannot be parsed, when its figures differ from the summary,
+and when fewer than 100 fences of a kind were measured.
 
 Stress
 ------
 
-``fence_cold_stress`` keeps the cold-page load. Every port sends one request per 20 cycles, each to a
-page that has not been read before, with memory at 50 to 70 cycles, for 20,000 cycles, while one fence
-of a kind in turn arrives every 400 cycles from each core in turn without waiting for the previous
-one. This offers more walks than the walkers serve, so requests queue up to the tag limit of every
-port. The test then stops the load and decides between oversubscription and deadlock. Every request
-and fence open at that point needs at most one walk, so it must finish within 5,000 cycles plus 400
-cycles for every open request on the busiest slice divided by its four walkers. If it does not, the
-test lists the open requests of every port with the oldest one, the open fences, and the cycle of the
-last response, and says deadlock when no response came for 3,000 cycles. Requests may wait longer
-than the scoreboard's usual 20,000 cycles here, so its run sets ``+sb_timeout=100000``. The fence
-latencies of this run are printed without a target, because the load is not the one the requirements
-state.
+``fence_drain`` runs the load on cold pages only. Every port sends one request per 20 cycles, each
+to a page that has not been read before, with memory at 50 to 70 cycles, which offers more walks
+than the walkers serve, so requests queue up to the tag limit of every port. It presents rounds of
+fence bursts without waiting for them. In each round every core presents one fence of each kind
+that the build has, 60 to 160 cycles apart, and the rounds are 300 to 500 cycles apart (25 rounds
+by default, ``+rounds=N``). It then stops the load. Once every port has stopped, it bounds the
+drain of every request and fence still open. The bound is 5,000 cycles plus the walker time that
+the busiest slice needs for every walk still owed, over its four walkers. Each open request is owed
+one walk, or three when a fence that covers its address space was accepted after it (its marked
+walk in flight, the slice's replay and the L1's resend), and two more for each open fence that
+covers its address space, up to the guard's eight restarts plus one per core. Each walk
+is counted as a full walk of its space (4 PTE reads for the host, 24 for the guest) at the memory
+model's longest latency plus the walker's 4 cycles per read. The test prints how many requests and
+fences are open every 1,000 cycles. If the bound passes, it lists the open requests of every port
+with the oldest one, the open fences and the cycle of the last response, and says deadlock when no
+response came for 3,000 cycles. The scoreboard checks every response with its usual 20,000-cycle
+time-out, and the remapped pages are read again at the end. The fence latencies of this run are
+printed without a target, because the load is not the one the requirements state.
 
-``fence_drain`` runs the same load and presents four rounds of fence bursts without waiting for them.
-It then stops the load and checks that every open request and fence is answered within 80,000
-cycles, printing how many are still open every 1,000 cycles. With ``+live_probe=N`` the probes of
-``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and walk that stays open longer than
-``+live_probe_age`` cycles (4,000 by default), and every N cycles the state of the slots, MSHRs, walk
-contexts and the sequencer's stream.
+With ``+live_probe=N`` the probes of ``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and
+walk that stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles
+the state of the slots, MSHRs, walk contexts and the sequencer's stream. With ``+stuck_report=N``
+the random test reports up to three requests that stay open N cycles, and the three slowest
+answered ones at the end: their port, V, address space and acceptance cycle, the fences accepted
+while they waited and which of those cover their address space, the cycles in which the guard was
+seen at the fence ports, and their slice's memory reads in that time, including the reads of each
+PTE of their own walk.
 
 Cover points
 ------------
