@@ -13,6 +13,8 @@ module dz_walk_cache_chk #(
     input wire [ENTRIES-1:0] level_hits_1,
     input wire [ENTRIES-1:0] level_hits_2,
     input wire [ENTRIES-1:0] level_hits_3,
+    input wire [ENTRIES-1:0] fill_hits,
+    input wire [ENTRIES-1:0] fill_select,
     input wire s_fill_valid,
     input wire s_fill_cancel,
     input wire s_invalidate_valid,
@@ -32,6 +34,14 @@ module dz_walk_cache_chk #(
       level_hits_3
   ))
   else $error("walk cache: two entries match one lookup at one level");
+
+  // A fill key is held at most once, so its match line can select the slot
+  assert property (@(posedge clk) disable iff (rst) $onehot0(fill_hits))
+  else $error("walk cache: two entries match one fill key");
+
+  // A fill writes exactly one slot
+  assert property (@(posedge clk) disable iff (rst) s_fill_valid |-> $onehot(fill_select))
+  else $error("walk cache: fill selects no slot or several");
 
   // A fill that the same cycle's invalidation covers leaves no valid entry behind
   assert property (@(posedge clk) disable iff (rst) s_fill_valid && s_invalidate_valid &&
@@ -66,6 +76,8 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .level_hits_1      (level_hits[1]),
     .level_hits_2      (level_hits[2]),
     .level_hits_3      (level_hits[3]),
+    .fill_hits         (fill_hits),
+    .fill_select       (fill_select),
     .s_fill_valid      (s_fill_valid),
     .s_fill_cancel     (s_fill_cancel),
     .s_invalidate_valid(s_invalidate_valid),

@@ -95,36 +95,45 @@ module dz_walk_cache #(
   assign m_lookup_data  = chosen_data;
 
   // Match fill against held entries
+  // A fill replaces the entry with its key, so at most one entry matches and its
+  // match line is its write select without a priority pick.
   wire [`DZ_VPN_W-1:0] fill_page = s_fill_page & level_mask(s_fill_level);
   reg  [  ENTRIES-1:0] fill_hits;
-  reg  [  ENTRIES-1:0] free_entries;
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       fill_hits[entry] = valid_reg[entry] && (tag_reg[entry] == s_fill_tag) &&
           (level_reg[entry] == s_fill_level) && (page_reg[entry] == fill_page);
-      free_entries[entry] = !valid_reg[entry];
+    end
+  end
+  wire fill_hit_any = |fill_hits;
+
+  // Find the lowest free entry
+  // The doubling steps build a prefix OR as a tree of two-input gates, log2(ENTRIES)
+  // deep. It reads only the valid bits, so it settles while the fill key compares.
+  reg [ENTRIES-1:0] free_upto;
+  reg [ENTRIES-1:0] free_first;
+  integer span;
+  always @* begin
+    free_upto = ~valid_reg;
+    for (span = 1; span < ENTRIES; span = span * 2) begin
+      free_upto = free_upto | (free_upto << span);
+    end
+    free_first = ~valid_reg & ~(free_upto << 1);
+  end
+  wire free_any = free_upto[LAST_ENTRY];
+
+  // Decode the round-robin victim
+  reg [ENTRIES-1:0] victim_select;
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      victim_select[entry] = (victim_reg == entry[INDEX_W-1:0]);
     end
   end
 
-  // Choose fill slot: same key, else free, else round robin
-  reg [INDEX_W-1:0] fill_index;
-  reg fill_uses_victim;
-  always @* begin
-    fill_index = victim_reg;
-    fill_uses_victim = 1'b1;
-    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (free_entries[entry]) begin
-        fill_index = entry[INDEX_W-1:0];
-        fill_uses_victim = 1'b0;
-      end
-    end
-    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (fill_hits[entry]) begin
-        fill_index = entry[INDEX_W-1:0];
-        fill_uses_victim = 1'b0;
-      end
-    end
-  end
+  // Choose fill slot: same key, else lowest free, else round robin
+  wire [ENTRIES-1:0] spare_select = free_any ? free_first : victim_select;
+  wire [ENTRIES-1:0] fill_select = fill_hit_any ? fill_hits : spare_select;
+  wire fill_uses_victim = !fill_hit_any && !free_any;
 
   // Drop a fill that is cancelled or that the invalidation of this cycle covers
   wire fill_killed = s_invalidate_valid &&
@@ -133,8 +142,7 @@ module dz_walk_cache #(
 
   // Update valid bits
   always @* begin
-    valid_next  = valid_reg;
-    victim_next = victim_reg;
+    valid_next = valid_reg;
     if (s_invalidate_valid) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         if ((tag_reg[entry] & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask))
@@ -144,8 +152,19 @@ module dz_walk_cache #(
 
     // Set the filled entry after the clears, since a surviving fill is outside the fence
     // A dropped fill has still written the payload, so its entry is cleared instead.
-    if (s_fill_valid) valid_next[fill_index] = fill_write;
-    if (fill_write && fill_uses_victim) begin
+    if (s_fill_valid) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (fill_select[entry]) valid_next[entry] = fill_write;
+      end
+    end
+  end
+
+  // Advance the victim past every fill it took
+  // A dropped fill has overwritten the victim too, so the pointer moves without
+  // waiting for the late cancel.
+  always @* begin
+    victim_next = victim_reg;
+    if (s_fill_valid && fill_uses_victim) begin
       victim_next = (victim_reg == LAST_INDEX) ? {INDEX_W{1'b0}} : victim_reg + 1'b1;
     end
   end
@@ -163,12 +182,15 @@ module dz_walk_cache #(
   // Write entry payload, whether or not the fill is dropped
   // The cancel and the invalidation arrive late in the cycle, and keeping them
   // out of the write enables keeps them off the payload's wide fanout.
-  always @(posedge clk) begin
-    if (s_fill_valid) begin
-      tag_reg[fill_index]   <= s_fill_tag;
-      level_reg[fill_index] <= s_fill_level;
-      page_reg[fill_index]  <= fill_page;
-      data_reg[fill_index]  <= s_fill_data;
+  always @(posedge clk) begin : write_payload
+    integer slot;
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      if (s_fill_valid && fill_select[slot]) begin
+        tag_reg[slot]   <= s_fill_tag;
+        level_reg[slot] <= s_fill_level;
+        page_reg[slot]  <= fill_page;
+        data_reg[slot]  <= s_fill_data;
+      end
     end
   end
 
