@@ -208,13 +208,15 @@ compare with parity and filter check, and permission check with response. Stage 
 bits together with the SRAM words. A clear or fill that stage 2 makes to the same set in that cycle is
 merged into the bits read, and a way that a fill in stage 2 will overwrite is taken from the fill's word
 instead of the SRAM, so no operation sees a stale valid bit or word. Each way's permissions are checked
-in parallel with its compare. A 4 KiB completion counts as a set read even when a fence mark cancels its
-fill in the cycle it is chosen. A fill reads the set, then
-writes the way that already holds the same translation, or else a victim. It uses two SRAM cycles, and
-the arbiter keeps its write cycle free of set reads. The fill's match also covers fills still in the
-pipeline, in both arrays, so no translation is held twice. Sweep reads get at least one in four SRAM
-read cycles while a sweep is pending. A way with a parity error is treated as invalid. Its valid bit is
-cleared and the error is counted and logged, so the lookup misses and the page is walked again.
+in parallel with its compare. The superpage array likewise checks every entry's permissions beside its
+compare and reads the hit entry's fields through the match lines, because at most one entry matches.
+A 4 KiB completion counts as a set read even when a fence mark cancels its fill in the cycle it is
+chosen. A fill reads the set, then writes the way that already holds the same translation, or else a
+victim. It uses two SRAM cycles, and the arbiter keeps its write cycle free of set reads. The fill's
+match also covers fills still in the pipeline, in both arrays, so no translation is held twice. Sweep
+reads get at least one in four SRAM read cycles while a sweep is pending. A way with a parity error is
+treated as invalid. Its valid bit is cleared and the error is counted and logged, so the lookup misses
+and the page is walked again.
 
 .. list-table:: Unloaded L2 hit
    :header-rows: 1
@@ -265,6 +267,9 @@ The stage-1 non-leaf cache (32 entries) maps V, VMID, ASID, domain, level and VP
 table. The G-stage non-leaf cache (32 entries) maps VMID, domain, level and GPA prefix to the next
 G-stage table. The nested TLB (64 entries) maps a guest-physical page to its host-physical page with
 the G-stage permissions. All three are in flops, and nofill and marked walks neither use nor fill them.
+A fill takes the entry that holds its key, else the lowest free entry, else the entry that a round-robin
+pointer names. The pointer moves on every fill that takes its entry, including a fill that a fence
+mark drops in the same cycle, which leaves that entry invalid.
 
 Memory port
 -----------

@@ -255,8 +255,9 @@ module dz_l2_lookup #(
   wire [WAYS-1:0] blocked = lookup ? check_way_match : {WAYS{1'b0}};
   wire [WAYS-1:0] set_hits = way_live & way_hit & ~blocked;
 
-  // Search the superpage array
+  // Search the superpage array and check the access against each entry
   wire sp_hit;
+  wire sp_allowed;
   wire [`DZ_PPN_W-1:0] sp_ppn;
   wire [`DZ_SIZE_W-1:0] sp_size;
   wire [`DZ_PBMT_W-1:0] sp_pbmt;
@@ -277,7 +278,13 @@ module dz_l2_lookup #(
       .key_vmid         (key_vmid),
       .key_s1bare       (key_s1bare),
       .key_domain       (key_domain),
+      .access           (access),
+      .priv             (priv),
+      .s1_sum           (s1_sum),
+      .s1_mxr           (s1_mxr),
+      .g_mxr            (g_mxr),
       .look_hit         (sp_hit),
+      .look_allowed     (sp_allowed),
       .look_ppn         (sp_ppn),
       .look_size        (sp_size),
       .look_pbmt        (sp_pbmt),
@@ -326,7 +333,7 @@ module dz_l2_lookup #(
   wire [`DZ_GPERM_W-1:0] hit_gperm = set_hit ? way_gperm[hit_way] : sp_gperm;
   wire [`DZ_SIZE_W-1:0] hit_s1_size = set_hit ? way_s1_size[hit_way] : sp_s1_size;
 
-  // Check permissions of every way and of the superpage hit in parallel
+  // Check permissions of every way in parallel
   wire [WAYS-1:0] way_allowed;
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : gen_way_perm
@@ -344,20 +351,6 @@ module dz_l2_lookup #(
       );
     end
   endgenerate
-
-  wire sp_allowed;
-  dz_l2_perm u_sp_perm (
-      .access (access),
-      .priv   (priv),
-      .virt   (key_virt),
-      .s1bare (key_s1bare),
-      .s1_sum (s1_sum),
-      .s1_mxr (s1_mxr),
-      .g_mxr  (g_mxr),
-      .perm   (sp_perm),
-      .gperm  (sp_gperm),
-      .allowed(sp_allowed)
-  );
 
   // Take the permission of the first hit way, else of the superpage
   reg [WAYS-1:0] first_hit;

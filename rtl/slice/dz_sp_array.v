@@ -17,8 +17,16 @@ module dz_sp_array #(
     input wire                    key_s1bare,
     input wire [`DZ_DOMAIN_W-1:0] key_domain,
 
+    // Access of the compare-stage operation
+    input wire [ `DZ_ACC_W-1:0] access,
+    input wire [`DZ_PRIV_W-1:0] priv,
+    input wire                  s1_sum,
+    input wire                  s1_mxr,
+    input wire                  g_mxr,
+
     // Lookup result
     output wire                   look_hit,
+    output wire                   look_allowed,
     output wire [  `DZ_PPN_W-1:0] look_ppn,
     output wire [ `DZ_SIZE_W-1:0] look_size,
     output wire [ `DZ_PBMT_W-1:0] look_pbmt,
@@ -107,51 +115,99 @@ module dz_sp_array #(
     end
   end
 
-  // Select hit entry
-  reg [INDEX_W-1:0] hit_index;
+  // Check every entry's permissions for the access
+  // An entry that hits has the key's V and stage-1 Bare bits, so its own copies stand
+  // in for them. The check then runs beside the compare instead of after the hit mux.
+  wire [ENTRIES-1:0] entry_allowed;
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : gen_entry_perm
+      dz_l2_perm u_perm (
+          .access (access),
+          .priv   (priv),
+          .virt   (virt_reg[g]),
+          .s1bare (s1bare_reg[g]),
+          .s1_sum (s1_sum),
+          .s1_mxr (s1_mxr),
+          .g_mxr  (g_mxr),
+          .perm   (perm_reg[g]),
+          .gperm  (gperm_reg[g]),
+          .allowed(entry_allowed[g])
+      );
+    end
+  endgenerate
+
+  // Read the hit entry
+  // At most one entry hits, so the match lines select the fields by AND-OR.
+  reg [`DZ_PPN_W-1:0] hit_ppn;
+  reg [`DZ_SIZE_W-1:0] hit_size;
+  reg [`DZ_PBMT_W-1:0] hit_pbmt;
+  reg hit_global;
+  reg [`DZ_PERM_W-1:0] hit_perm;
+  reg [`DZ_GPERM_W-1:0] hit_gperm;
+  reg [`DZ_SIZE_W-1:0] hit_s1_size;
   always @(*) begin
-    hit_index = {INDEX_W{1'b0}};
-    for (b = ENTRIES - 1; b >= 0; b = b - 1) begin
-      if (hit_match[b]) hit_index = b[INDEX_W-1:0];
+    hit_ppn = {`DZ_PPN_W{1'b0}};
+    hit_size = {`DZ_SIZE_W{1'b0}};
+    hit_pbmt = {`DZ_PBMT_W{1'b0}};
+    hit_global = 1'b0;
+    hit_perm = {`DZ_PERM_W{1'b0}};
+    hit_gperm = {`DZ_GPERM_W{1'b0}};
+    hit_s1_size = {`DZ_SIZE_W{1'b0}};
+    for (b = 0; b < ENTRIES; b = b + 1) begin
+      if (hit_match[b]) begin
+        hit_ppn = hit_ppn | ppn_reg[b];
+        hit_size = hit_size | size_reg[b];
+        hit_pbmt = hit_pbmt | pbmt_reg[b];
+        hit_global = hit_global | global_reg[b];
+        hit_perm = hit_perm | perm_reg[b];
+        hit_gperm = hit_gperm | gperm_reg[b];
+        hit_s1_size = hit_s1_size | s1_size_reg[b];
+      end
     end
   end
 
   // Rebuild the granule inside the page
-  wire [`DZ_VPN_W-1:0] hit_low = key_vpn & low_mask(size_reg[hit_index]);
+  wire [`DZ_VPN_W-1:0] hit_low = key_vpn & low_mask(hit_size);
   assign look_hit = |hit_match;
-  assign look_ppn = ppn_reg[hit_index] | {{`DZ_PPN_W - `DZ_VPN_W{1'b0}}, hit_low};
-  assign look_size = size_reg[hit_index];
-  assign look_pbmt = pbmt_reg[hit_index];
-  assign look_global = global_reg[hit_index];
-  assign look_perm = perm_reg[hit_index];
-  assign look_gperm = gperm_reg[hit_index];
-  assign look_s1_size = s1_size_reg[hit_index];
+  assign look_allowed = |(hit_match & entry_allowed);
+  assign look_ppn = hit_ppn | {{`DZ_PPN_W - `DZ_VPN_W{1'b0}}, hit_low};
+  assign look_size = hit_size;
+  assign look_pbmt = hit_pbmt;
+  assign look_global = hit_global;
+  assign look_perm = hit_perm;
+  assign look_gperm = hit_gperm;
+  assign look_s1_size = hit_s1_size;
 
-  // Choose fill slot
-  reg overlap_found;
-  reg [INDEX_W-1:0] overlap_index;
-  reg free_found;
-  reg [INDEX_W-1:0] free_index;
-  reg [INDEX_W-1:0] fill_index;
+  // Find the lowest overlapping entry and the lowest free entry
+  // The doubling steps build prefix ORs as trees of two-input gates.
+  reg [ENTRIES-1:0] overlap_upto;
+  reg [ENTRIES-1:0] free_upto;
+  reg [ENTRIES-1:0] overlap_first;
+  reg [ENTRIES-1:0] free_first;
+  reg [ENTRIES-1:0] free_entries;
+  integer span;
   always @(*) begin
-    overlap_found = 1'b0;
-    overlap_index = {INDEX_W{1'b0}};
-    free_found = 1'b0;
-    free_index = {INDEX_W{1'b0}};
-    for (c = ENTRIES - 1; c >= 0; c = c - 1) begin
-      if (overlap[c]) begin
-        overlap_found = 1'b1;
-        overlap_index = c[INDEX_W-1:0];
-      end
-      if (!valid_reg[c]) begin
-        free_found = 1'b1;
-        free_index = c[INDEX_W-1:0];
-      end
+    for (c = 0; c < ENTRIES; c = c + 1) free_entries[c] = !valid_reg[c];
+    overlap_upto = overlap;
+    free_upto = free_entries;
+    for (span = 1; span < ENTRIES; span = span * 2) begin
+      overlap_upto = overlap_upto | (overlap_upto << span);
+      free_upto = free_upto | (free_upto << span);
     end
-    if (overlap_found) fill_index = overlap_index;
-    else if (free_found) fill_index = free_index;
-    else fill_index = victim_reg;
+    overlap_first = overlap & ~(overlap_upto << 1);
+    free_first = free_entries & ~(free_upto << 1);
   end
+  wire overlap_found = overlap_upto[ENTRIES-1];
+  wire free_found = free_upto[ENTRIES-1];
+
+  // Choose fill slot: an overlapped entry, else free, else round robin
+  reg [ENTRIES-1:0] victim_select;
+  always @(*) begin
+    for (c = 0; c < ENTRIES; c = c + 1) victim_select[c] = (victim_reg == c[INDEX_W-1:0]);
+  end
+  wire [ENTRIES-1:0] spare_select = free_found ? free_first : victim_select;
+  wire [ENTRIES-1:0] fill_select = overlap_found ? overlap_first : spare_select;
 
   // Match entries against the fence
   reg [ENTRIES-1:0] fence_match;
@@ -181,7 +237,7 @@ module dz_sp_array #(
       valid_next[e] = valid_reg[e];
       if (fill_valid && overlap[e]) valid_next[e] = 1'b0;
       if (fence_valid && fence_match[e]) valid_next[e] = 1'b0;
-      if (fill_valid && fill_index == e[INDEX_W-1:0]) valid_next[e] = 1'b1;
+      if (fill_valid && fill_select[e]) valid_next[e] = 1'b1;
     end
     victim_next = victim_reg;
     if (fill_valid && !overlap_found && !free_found) begin
@@ -201,21 +257,24 @@ module dz_sp_array #(
   end
 
   // Entry payload
-  always @(posedge clk) begin
-    if (fill_valid) begin
-      vpn_reg[fill_index] <= key_vpn & ~low_mask(fill_size);
-      virt_reg[fill_index] <= key_virt;
-      asid_reg[fill_index] <= key_asid;
-      vmid_reg[fill_index] <= key_vmid;
-      s1bare_reg[fill_index] <= key_s1bare;
-      domain_reg[fill_index] <= key_domain;
-      global_reg[fill_index] <= fill_global;
-      ppn_reg[fill_index] <= fill_ppn & ~{{`DZ_PPN_W - `DZ_VPN_W{1'b0}}, low_mask(fill_size)};
-      size_reg[fill_index] <= fill_size;
-      pbmt_reg[fill_index] <= fill_pbmt;
-      perm_reg[fill_index] <= fill_perm;
-      gperm_reg[fill_index] <= fill_gperm;
-      s1_size_reg[fill_index] <= fill_s1_size;
+  always @(posedge clk) begin : write_payload
+    integer slot;
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      if (fill_valid && fill_select[slot]) begin
+        vpn_reg[slot] <= key_vpn & ~low_mask(fill_size);
+        virt_reg[slot] <= key_virt;
+        asid_reg[slot] <= key_asid;
+        vmid_reg[slot] <= key_vmid;
+        s1bare_reg[slot] <= key_s1bare;
+        domain_reg[slot] <= key_domain;
+        global_reg[slot] <= fill_global;
+        ppn_reg[slot] <= fill_ppn & ~{{`DZ_PPN_W - `DZ_VPN_W{1'b0}}, low_mask(fill_size)};
+        size_reg[slot] <= fill_size;
+        pbmt_reg[slot] <= fill_pbmt;
+        perm_reg[slot] <= fill_perm;
+        gperm_reg[slot] <= fill_gperm;
+        s1_size_reg[slot] <= fill_s1_size;
+      end
     end
   end
 
