@@ -149,7 +149,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | back-to-back ASID-wide fences from every core, same load, maximum | at most 300 cycles | 11,883 cycles (missed) | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 1,046 cycles (missed) | `make test FILTER=top_perf_fence_b2b_c1s1` |
 | L2 hit under the stated load with live fences, 99th percentile | at most 14 cycles | 75 to 5,211 cycles by fence kind (missed) | `make perf-live` |
-| one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +262.5 / +776.7 ps, hold +33.5 / +10.2 ps, 206,944 cells (missed) | `make -C syn synth-slice` |
+| one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +506.9 / +773.7 ps, hold +33.5 / +10.2 ps, 200,631 cells | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +592.6 / +1067.1 ps, hold +32.2 / +15.6 ps, 58,803 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | same run |
@@ -174,13 +174,11 @@ instead of -25 ps.
 | `top_fence_drain` (four rounds of fence bursts, then the load stops) answers everything within 42,000 cycles, but one request waits longer than the scoreboard's 20,000 cycles | the restarts above; `fence_cold_stress` shows that the cold-page load drains after it stops, so the long waits are oversubscription and starvation, not a deadlock |
 | `top_random_10` (memory latency up to 80 cycles) leaves 102 requests unanswered past the scoreboard's 20,000 cycles, and in `top_random_6` one V=1 fetch is answered more than 20,000 cycles after acceptance; `top_random_6` passed before this release | both first failed when the random stimulus changed (superpages drawn by size, a VS-stage 512 GiB leaf, AXI errors at upper levels, reissue after resets) together with the L1, slice and fence changes; which change exposes them has not been found, and they look like the restart starvation above |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
-| one full-size slice misses the 300 ps pre-placement setup margin at the slow corner, worst +262.5 ps (`make -C syn synth-slice`), after two rounds of pipelining | the path runs from the stage-2 key through the superpage-array compare and its permission check to the MSHR start-queue push; the walk-cache victim pointer has +295.1 ps |
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
 | `make synth` of the full block has not finished on the development machine | ABC now maps one unit per process, three at a time, but Yosys's own passes took 111 minutes at a machine load of about 30; no per-unit table of the full block exists |
 | `make pnr` has routed only the sweep engine | each unit took about an hour on the loaded development machine; the other units are not yet laid out |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there |
 | the gate-level `basic` test has no result | its Verilator build of the converted netlist did not finish; the Icarus reset run from unknown state passes (`make gate`) |
-| `dz_walk_cache` picks its fill slot with two 64-step priority loops, a 218-level chain that dominates its synthesis time and feeds every entry's write enable | not restructured |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs or the one-cycle delay of the starvation flag, and were not rerun after the tree was added | doc/protocol_models.rst gives the argument why their results still hold |
