@@ -143,12 +143,14 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | `make test FILTER=top_perf_l2_load` |
 | walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles | `make test FILTER=top_perf_walk` |
 | fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
-| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain, maximum | at most 32 cycles | 5,869 cycles (missed) | `make perf-live FILTER=top_perf_fence_burst_single` |
-| single-address fences of live pages, one at a time, same load, maximum | at most 32 cycles | 12,305 cycles (missed) | `make perf-live FILTER=top_perf_fence_serial_single` |
-| ASID-wide and VMID-wide fences of the live address spaces, eight cores at once, same load, maximum | at most 300 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid` |
-| back-to-back ASID-wide fences from every core, same load, maximum | at most 300 cycles | 11,883 cycles (missed) | `make perf-live FILTER=top_perf_fence_b2b` |
-| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 1,046 cycles (missed) | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load with live fences, 99th percentile | at most 14 cycles | 75 to 5,211 cycles by fence kind (missed) | `make perf-live` |
+| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain, maximum over 104 | at most 32 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
+| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, maximum over 104 | at most 32 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
+| single-address fences of live pages, one at a time, same load, maximum | at most 32 cycles | 12,305 cycles (missed; measured before the answer-epoch change, not rerun) | `make perf-live FILTER=top_perf_fence_serial_single` |
+| ASID-wide and VMID-wide fences of the live address spaces, eight cores at once, same load, maximum | at most 300 cycles | 25 cycles (measured before the answer-epoch change, not rerun) | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid` |
+| back-to-back ASID-wide fences from every core, same load, maximum over 128 | at most 300 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
+| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 19 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
+| L2 hit under the stated load with live fences, 99th percentile | at most 14 cycles | 74 (back-to-back ASID-wide), 154 (single-page HFENCE.GVMA bursts) and 2,989 cycles (single-address bursts) (missed) | `make perf-live` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +202.2 / +806.9 ps, hold +21.4 / +2.8 ps, 1,781,609 cells and 16 macros, 52 minutes (missed; measured before the walk-cache and superpage changes) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +506.9 / +773.7 ps, hold +33.5 / +10.2 ps, 200,631 cells | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +592.6 / +1067.1 ps, hold +32.2 / +15.6 ps, 58,803 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
@@ -158,28 +160,31 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 
-The live fence figures were measured before the last changes to the L1 miss slots (fences now restart
-only the misses of the address spaces they cover) and to the L2 stage 2 were merged, and `make
-perf-live` has not been rerun since. The reduced-build row was measured before the L2 stage-2 change.
-The DTLB run used an earlier copy of syn/constraints.sdc whose minimum output delay was -20 ps
-instead of -25 ps.
+The live fence rows without a note were measured with `make perf-live` on this release, which
+includes the answer-epoch change; the rows marked otherwise were measured on an earlier release. `make
+synth` ran on the release before the walk-cache fill pick and the superpage per-entry check; its worst
+paths were the stage-1 walk-cache victim pointer (+202.2 ps) and the MSHR start queue (+282.3 ps), the
+two paths those changes remove, and every other unit had at least +562.6 ps. The slice row was
+measured after those changes and before the answer-epoch change. The reduced-build row was measured
+before the L2 stage-2 change. The DTLB run used an earlier copy of syn/constraints.sdc whose minimum
+output delay was -20 ps instead of -25 ps.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| under the stated load (16 ports missing once per 20 cycles, 95% of them on pages the L2 holds) fences that cover live pages wait thousands of cycles to be accepted: single-address fences up to 12,305 cycles beyond drain against 32, back-to-back ASID-wide fences up to 11,883 against 300 (1,046 at one core and one slice), and some requests take more than 20,000 cycles (`top_perf_fence_burst_single`, `_gpa`, `top_perf_fence_serial_single`, `_gpa`, `top_perf_fence_b2b`, `top_perf_fence_b2b_c1s1`) | a fence restarts every unanswered miss of the address spaces it covers; the slice re-walks each restarted miss privately and the L1 discards that answer. Under a stream of fences the misses reach the starvation limit, and the guard then holds every fence off until each starving miss has finished its discarded walk and a fresh one. Once accepted, each fence is done within 25 cycles beyond drain. A fix that answers a fence-interrupted miss at once with a void response and resends it after the fence is not built |
-| the L2-hit 99th percentile under the stated load with live fences is 75 to 5,211 cycles against 14, and a V=0 load that no HFENCE.GVMA covers waited more than 20,000 cycles under single-page HFENCE.GVMA bursts (`top_perf_fence_burst_gpa`) | the same restarts; the V=0 case was measured before fences stopped restarting misses of address spaces they do not cover, and has not been rerun |
-| `top_perf_fence_burst_gvma`, `top_perf_fence_serial_asid`, `_vmid` and `_gvma` have not been run to completion | each needs several hundred thousand cycles at eight cores and four slices, past the time the development machine gave them |
-| `top_fence_drain` (four rounds of fence bursts, then the load stops) answers everything within 42,000 cycles, but one request waits longer than the scoreboard's 20,000 cycles | the restarts above; `fence_cold_stress` shows that the cold-page load drains after it stops, so the long waits are oversubscription and starvation, not a deadlock |
-| `top_random_10` (memory latency up to 80 cycles) leaves 102 requests unanswered past the scoreboard's 20,000 cycles, and in `top_random_6` one V=1 fetch is answered more than 20,000 cycles after acceptance; `top_random_6` passed before this release | both first failed when the random stimulus changed (superpages drawn by size, a VS-stage 512 GiB leaf, AXI errors at upper levels, reissue after resets) together with the L1, slice and fence changes; which change exposes them has not been found, and they look like the restart starvation above |
+| the L2-hit 99th percentile under the stated load with live fences misses its 14 cycles: 74 cycles with back-to-back ASID-wide fences, 154 with single-page HFENCE.GVMA bursts and 2,989 with single-address bursts (`make perf-live`) | not analyzed on this release. Every fence also removes the cached non-leaf entries of its address spaces at every address, so after each fence the load's misses walk from the root, and requests to pages the L2 holds can wait behind those walks for the slices' ingress entries; this is the likely cause and has not been confirmed |
+| under single-page HFENCE.GVMA bursts from all cores (`top_perf_fence_burst_gpa`) seven requests, among them V=0 requests that no HFENCE.GVMA covers, wait more than the scoreboard's 20,000 cycles; every response passes its check and every fence meets its target | not analyzed. An HFENCE.GVMA marks every walk of its VMID whatever its address, because any guest-physical address a nested walk reads may be the one fenced, so the guest's walks restart and hold MSHRs and ingress entries that V=0 requests also need |
+| `top_perf_fence_burst_asid`, `_vmid` and `_gvma` and the five `top_perf_fence_serial_*` runs were not rerun after the answer-epoch change; the serial runs had not completed before it | the development machine's time went to the runs above |
+| an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
+| `top_fence_drain` at eight cores and four slices (rounds of fence bursts on the cold-page load, then a drain bounded by the walks each open request is still owed) has not run to its end | its one run there stopped at a false alarm of the L1 checker, since corrected, and it was not rerun; it passes at one core and one slice |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
-| `make synth` of the full block has not finished on the development machine | ABC now maps one unit per process, three at a time, but Yosys's own passes took 111 minutes at a machine load of about 30; no per-unit table of the full block exists |
-| `make pnr` has routed only the sweep engine | each unit took about an hour on the loaded development machine; the other units are not yet laid out |
+| the full block misses the 300 ps pre-placement margin at +202.2 ps (`make synth`) | the run was made before the walk-cache fill pick and the superpage per-entry check; its two paths under 300 ps (the stage-1 walk-cache victim pointer, +202.2 ps, and the MSHR start queue, +282.3 ps) are the ones those changes remove, and a one-slice run after them measured +506.9 ps, but the full block has not been rerun. The slice's worst path after them runs from the fence mark through the walk-cache invalidate mask in `dz_walk_lookup`, one gate driving 159 loads |
+| `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there |
 | the gate-level `basic` test has no result | its Verilator build of the converted netlist did not finish; the Icarus reset run from unknown state passes (`make gate`) |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
-| the protocol models do not contain the broadcast tree's hubs or the one-cycle delay of the starvation flag, and were not rerun after the tree was added | doc/protocol_models.rst gives the argument why their results still hold |
+| the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch or the slices' restart counts, and were not rerun after the tree or the answer epoch were added | doc/protocol_models.rst gives the argument why their results still hold for the tree; it has not been extended to the answer epoch, whose check in the L1 is asserted in every simulation instead |
 | `bash .ci/run` has not been timed on two cores | on a clean clone on eight cores, with other work on the machine, it took 1,999 s after installing its packages: lint 37 s, elab 93 s, coverage (the tests on coverage builds) 1,325 s, mutants 387 s (30 of 30 killed), formal 79 s (10 of 10) and isa 78 s (324 of 324); its coverage stage then failed only on the two list entries that this release corrects |
