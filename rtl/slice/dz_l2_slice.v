@@ -127,8 +127,7 @@ module dz_l2_slice #(
 
   localparam integer WAYS = 4;
   localparam integer MSHR_W = (MSHR_ENTRIES > 16) ? 5 : (MSHR_ENTRIES > 8) ? 4 : (MSHR_ENTRIES > 4) ? 3 : 2;
-  localparam integer SP_INDEX_W = (SP_ENTRIES > 32) ? 6 : (SP_ENTRIES > 16) ? 5 : (SP_ENTRIES > 8) ? 4 :
-      (SP_ENTRIES > 4) ? 3 : (SP_ENTRIES > 2) ? 2 : 1;
+  localparam integer SP_INDEX_W = (SP_ENTRIES > 1) ? $clog2(SP_ENTRIES) : 1;
   localparam integer SLICE_BITS = (NUM_SLICES == 4) ? 2 : (NUM_SLICES == 2) ? 1 : 0;
   localparam integer TAG_W = `DZ_VPN_W - SLICE_BITS - SET_BITS;
   localparam integer WORD_W = TAG_W + `DZ_ASID_W + `DZ_VMID_W + 3 + `DZ_DOMAIN_W + `DZ_PPN_W +
