@@ -344,12 +344,47 @@ root after the fence and is answered once, and its waiters replay as usual. A ma
 never answers, and every answer of a slice is either a lookup or a walk that no earlier fence of its
 address space could mark. This covers a fence that lands between a walk's last PTE read and its fill.
 
-Every miss also carries a fence epoch, the number of phase-2 descriptors its L1 had applied when it
-sent the miss. Each slice counts the phase-1 operations that have entered its pipeline. A walk
-completion whose request epoch differs from the slice's count fills nothing, and such a walk neither
-uses nor fills the walk caches. A request that waited in the network or in an MSHR while a fence went
-by therefore never refills a translation that the fence removed, even when its ASID has meanwhile been
-given new page tables.
+Every miss also carries a request epoch, the number of phase-2 descriptors its L1 had applied when it
+sent the miss. Each slice counts the phase-1 operations that have entered its pipeline and keeps the
+descriptors of the last ``FENCE_HISTORY`` of them (32 by default) in ``dz_fence_history``. A miss can
+wait in the network, in an MSHR, as a merged waiter or for its replay while the fences after its
+request epoch enter, and one of them may have given its ASID or VMID new page tables. The slice
+therefore judges the miss against exactly those fences.
+
+.. list-table:: Fences after the request epoch
+   :header-rows: 1
+
+   * - Fence
+     - Effect on the miss
+   * - Any type at all addresses, whose address space covers the miss by V, ASID and VMID, with the
+       global bit taken as clear
+     - Stale from that fence on. Its walk starts without fill and neither uses nor fills the walk
+       caches.
+   * - Address SFENCE.VMA or HFENCE.VVMA of its address space
+     - Stale if one of the two aligned 16-page blocks of the range overlaps the completion's leaf
+       page, the VS-stage leaf at V=1. An ASID-specific fence does not cover a global leaf.
+   * - Address HFENCE.GVMA
+     - None. RISC-V lets software recycle a root only after a fence of all addresses, and walks in
+       flight are handled by walk marks.
+   * - Fence of another address space
+     - None.
+
+A stale miss is answered from a walk of its own snapshot and fills neither the L2 nor the L1. A miss
+merges onto a primary unless that primary is already known to be stale. If the primary ends stale, the
+waiter replays and walks for itself. A request that waited while its ASID was given new page tables
+and fenced thus never refills the old translation, and a miss that waited only across fences of other
+pages or address spaces fills as usual.
+
+Epochs are five bits wide, so the slice never compares them for equality after a long wait. When a
+miss takes an MSHR, its distance, the number of fences that entered after its request epoch, is the
+difference of the slice count and the request epoch modulo 32. That difference is exact while the
+true distance is below 32. A miss is sent at most ``NUM_CORES`` fences behind the slice count, because
+the sequencer holds one fence per core and an L1 applies a fence only after every slice has. For every
+ingress entry the slice counts the fences that entered since the entry can last have been empty, which
+is its release or a cycle in which the network offered no request while the entry had not been taken.
+A miss whose entry count has reached 32 minus ``NUM_CORES`` may be older than its epoch shows and
+counts as older than the history. Otherwise the distance is exact, and from then on the MSHR counts
+the fences itself. A miss whose oldest counted fence has left the history is stale.
 
 Every answer also carries an answer epoch, the slice's count of fence operations at the moment the
 answer's operation entered stage 1 of the pipeline. A fence takes stage 1 alone and marks walks in

@@ -26,6 +26,7 @@ rtl/slice/dz_l2_pipe.v
 rtl/slice/dz_l2_slice.v
 rtl/slice/dz_l2_way.v
 rtl/slice/dz_mshr.v
+rtl/slice/dz_fence_history.v
 rtl/slice/dz_sp_array.v
 rtl/slice/dz_sweep.v
 rtl/walk/dz_mem_port.v

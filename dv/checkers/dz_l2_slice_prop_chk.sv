@@ -4,19 +4,21 @@
 
 module dz_l2_slice_prop_chk #(
     parameter integer MEM_BOUND  = 12,
-    parameter integer LIVE_LIMIT = 2
+    parameter integer LIVE_LIMIT = 2,
+    parameter integer HISTORY    = 32
 ) (
     input wire clk,
     input wire rst,
 
-    input wire                  s_req_valid,
-    input wire                  s_req_ready,
-    input wire [  `DZ_PORT_W:0] s_req_entry,
-    input wire [`DZ_PORT_W-1:0] s_req_port,
-    input wire [`DZ_SLOT_W-1:0] s_req_slot,
-    input wire [ `DZ_VPN_W-1:0] s_req_vpn,
-    input wire                  s_req_virt,
-    input wire [`DZ_SNAP_W-1:0] s_req_ctx,
+    input wire                   s_req_valid,
+    input wire                   s_req_ready,
+    input wire [   `DZ_PORT_W:0] s_req_entry,
+    input wire [ `DZ_PORT_W-1:0] s_req_port,
+    input wire [ `DZ_SLOT_W-1:0] s_req_slot,
+    input wire [  `DZ_VPN_W-1:0] s_req_vpn,
+    input wire                   s_req_virt,
+    input wire [ `DZ_SNAP_W-1:0] s_req_ctx,
+    input wire [`DZ_EPOCH_W-1:0] s_req_epoch,
 
     input wire                s_release_valid,
     input wire [`DZ_PORT_W:0] s_release_entry,
@@ -32,6 +34,7 @@ module dz_l2_slice_prop_chk #(
     input wire                   m_ret_global,
     input wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
     input wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
+    input wire                   done_answer,
 
     input wire                         s_fence_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] s_fence_type,
@@ -59,6 +62,7 @@ module dz_l2_slice_prop_chk #(
 
   localparam integer SLOTS = 1 << `DZ_SLOT_W;
   localparam integer PORTS = 1 << `DZ_PORT_W;
+  localparam integer ENTRIES = 2 << `DZ_PORT_W;
   localparam integer IDS = 1 << `DZ_AXI_ID_W;
   localparam integer SIZES = 5;
   localparam integer FENCE_LOG = 64;
@@ -119,6 +123,11 @@ module dz_l2_slice_prop_chk #(
   logic unrequested;
   logic bad_disposition;
   logic late;
+  logic done_answer_reg;
+  logic fill_wrong;
+  longint entry_epoch[ENTRIES];
+  logic [ENTRIES-1:0] entry_known;
+  longint slot_epoch[PORTS][SLOTS];
 
   // Match size of a translation for a fence type
   function automatic logic [`DZ_SIZE_W-1:0] match_size(fence_t f);
@@ -181,6 +190,55 @@ module dz_l2_slice_prop_chk #(
     return 1'b1;
   endfunction
 
+  // Widen a request epoch to the latest acknowledged fence count it can name
+  // The L1 counts a fence only after every slice has acknowledged it, so the epoch is never
+  // ahead of the acknowledgements. An epoch that wrapped is widened too far, which only narrows
+  // the fences the check below considers.
+  function automatic longint request_index(logic [`DZ_EPOCH_W-1:0] epoch);
+    logic [`DZ_EPOCH_W-1:0] behind = acks_total[`DZ_EPOCH_W-1:0] - epoch;
+    return acks_total - longint'(behind);
+  endfunction
+
+  // Check that a walk answer with fill set has no fence that makes its miss stale. Such a fence
+  // entered after the request epoch and before the completion's own epoch, and covers the miss
+  // at every address, or is an address SFENCE.VMA or HFENCE.VVMA that overlaps its leaf page.
+  // An address HFENCE.GVMA is left to the walk marks. A miss older than the history is stale.
+  function automatic logic stale_fill();
+    int p = int'(m_ret_port);
+    int k = int'(m_ret_slot);
+    longint counted = answer_index();
+    if (counted - slot_epoch[p][k] > HISTORY) begin
+      $display("dz_l2_slice_prop_chk: %m port %0d slot %0d fills after %0d fences", p, k,
+               counted - slot_epoch[p][k]);
+      return 1'b1;
+    end
+    foreach (fences[i]) begin
+      if ((fences[i].index > slot_epoch[p][k]) && (fences[i].index <= counted) &&
+          (fences[i].addr_all || (fences[i].kind != `DZ_FENCE_HGVMA)) && dz_fence_covers(
+              fences[i].kind,
+              fences[i].vpn,
+              fences[i].addr_all,
+              fences[i].range,
+              fences[i].asid,
+              fences[i].asid_all,
+              fences[i].vmid,
+              fences[i].vmid_all,
+              slot_virt[p][k],
+              slot_s1bare[p][k],
+              m_ret_global,
+              slot_asid[p][k],
+              slot_vmid[p][k],
+              slot_vpn[p][k],
+              slot_virt[p][k] ? m_ret_s1_size : m_ret_size
+          )) begin
+        $display("dz_l2_slice_prop_chk: %m port %0d slot %0d vpn %h fills past fence %0d", p, k,
+                 slot_vpn[p][k], fences[i].index);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Record a valid leaf PTE for every page size its PPN is aligned to. A NAPOT leaf carries
   // 1000 in PPN bits 3 to 0, so its 64 KiB base is taken without them.
   function automatic void record_read();
@@ -231,8 +289,12 @@ module dz_l2_slice_prop_chk #(
       unrequested <= 1'b0;
       bad_disposition <= 1'b0;
       late <= 1'b0;
+      done_answer_reg <= 1'b0;
+      fill_wrong <= 1'b0;
+      entry_known <= '0;
     end else begin
       slow = slow_now();
+      done_answer_reg <= done_answer;
 
       // Judge the answer and the dispositions
       stale <= 1'b0;
@@ -240,6 +302,7 @@ module dz_l2_slice_prop_chk #(
       unrequested <= 1'b0;
       bad_disposition <= 1'b0;
       late <= 1'b0;
+      fill_wrong <= 1'b0;
       if (m_ret_valid) begin
         epoch_wrong <= m_ret_epoch != acks_total[`DZ_EPOCH_W-1:0];
         p = int'(m_ret_port);
@@ -249,6 +312,7 @@ module dz_l2_slice_prop_chk #(
         end else begin
           answers_checked++;
           if (m_ret_fault == `DZ_FAULT_NONE) stale <= stale_answer();
+          if (done_answer_reg && m_ret_fill) fill_wrong <= stale_fill();
           if (!slot_excused[p][k]) answers_timed++;
           slot_live[p][k] <= 1'b0;
           live_count--;
@@ -281,11 +345,17 @@ module dz_l2_slice_prop_chk #(
         end
       end
 
-      // Track entries and slots
+      // Track entries and slots, with the request epoch widened when its entry is first taken
+      if (s_release_valid) entry_known[s_release_entry] <= 1'b0;
       if (s_req_valid && s_req_ready) begin
         taken_t t;
         p = int'(s_req_port);
         k = int'(s_req_slot);
+        if (!entry_known[s_req_entry] || (s_release_valid && (s_release_entry == s_req_entry))) begin
+          entry_epoch[s_req_entry] = request_index(s_req_epoch);
+        end
+        entry_known[s_req_entry] <= 1'b1;
+        slot_epoch[p][k] <= entry_epoch[s_req_entry];
         t.entry = s_req_entry;
         t.port = s_req_port;
         t.slot = s_req_slot;
@@ -363,10 +433,14 @@ module dz_l2_slice_prop_chk #(
   assert property (@(posedge clk) disable iff (rst) !bad_disposition);
   a_answer_in_bound :
   assert property (@(posedge clk) disable iff (rst) !late);
+  a_stale_miss_fills_nothing :
+  assert property (@(posedge clk) disable iff (rst) !fill_wrong);
 
 endmodule
 
-bind dz_l2_slice dz_l2_slice_prop_chk checker_slice_prop (
+bind dz_l2_slice dz_l2_slice_prop_chk #(
+    .HISTORY(FENCE_HISTORY)
+) checker_slice_prop (
     .clk(clk),
     .rst(rst),
     .s_req_valid(s_req_valid),
@@ -377,6 +451,7 @@ bind dz_l2_slice dz_l2_slice_prop_chk checker_slice_prop (
     .s_req_vpn(s_req_vpn),
     .s_req_virt(s_req_virt),
     .s_req_ctx(s_req_ctx),
+    .s_req_epoch(s_req_epoch),
     .s_release_valid(s_release_valid),
     .s_release_entry(s_release_entry),
     .s_retry_valid(s_retry_valid),
@@ -390,6 +465,7 @@ bind dz_l2_slice dz_l2_slice_prop_chk checker_slice_prop (
     .m_ret_global(m_ret_global),
     .m_ret_s1_size(m_ret_s1_size),
     .m_ret_epoch(m_ret_epoch),
+    .done_answer(u_pipe.is_done),
     .s_fence_valid(s_fence_valid),
     .s_fence_type(s_fence_type),
     .s_fence_vpn(s_fence_vpn),

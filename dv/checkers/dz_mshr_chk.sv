@@ -7,7 +7,9 @@ module dz_mshr_chk #(
     parameter integer MSHR_W = 4,
     parameter integer NUM_CORES = 8,
     parameter integer STARVE_LIMIT = 8,
-    parameter integer RESTART_W = 5
+    parameter integer RESTART_W = 5,
+    parameter integer HISTORY = 32,
+    parameter integer AGE_W = 6
 ) (
     input logic clk,
     input logic rst,
@@ -33,7 +35,16 @@ module dz_mshr_chk #(
     input logic nofill_reg[MSHR_ENTRIES],
     input logic [RESTART_W-1:0] restart_reg[MSHR_ENTRIES],
     input logic freed,
-    input logic fence_starve
+    input logic fence_starve,
+
+    input logic s_mark_valid,
+    input logic alloc_waiter,
+    input logic [MSHR_W-1:0] alloc_link,
+    input logic requeue_waiter,
+    input logic [MSHR_W-1:0] requeue_link,
+    input logic m_start_nofill,
+    input logic [AGE_W-1:0] age_reg[MSHR_ENTRIES],
+    input logic stale_reg[MSHR_ENTRIES]
 );
 
   localparam logic [2:0] STATE_FREE = 3'd0;
@@ -149,6 +160,52 @@ module dz_mshr_chk #(
   a_restart_bound :
   assert property (@(posedge clk) disable iff (rst) !over_bound);
 
+  // A stale miss walks without fill and takes no waiters
+  a_stale_start_nofill :
+  assert property (@(posedge clk) disable iff (rst) m_start_valid && stale_reg[m_start_mshr] |->
+      m_start_nofill);
+  a_no_merge_on_stale :
+  assert property (@(posedge clk) disable iff (rst) (alloc_valid && alloc_waiter) |->
+      !stale_reg[alloc_link]);
+  a_no_requeue_on_stale :
+  assert property (@(posedge clk) disable iff (rst) (requeue_valid && requeue_waiter) |->
+      !stale_reg[requeue_link]);
+
+  // A live miss counts every fence up to the history depth, and is stale from the one after
+  logic [MSHR_ENTRIES-1:0] age_bad;
+  logic [MSHR_ENTRIES-1:0] stale_bad;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      age_bad[i]   <= 1'b0;
+      stale_bad[i] <= 1'b0;
+      if (state_reg[i] != STATE_FREE) begin
+        if (s_mark_valid && int'(age_reg[i]) < HISTORY) age_bad[i] <= 1'b1;
+        if (s_mark_valid && int'(age_reg[i]) == HISTORY) stale_bad[i] <= 1'b1;
+        if (stale_reg[i]) stale_bad[i] <= 1'b1;
+      end
+    end
+  end
+  logic [AGE_W-1:0] age_last[MSHR_ENTRIES];
+  logic [MSHR_ENTRIES-1:0] live_last;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      age_last[i]  <= age_reg[i];
+      live_last[i] <= state_reg[i] != STATE_FREE;
+    end
+  end
+  logic [MSHR_ENTRIES-1:0] aging_wrong;
+  always_comb begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      aging_wrong[i] = 1'b0;
+      if (live_last[i] && state_reg[i] != STATE_FREE) begin
+        if (age_bad[i] && age_reg[i] != age_last[i] + 1'b1) aging_wrong[i] = 1'b1;
+        if (stale_bad[i] && !stale_reg[i]) aging_wrong[i] = 1'b1;
+      end
+    end
+  end
+  a_age_and_stale :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> aging_wrong == '0);
+
   // One freed pulse per cycle that frees
   a_freed_pulse :
   assert property (@(posedge clk) disable iff (rst)
@@ -165,5 +222,7 @@ bind dz_mshr dz_mshr_chk #(
     .MSHR_W(MSHR_W),
     .NUM_CORES(NUM_CORES),
     .STARVE_LIMIT(STARVE_LIMIT),
-    .RESTART_W(RESTART_W)
+    .RESTART_W(RESTART_W),
+    .HISTORY(HISTORY),
+    .AGE_W(AGE_W)
 ) u_mshr_chk (.*);

@@ -32,6 +32,7 @@ module dz_l2_fence_op #(
     output wire [      `DZ_VMID_W-1:0] m_mark_vmid,
     output wire                        m_mark_vmid_all,
     output wire                        m_mark_address,
+    output wire                        m_mark_addr_all,
     output wire [       `DZ_VPN_W-1:4] m_mark_first,
     output wire [       `DZ_VPN_W-1:4] m_mark_last,
 
@@ -143,6 +144,7 @@ module dz_l2_fence_op #(
   // Limit the marks of address SFENCE.VMA and HFENCE.VVMA to walks that can reach the range
   assign m_mark_address = !step_addr_all &&
       ((step_type == `DZ_FENCE_SFENCE) || (step_type == `DZ_FENCE_HVVMA));
+  assign m_mark_addr_all = step_addr_all;
   assign m_mark_first = step_block_first;
   assign m_mark_last = step_block_last;
 

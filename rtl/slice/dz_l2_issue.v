@@ -5,7 +5,8 @@
 module dz_l2_issue #(
     parameter integer NUM_SLICES = 4,
     parameter integer SET_BITS = 8,
-    parameter integer MSHR_W = 4
+    parameter integer MSHR_W = 4,
+    parameter integer HISTORY = 32
 ) (
     input wire clk,
     input wire rst,
@@ -61,16 +62,17 @@ module dz_l2_issue #(
     input  wire                  s_replay_nofill,
 
     // Miss handler: entry of a walk completion
-    output wire [     MSHR_W-1:0] done_index,
-    input  wire [ `DZ_PORT_W-1:0] done_port,
-    input  wire [ `DZ_SLOT_W-1:0] done_slot,
-    input  wire [  `DZ_VPN_W-1:0] done_vpn,
-    input  wire [  `DZ_ACC_W-1:0] done_access,
-    input  wire [ `DZ_PRIV_W-1:0] done_priv,
-    input  wire                   done_virt,
-    input  wire [ `DZ_SNAP_W-1:0] done_ctx,
-    input  wire                   done_nofill,
-    input  wire [`DZ_EPOCH_W-1:0] done_epoch,
+    output wire [    MSHR_W-1:0] done_index,
+    input  wire [`DZ_PORT_W-1:0] done_port,
+    input  wire [`DZ_SLOT_W-1:0] done_slot,
+    input  wire [ `DZ_VPN_W-1:0] done_vpn,
+    input  wire [ `DZ_ACC_W-1:0] done_access,
+    input  wire [`DZ_PRIV_W-1:0] done_priv,
+    input  wire                  done_virt,
+    input  wire [`DZ_SNAP_W-1:0] done_ctx,
+    input  wire                  done_nofill,
+    input  wire                  done_stale,
+    input  wire [   HISTORY-1:0] done_cover,
 
     // Sweep engine
     input  wire                s_sweep_valid,
@@ -110,7 +112,8 @@ module dz_l2_issue #(
     output reg p2_global_reg,
     output reg [`DZ_PERM_W-1:0] p2_perm_reg,
     output reg [`DZ_GPERM_W-1:0] p2_gperm_reg,
-    output reg [`DZ_SIZE_W-1:0] p2_s1_size_reg
+    output reg [`DZ_SIZE_W-1:0] p2_s1_size_reg,
+    output reg [HISTORY-1:0] p2_cover_reg
 );
 
   // The shared hash functions read only some VPN bits
@@ -136,9 +139,9 @@ module dz_l2_issue #(
   reg [`DZ_EPOCH_W-1:0] epoch_reg;
   reg [`DZ_EPOCH_W-1:0] epoch_next;
 
-  // Fill from a completion only within the epoch its request was sent in
-  // A fence that entered since then may cover the walk, and the L1 slot will resend.
-  wire done_stale = done_nofill || (done_epoch != epoch_reg);
+  // Fill nothing from a completion whose miss a fence of all addresses made stale
+  // Address fences are judged against its leaf page in stage 2.
+  wire done_skip = done_nofill || done_stale;
 
   // Arbitrate stage 1
   // Every 4 KiB completion counts as a set read, filled or not. A fence mark in
@@ -147,7 +150,7 @@ module dz_l2_issue #(
   // completion then reads the macros for nothing or waits out a write cycle.
   wire sweep_forced = s_sweep_valid && (sweep_wait_reg == SWEEP_WAIT_MAX);
   wire done_read = s_done_size == `DZ_SIZE_4K;
-  wire done_sram = done_read && s_done_fill && !s_done_marked && !done_stale;
+  wire done_sram = done_read && s_done_fill && !s_done_marked && !done_skip;
   wire sel_fence = step_valid;
   wire sel_sweep_forced = !rst && !sel_fence && !write_cycle && sweep_forced;
   wire op_open = !rst && !sel_fence && !sel_sweep_forced;
@@ -197,7 +200,7 @@ module dz_l2_issue #(
       s1_priv = done_priv;
       s1_virt = done_virt;
       s1_ctx = done_ctx;
-      s1_nofill = done_stale;
+      s1_nofill = done_skip;
     end else if (sel_replay) begin
       s1_op = OP_REPLAY;
       s1_vpn = s_replay_vpn;
@@ -287,6 +290,11 @@ module dz_l2_issue #(
     p2_perm_reg <= s_done_perm;
     p2_gperm_reg <= s_done_gperm;
     p2_s1_size_reg <= s_done_s1_size;
+  end
+
+  // Capture the address fences of a completion's miss only when a completion is taken
+  always @(posedge clk) begin
+    if (sel_done) p2_cover_reg <= done_cover;
   end
 
 endmodule

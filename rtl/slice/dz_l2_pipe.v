@@ -4,13 +4,16 @@
 
 module dz_l2_pipe #(
     parameter integer NUM_SLICES = 4,
+    parameter integer NUM_CORES = 8,
     parameter integer PARITY_EN = 1,
     parameter integer SET_BITS = 8,
     parameter integer SP_ENTRIES = 32,
     parameter integer SP_INDEX_W = 5,
     parameter integer MSHR_W = 4,
     parameter integer TAG_W = 28,
-    parameter integer RAM_W = 128
+    parameter integer RAM_W = 128,
+    parameter integer HISTORY = 32,
+    parameter integer AGE_W = 6
 ) (
     input wire clk,
     input wire rst,
@@ -72,6 +75,7 @@ module dz_l2_pipe #(
     output wire [      `DZ_VMID_W-1:0] m_mark_vmid,
     output wire                        m_mark_vmid_all,
     output wire                        m_mark_address,
+    output wire                        m_mark_addr_all,
     output wire [       `DZ_VPN_W-1:4] m_mark_first,
     output wire [       `DZ_VPN_W-1:4] m_mark_last,
 
@@ -106,16 +110,17 @@ module dz_l2_pipe #(
     input  wire                  s_replay_nofill,
 
     // Miss handler: entry of a walk completion
-    output wire [     MSHR_W-1:0] done_index,
-    input  wire [ `DZ_PORT_W-1:0] done_port,
-    input  wire [ `DZ_SLOT_W-1:0] done_slot,
-    input  wire [  `DZ_VPN_W-1:0] done_vpn,
-    input  wire [  `DZ_ACC_W-1:0] done_access,
-    input  wire [ `DZ_PRIV_W-1:0] done_priv,
-    input  wire                   done_virt,
-    input  wire [ `DZ_SNAP_W-1:0] done_ctx,
-    input  wire                   done_nofill,
-    input  wire [`DZ_EPOCH_W-1:0] done_epoch,
+    output wire [    MSHR_W-1:0] done_index,
+    input  wire [`DZ_PORT_W-1:0] done_port,
+    input  wire [`DZ_SLOT_W-1:0] done_slot,
+    input  wire [ `DZ_VPN_W-1:0] done_vpn,
+    input  wire [ `DZ_ACC_W-1:0] done_access,
+    input  wire [`DZ_PRIV_W-1:0] done_priv,
+    input  wire                  done_virt,
+    input  wire [`DZ_SNAP_W-1:0] done_ctx,
+    input  wire                  done_nofill,
+    input  wire                  done_stale,
+    input  wire [   HISTORY-1:0] done_cover,
 
     // Miss handler: merge search
     output wire [   `DZ_VPN_W-1:0] search_vpn,
@@ -130,29 +135,30 @@ module dz_l2_pipe #(
     input  wire                    free_any,
 
     // Miss handler: updates
-    output wire                   alloc_write,
-    output wire                   alloc_valid,
-    output wire                   alloc_waiter,
-    output wire [     MSHR_W-1:0] alloc_link,
-    output wire [ `DZ_PORT_W-1:0] alloc_port,
-    output wire [ `DZ_SLOT_W-1:0] alloc_slot,
-    output wire [  `DZ_VPN_W-1:0] alloc_vpn,
-    output wire [  `DZ_ACC_W-1:0] alloc_access,
-    output wire [ `DZ_PRIV_W-1:0] alloc_priv,
-    output wire                   alloc_virt,
-    output wire [ `DZ_SNAP_W-1:0] alloc_ctx,
-    output wire                   alloc_nofill,
-    output wire [`DZ_EPOCH_W-1:0] alloc_epoch,
-    output wire                   requeue_valid,
-    output wire [     MSHR_W-1:0] requeue_index,
-    output wire                   requeue_waiter,
-    output wire [     MSHR_W-1:0] requeue_link,
-    output wire                   release_valid,
-    output wire [     MSHR_W-1:0] release_index,
-    output wire                   finish_valid,
-    output wire                   finish_marked,
-    output wire [     MSHR_W-1:0] finish_index,
-    output wire [`DZ_EPOCH_W-1:0] epoch,
+    output wire                  alloc_write,
+    output wire                  alloc_valid,
+    output wire                  alloc_waiter,
+    output wire [    MSHR_W-1:0] alloc_link,
+    output wire [`DZ_PORT_W-1:0] alloc_port,
+    output wire [`DZ_SLOT_W-1:0] alloc_slot,
+    output wire [ `DZ_VPN_W-1:0] alloc_vpn,
+    output wire [ `DZ_ACC_W-1:0] alloc_access,
+    output wire [`DZ_PRIV_W-1:0] alloc_priv,
+    output wire                  alloc_virt,
+    output wire [`DZ_SNAP_W-1:0] alloc_ctx,
+    output wire                  alloc_nofill,
+    output wire [     AGE_W-1:0] alloc_age,
+    output wire                  alloc_stale,
+    output wire [   HISTORY-1:0] alloc_cover,
+    output wire                  requeue_valid,
+    output wire [    MSHR_W-1:0] requeue_index,
+    output wire                  requeue_waiter,
+    output wire [    MSHR_W-1:0] requeue_link,
+    output wire                  release_valid,
+    output wire [    MSHR_W-1:0] release_index,
+    output wire                  finish_valid,
+    output wire                  finish_marked,
+    output wire [    MSHR_W-1:0] finish_index,
 
     // Sweep engine
     input  wire                        s_sweep_valid,
@@ -249,6 +255,10 @@ module dz_l2_pipe #(
   wire [`DZ_PERM_W-1:0] p2_perm;
   wire [`DZ_GPERM_W-1:0] p2_gperm;
   wire [`DZ_SIZE_W-1:0] p2_s1_size;
+  wire [HISTORY-1:0] p2_cover;
+
+  // Phase-1 fence count
+  wire [`DZ_EPOCH_W-1:0] epoch;
 
   // Stage-1 read and the fill written this cycle
   wire sram_read;
@@ -265,7 +275,8 @@ module dz_l2_pipe #(
   dz_l2_issue #(
       .NUM_SLICES(NUM_SLICES),
       .SET_BITS  (SET_BITS),
-      .MSHR_W    (MSHR_W)
+      .MSHR_W    (MSHR_W),
+      .HISTORY   (HISTORY)
   ) u_issue (
       .clk            (clk),
       .rst            (rst),
@@ -320,7 +331,8 @@ module dz_l2_pipe #(
       .done_virt      (done_virt),
       .done_ctx       (done_ctx),
       .done_nofill    (done_nofill),
-      .done_epoch     (done_epoch),
+      .done_stale     (done_stale),
+      .done_cover     (done_cover),
       .s_sweep_valid  (s_sweep_valid),
       .s_sweep_ready  (s_sweep_ready),
       .s_sweep_set    (s_sweep_set),
@@ -354,7 +366,8 @@ module dz_l2_pipe #(
       .p2_global_reg  (p2_global),
       .p2_perm_reg    (p2_perm),
       .p2_gperm_reg   (p2_gperm),
-      .p2_s1_size_reg (p2_s1_size)
+      .p2_s1_size_reg (p2_s1_size),
+      .p2_cover_reg   (p2_cover)
   );
 
   // Derive the address space of stage 2
@@ -397,6 +410,7 @@ module dz_l2_pipe #(
       .m_mark_vmid         (m_mark_vmid),
       .m_mark_vmid_all     (m_mark_vmid_all),
       .m_mark_address      (m_mark_address),
+      .m_mark_addr_all     (m_mark_addr_all),
       .m_mark_first        (m_mark_first),
       .m_mark_last         (m_mark_last),
       .is_fence            (is_fence),
@@ -423,8 +437,49 @@ module dz_l2_pipe #(
       .m_flush             (m_flush)
   );
 
+  // Keep the fences that entered, and judge misses and completions against them
+  // A completion is matched by its leaf page, the VS-stage leaf at V=1.
+  wire [`DZ_SIZE_W-1:0] leaf_size = p2_virt ? p2_s1_size : p2_size;
+  wire leaf_stale;
+  dz_fence_history #(
+      .NUM_CORES(NUM_CORES),
+      .DEPTH    (HISTORY),
+      .AGE_W    (AGE_W)
+  ) u_history (
+      .clk             (clk),
+      .rst             (rst),
+      .s_enter_valid   (m_mark_valid),
+      .s_enter_type    (m_mark_type),
+      .s_enter_asid    (m_mark_asid),
+      .s_enter_asid_all(m_mark_asid_all),
+      .s_enter_vmid    (m_mark_vmid),
+      .s_enter_vmid_all(m_mark_vmid_all),
+      .s_enter_addr_all(m_mark_addr_all),
+      .s_enter_first   (m_mark_first),
+      .s_enter_last    (m_mark_last),
+      .s_req_valid     (s_req_valid),
+      .s_req_take      (s_req_valid && s_req_ready),
+      .s_req_entry     (s_req_entry),
+      .s_release_valid (s_release_valid),
+      .s_release_entry (s_release_entry),
+      .count           (epoch),
+      .miss_entry      (p2_entry),
+      .miss_epoch      (p2_epoch),
+      .miss_virt       (p2_virt),
+      .miss_asid       (key_asid),
+      .miss_vmid       (key_vmid),
+      .miss_age        (alloc_age),
+      .miss_stale      (alloc_stale),
+      .miss_cover      (alloc_cover),
+      .leaf_block      (p2_vpn[`DZ_VPN_W-1:4]),
+      .leaf_size       (leaf_size),
+      .leaf_global     (p2_global),
+      .leaf_cover      (p2_cover),
+      .leaf_stale      (leaf_stale)
+  );
+
   // Look up the set and the superpage array
-  wire fill_ok = is_done && p2_fill && !p2_marked && !p2_nofill;
+  wire fill_ok = is_done && p2_fill && !p2_marked && !p2_nofill && !leaf_stale;
   wire fill_set = fill_ok && p2_size == `DZ_SIZE_4K;
   wire fill_sp = fill_ok && p2_size != `DZ_SIZE_4K;
   wire [WAYS-1:0] way_valid;
@@ -545,7 +600,6 @@ module dz_l2_pipe #(
   assign alloc_virt = p2_virt;
   assign alloc_ctx = p2_ctx;
   assign alloc_nofill = p2_nofill;
-  assign alloc_epoch = p2_epoch;
   assign requeue_valid = replay_miss;
   assign requeue_index = p2_mshr;
   assign requeue_waiter = merge;
@@ -585,7 +639,7 @@ module dz_l2_pipe #(
       .done_fault      (p2_fault),
       .done_gpa        (p2_gpa),
       .done_implicit   (p2_implicit),
-      .done_fill       (p2_fill && !p2_marked && !p2_nofill),
+      .done_fill       (p2_fill && !p2_marked && !p2_nofill && !leaf_stale),
       .done_ppn        (p2_ppn),
       .done_size       (p2_size),
       .done_pbmt       (p2_pbmt),

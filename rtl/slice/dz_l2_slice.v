@@ -20,7 +20,8 @@ module dz_l2_slice #(
     parameter integer S1WC_ENTRIES = 32,
     parameter integer GWC_ENTRIES = 32,
     parameter integer NTLB_ENTRIES = 64,
-    parameter integer FILTER_ENTRIES = 4
+    parameter integer FILTER_ENTRIES = 4,
+    parameter integer FENCE_HISTORY = 32
 ) (
     input wire clk,
     input wire rst,
@@ -133,6 +134,7 @@ module dz_l2_slice #(
   localparam integer WORD_W = TAG_W + `DZ_ASID_W + `DZ_VMID_W + 3 + `DZ_DOMAIN_W + `DZ_PPN_W +
       `DZ_PBMT_W + `DZ_PERM_W + `DZ_GPERM_W + `DZ_SIZE_W + 2;
   localparam integer RAM_W = (WORD_W > 128) ? WORD_W : 128;
+  localparam integer AGE_W = $clog2(FENCE_HISTORY + 1);
 
   // Pipeline and miss handler links
   wire replay_valid;
@@ -155,8 +157,8 @@ module dz_l2_slice #(
   wire done_virt;
   wire [`DZ_SNAP_W-1:0] done_ctx;
   wire done_nofill;
-  wire [`DZ_EPOCH_W-1:0] done_epoch;
-  wire [`DZ_EPOCH_W-1:0] epoch;
+  wire done_stale;
+  wire [FENCE_HISTORY-1:0] done_cover;
   wire [`DZ_VPN_W-1:0] search_vpn;
   wire search_virt;
   wire [`DZ_VMID_W-1:0] search_vmid;
@@ -179,7 +181,9 @@ module dz_l2_slice #(
   wire alloc_virt;
   wire [`DZ_SNAP_W-1:0] alloc_ctx;
   wire alloc_nofill;
-  wire [`DZ_EPOCH_W-1:0] alloc_epoch;
+  wire [AGE_W-1:0] alloc_age;
+  wire alloc_stale;
+  wire [FENCE_HISTORY-1:0] alloc_cover;
   wire requeue_valid;
   wire [MSHR_W-1:0] requeue_index;
   wire requeue_waiter;
@@ -213,6 +217,7 @@ module dz_l2_slice #(
   wire [`DZ_VMID_W-1:0] mark_vmid;
   wire mark_vmid_all;
   wire mark_address;
+  wire mark_addr_all;
   wire [`DZ_VPN_W-1:4] mark_first;
   wire [`DZ_VPN_W-1:4] mark_last;
 
@@ -247,13 +252,16 @@ module dz_l2_slice #(
 
   dz_l2_pipe #(
       .NUM_SLICES(NUM_SLICES),
+      .NUM_CORES (NUM_CORES),
       .PARITY_EN (PARITY_EN),
       .SET_BITS  (SET_BITS),
       .SP_ENTRIES(SP_ENTRIES),
       .SP_INDEX_W(SP_INDEX_W),
       .MSHR_W    (MSHR_W),
       .TAG_W     (TAG_W),
-      .RAM_W     (RAM_W)
+      .RAM_W     (RAM_W),
+      .HISTORY   (FENCE_HISTORY),
+      .AGE_W     (AGE_W)
   ) u_pipe (
       .clk               (clk),
       .rst               (rst),
@@ -305,6 +313,7 @@ module dz_l2_slice #(
       .m_mark_vmid       (mark_vmid),
       .m_mark_vmid_all   (mark_vmid_all),
       .m_mark_address    (mark_address),
+      .m_mark_addr_all   (mark_addr_all),
       .m_mark_first      (mark_first),
       .m_mark_last       (mark_last),
       .s_done_valid      (done_valid),
@@ -342,7 +351,8 @@ module dz_l2_slice #(
       .done_virt         (done_virt),
       .done_ctx          (done_ctx),
       .done_nofill       (done_nofill),
-      .done_epoch        (done_epoch),
+      .done_stale        (done_stale),
+      .done_cover        (done_cover),
       .search_vpn        (search_vpn),
       .search_virt       (search_virt),
       .search_vmid       (search_vmid),
@@ -365,7 +375,9 @@ module dz_l2_slice #(
       .alloc_virt        (alloc_virt),
       .alloc_ctx         (alloc_ctx),
       .alloc_nofill      (alloc_nofill),
-      .alloc_epoch       (alloc_epoch),
+      .alloc_age         (alloc_age),
+      .alloc_stale       (alloc_stale),
+      .alloc_cover       (alloc_cover),
       .requeue_valid     (requeue_valid),
       .requeue_index     (requeue_index),
       .requeue_waiter    (requeue_waiter),
@@ -375,7 +387,6 @@ module dz_l2_slice #(
       .finish_valid      (finish_valid),
       .finish_marked     (finish_marked),
       .finish_index      (finish_index),
-      .epoch             (epoch),
       .s_sweep_valid     (sweep_valid),
       .s_sweep_ready     (sweep_ready),
       .s_sweep_set       (sweep_set),
@@ -416,11 +427,12 @@ module dz_l2_slice #(
       .STARVE_LIMIT(STARVE_LIMIT),
       .S1WC_ENTRIES(S1WC_ENTRIES),
       .GWC_ENTRIES (GWC_ENTRIES),
-      .NTLB_ENTRIES(NTLB_ENTRIES)
+      .NTLB_ENTRIES(NTLB_ENTRIES),
+      .HISTORY     (FENCE_HISTORY),
+      .AGE_W       (AGE_W)
   ) u_miss (
       .clk               (clk),
       .rst               (rst),
-      .epoch             (epoch),
       .search_vpn        (search_vpn),
       .search_virt       (search_virt),
       .search_vmid       (search_vmid),
@@ -443,7 +455,9 @@ module dz_l2_slice #(
       .alloc_virt        (alloc_virt),
       .alloc_ctx         (alloc_ctx),
       .alloc_nofill      (alloc_nofill),
-      .alloc_epoch       (alloc_epoch),
+      .alloc_age         (alloc_age),
+      .alloc_stale       (alloc_stale),
+      .alloc_cover       (alloc_cover),
       .requeue_valid     (requeue_valid),
       .requeue_index     (requeue_index),
       .requeue_waiter    (requeue_waiter),
@@ -473,7 +487,8 @@ module dz_l2_slice #(
       .done_virt         (done_virt),
       .done_ctx          (done_ctx),
       .done_nofill       (done_nofill),
-      .done_epoch        (done_epoch),
+      .done_stale        (done_stale),
+      .done_cover        (done_cover),
       .m_done_valid      (done_valid),
       .m_done_ready      (done_ready),
       .m_done_mshr       (done_mshr),
@@ -496,6 +511,7 @@ module dz_l2_slice #(
       .s_mark_vmid       (mark_vmid),
       .s_mark_vmid_all   (mark_vmid_all),
       .s_mark_address    (mark_address),
+      .s_mark_addr_all   (mark_addr_all),
       .s_mark_first      (mark_first),
       .s_mark_last       (mark_last),
       .s_mark_settle     (s_fence_settle),

@@ -6,13 +6,21 @@ module dz_mshr #(
     parameter integer MSHR_ENTRIES = 16,
     parameter integer MSHR_W = 4,
     parameter integer NUM_CORES = 8,
-    parameter integer STARVE_LIMIT = 8
+    parameter integer STARVE_LIMIT = 8,
+    parameter integer HISTORY = 32,
+    parameter integer AGE_W = 6
 ) (
     input wire clk,
     input wire rst,
 
-    // Phase-1 fence operations entered so far
-    input wire [`DZ_EPOCH_W-1:0] epoch,
+    // Fence entering stage 1
+    input wire                        s_mark_valid,
+    input wire [`DZ_FENCE_TYPE_W-1:0] s_mark_type,
+    input wire [      `DZ_ASID_W-1:0] s_mark_asid,
+    input wire                        s_mark_asid_all,
+    input wire [      `DZ_VMID_W-1:0] s_mark_vmid,
+    input wire                        s_mark_vmid_all,
+    input wire                        s_mark_addr_all,
 
     // Merge search from the compare stage
     input  wire [   `DZ_VPN_W-1:0] search_vpn,
@@ -27,19 +35,21 @@ module dz_mshr #(
     output wire                    free_any,
 
     // New entry from a request that missed, its payload written for every request
-    input wire                   alloc_write,
-    input wire                   alloc_valid,
-    input wire                   alloc_waiter,
-    input wire [     MSHR_W-1:0] alloc_link,
-    input wire [ `DZ_PORT_W-1:0] alloc_port,
-    input wire [ `DZ_SLOT_W-1:0] alloc_slot,
-    input wire [  `DZ_VPN_W-1:0] alloc_vpn,
-    input wire [  `DZ_ACC_W-1:0] alloc_access,
-    input wire [ `DZ_PRIV_W-1:0] alloc_priv,
-    input wire                   alloc_virt,
-    input wire [ `DZ_SNAP_W-1:0] alloc_ctx,
-    input wire                   alloc_nofill,
-    input wire [`DZ_EPOCH_W-1:0] alloc_epoch,
+    input wire                  alloc_write,
+    input wire                  alloc_valid,
+    input wire                  alloc_waiter,
+    input wire [    MSHR_W-1:0] alloc_link,
+    input wire [`DZ_PORT_W-1:0] alloc_port,
+    input wire [`DZ_SLOT_W-1:0] alloc_slot,
+    input wire [ `DZ_VPN_W-1:0] alloc_vpn,
+    input wire [ `DZ_ACC_W-1:0] alloc_access,
+    input wire [`DZ_PRIV_W-1:0] alloc_priv,
+    input wire                  alloc_virt,
+    input wire [`DZ_SNAP_W-1:0] alloc_ctx,
+    input wire                  alloc_nofill,
+    input wire [     AGE_W-1:0] alloc_age,
+    input wire                  alloc_stale,
+    input wire [   HISTORY-1:0] alloc_cover,
 
     // Replay outcome from the compare stage
     input wire              requeue_valid,
@@ -68,16 +78,17 @@ module dz_mshr #(
     output wire                  m_replay_nofill,
 
     // Entry read for a walk completion
-    input  wire [     MSHR_W-1:0] done_index,
-    output wire [ `DZ_PORT_W-1:0] done_port,
-    output wire [ `DZ_SLOT_W-1:0] done_slot,
-    output wire [  `DZ_VPN_W-1:0] done_vpn,
-    output wire [  `DZ_ACC_W-1:0] done_access,
-    output wire [ `DZ_PRIV_W-1:0] done_priv,
-    output wire                   done_virt,
-    output wire [ `DZ_SNAP_W-1:0] done_ctx,
-    output wire                   done_nofill,
-    output wire [`DZ_EPOCH_W-1:0] done_epoch,
+    input  wire [    MSHR_W-1:0] done_index,
+    output wire [`DZ_PORT_W-1:0] done_port,
+    output wire [`DZ_SLOT_W-1:0] done_slot,
+    output wire [ `DZ_VPN_W-1:0] done_vpn,
+    output wire [ `DZ_ACC_W-1:0] done_access,
+    output wire [`DZ_PRIV_W-1:0] done_priv,
+    output wire                  done_virt,
+    output wire [`DZ_SNAP_W-1:0] done_ctx,
+    output wire                  done_nofill,
+    output wire                  done_stale,
+    output wire [   HISTORY-1:0] done_cover,
 
     // Walk starts
     output wire                  m_start_valid,
@@ -104,8 +115,14 @@ module dz_mshr #(
   localparam [STATE_W-1:0] STATE_REPLAY = 3'd4;
   localparam [STATE_W-1:0] STATE_REPLAYING = 3'd5;
 
+  // The shared functions read only some of their inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
   localparam [`DZ_MODE_W-1:0] MODE_BARE = `DZ_MODE_BARE;
   localparam integer QUEUE_W = MSHR_W + 1;
+  localparam [AGE_W-1:0] AGE_FULL = HISTORY[AGE_W-1:0];
 
   // Restart counts reach at most the limit plus one per fence held when the guard takes hold
   localparam integer RESTART_W = $clog2(STARVE_LIMIT + NUM_CORES + 1);
@@ -116,6 +133,7 @@ module dz_mshr #(
   integer c;
   integer d;
   integer e;
+  integer f;
 
   // Entry state and payload
   reg [STATE_W-1:0] state_reg[MSHR_ENTRIES];
@@ -132,7 +150,18 @@ module dz_mshr #(
   reg virt_reg[MSHR_ENTRIES];
   reg [`DZ_SNAP_W-1:0] ctx_reg[MSHR_ENTRIES];
   reg nofill_reg[MSHR_ENTRIES];
-  reg [`DZ_EPOCH_W-1:0] epoch_reg[MSHR_ENTRIES];
+
+  // Fences that entered after each miss's request epoch
+  // age_reg counts them from the exact distance taken at allocation and saturates at the
+  // history depth, so it never wraps however long the miss waits. stale_reg is set by one of
+  // them that covers the miss at every address, or once the oldest of them has left the
+  // history. cover_reg marks, by age, the address fences of its address space.
+  reg [AGE_W-1:0] age_reg[MSHR_ENTRIES];
+  reg [AGE_W-1:0] age_next[MSHR_ENTRIES];
+  reg stale_reg[MSHR_ENTRIES];
+  reg stale_next[MSHR_ENTRIES];
+  reg [HISTORY-1:0] cover_reg[MSHR_ENTRIES];
+  reg [HISTORY-1:0] cover_next[MSHR_ENTRIES];
 
   // Walk start queue, oldest primary first
   reg [MSHR_W-1:0] queue_reg[MSHR_ENTRIES];
@@ -151,7 +180,8 @@ module dz_mshr #(
   reg starve_next;
 
   // Find merge target
-  // A primary from an older epoch fills nothing, so a new miss does not wait on it.
+  // A primary already known to be stale fills nothing, so a new miss does not wait on it. One
+  // that turns out stale at its completion wakes its waiters, which then walk for themselves.
   reg merge_found;
   reg [MSHR_W-1:0] merge_index;
   reg [MSHR_ENTRIES-1:0] merge_hits;
@@ -161,7 +191,7 @@ module dz_mshr #(
     merge_index = {MSHR_W{1'b0}};
     for (a = 0; a < MSHR_ENTRIES; a = a + 1) begin
       primary = (state_reg[a] == STATE_PENDING) || (state_reg[a] == STATE_WALKING);
-      merge_hits[a] = primary && !nofill_reg[a] && (epoch_reg[a] == epoch) &&
+      merge_hits[a] = primary && !nofill_reg[a] && !stale_reg[a] &&
           (vpn_reg[a] == search_vpn) &&
           (virt_reg[a] == search_virt) &&
           (!search_virt || ctx_reg[a][`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO] == search_vmid) &&
@@ -260,6 +290,71 @@ module dz_mshr #(
     end
   end
 
+  // Judge every entry against the fence entering stage 1
+  // The entry written in this cycle is judged by the miss written into it.
+  reg [MSHR_ENTRIES-1:0] enter_space;
+  reg [MSHR_ENTRIES-1:0] enter_stale;
+  reg alloc_space;
+  always @(*) begin
+    for (f = 0; f < MSHR_ENTRIES; f = f + 1) begin
+      enter_space[f] = dz_fence_space(
+        s_mark_type,
+        s_mark_asid,
+        s_mark_asid_all,
+        s_mark_vmid,
+        s_mark_vmid_all,
+        virt_reg[f],
+        1'b0,
+        ctx_reg[f][`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO],
+        ctx_reg[f][`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO]
+      );
+      enter_stale[f] = s_mark_valid && ((enter_space[f] && s_mark_addr_all) ||
+                                        (age_reg[f] == AGE_FULL));
+    end
+    alloc_space = dz_fence_space(
+      s_mark_type,
+      s_mark_asid,
+      s_mark_asid_all,
+      s_mark_vmid,
+      s_mark_vmid_all,
+      alloc_virt,
+      1'b0,
+      alloc_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO],
+      alloc_ctx[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO]
+    );
+  end
+
+  // Age the fence records of every entry
+  wire enter_address = !s_mark_addr_all && (s_mark_type != `DZ_FENCE_HGVMA);
+  reg [AGE_W-1:0] age_base;
+  reg stale_base;
+  reg [HISTORY-1:0] cover_base;
+  reg space_base;
+  always @(*) begin
+    for (f = 0; f < MSHR_ENTRIES; f = f + 1) begin
+      age_base   = age_reg[f];
+      stale_base = stale_reg[f];
+      cover_base = cover_reg[f];
+      space_base = enter_space[f];
+      if (alloc_write && free_found && free_index == f[MSHR_W-1:0]) begin
+        age_base   = alloc_age;
+        stale_base = alloc_stale;
+        cover_base = alloc_cover;
+        space_base = alloc_space;
+      end
+      age_next[f]   = age_base;
+      stale_next[f] = stale_base;
+      cover_next[f] = cover_base;
+
+      // Shift the new fence in, and drop the oldest, which makes a miss that counts it stale
+      if (s_mark_valid) begin
+        stale_next[f] = stale_base || (space_base && s_mark_addr_all) || (age_base == AGE_FULL);
+        cover_next[f] = {cover_base[HISTORY-2:0], space_base && enter_address};
+        if (age_base != AGE_FULL) age_next[f] = age_base + 1'b1;
+      end
+    end
+  end
+
   // Starve while a live entry has reached the limit
   always @(*) begin
     starve_next = 1'b0;
@@ -316,7 +411,11 @@ module dz_mshr #(
       priv_reg[free_index]   <= alloc_priv;
       virt_reg[free_index]   <= alloc_virt;
       ctx_reg[free_index]    <= alloc_ctx;
-      epoch_reg[free_index]  <= alloc_epoch;
+    end
+    for (f = 0; f < MSHR_ENTRIES; f = f + 1) begin
+      age_reg[f]   <= age_next[f];
+      stale_reg[f] <= stale_next[f];
+      cover_reg[f] <= cover_next[f];
     end
 
     // Replay a marked walk's primary without fill, so that its lookup misses and walks privately
@@ -353,7 +452,8 @@ module dz_mshr #(
   assign done_virt = virt_reg[done_index];
   assign done_ctx = ctx_reg[done_index];
   assign done_nofill = nofill_reg[done_index];
-  assign done_epoch = epoch_reg[done_index];
+  assign done_stale = stale_reg[done_index];
+  assign done_cover = cover_reg[done_index];
 
   assign m_start_valid = !queue_empty && !rst;
   assign m_start_mshr = start_index;
@@ -363,8 +463,10 @@ module dz_mshr #(
   assign m_start_virt = virt_reg[start_index];
   assign m_start_ctx = ctx_reg[start_index];
 
-  // Start a walk from an older epoch without fill, which keeps it out of the walk caches
-  assign m_start_nofill = nofill_reg[start_index] || (epoch_reg[start_index] != epoch);
+  // Start a stale miss without fill, which keeps it out of the walk caches
+  // A fence entering in this cycle does not mark the walk that starts, so it counts here.
+  assign m_start_nofill = nofill_reg[start_index] || stale_reg[start_index] ||
+      enter_stale[start_index];
 
   assign freed = freed_reg && !rst;
   assign fence_starve = starve_reg && !rst;

@@ -163,6 +163,7 @@ module dz_l2_slice_fv #(
   dz_l2_slice #(
       .SLICE_ID(0),
       .NUM_SLICES(4),
+      .NUM_CORES(2),
       .HYP_EN(0),
       .SVADU_EN(1),
       .SVNAPOT_EN(1),
@@ -173,7 +174,8 @@ module dz_l2_slice_fv #(
       .S1WC_ENTRIES(1),
       .GWC_ENTRIES(1),
       .NTLB_ENTRIES(1),
-      .FILTER_ENTRIES(1)
+      .FILTER_ENTRIES(1),
+      .FENCE_HISTORY(4)
   ) dut (
       .clk(clk),
       .rst(rst),

@@ -14,6 +14,7 @@ rtl/slice/dz_l2_respond.v
 rtl/slice/dz_l2_valid.v
 rtl/slice/dz_sp_array.v
 rtl/slice/dz_mshr.v
+rtl/slice/dz_fence_history.v
 rtl/slice/dz_sweep.v
 rtl/walk/dz_walker.v
 rtl/walk/dz_walk_step.v

@@ -1228,6 +1228,233 @@ task automatic test_address_marks();
   settle_memory();
 endtask
 
+// Staleness of a miss held in the slice, restated from the specification: the slice keeps the
+// last 32 fences, and a miss sent at most eight fences behind the slice that waited in its
+// ingress entry while 24 fences entered may be older than its 5-bit epoch shows
+localparam int HELD_HISTORY = 32;
+localparam int HELD_CORES = 8;
+
+// Check that the aligned 16-page blocks of a fence range meet a page
+function automatic bit held_blocks_meet(ref_fence_t f, longint unsigned base,
+                                        longint unsigned span);
+  longint unsigned pages = (f.pages == 0) ? 1 : f.pages;
+  longint unsigned first = (f.addr & ~64'hfff) & ~64'hffff;
+  longint unsigned last = ((f.addr & ~64'hfff) + (pages - 1) * 64'h1000) | 64'hffff;
+  return (base <= last) && (base + span - 1 >= first);
+endfunction
+
+// Check that a fence names the address space of a request
+function automatic bit held_space(ref_fence_t f, int id, bit global_leaf);
+  ref_ctx_t c = reqs_all[id].ctx;
+  bit virt = reqs_all[id].req.virt;
+  int unsigned asid = atp_asid(virt ? c.vsatp : c.satp);
+  bit asid_hit = f.asid_all || (!global_leaf && (f.asid == asid));
+  case (f.ftype)
+    FENCE_SFENCE: return !virt && asid_hit;
+    FENCE_HVVMA: return virt && (f.vmid == atp_vmid(c.hgatp)) && asid_hit;
+    FENCE_HGVMA: return virt && (f.vmid_all || (f.vmid == atp_vmid(c.hgatp)));
+    default: return 0;
+  endcase
+endfunction
+
+// Decide whether a held miss may fill, from the fences sent since its request epoch. wide is set
+// when the miss is stale before its walk starts, so that the walk fills no walk cache either.
+function automatic bit held_stale(int id, int first, int ingress_fences, output bit wide);
+  ref_trace trace = new();
+  longint unsigned base;
+  longint unsigned span;
+  void'(model_answer(id, trace));
+  base = trace.s1_known ? trace.s1_base : (reqs_all[id].req.va & ~64'hfff);
+  span = trace.s1_known ? trace.s1_span : 64'h1000;
+  wide = (ingress_fences + HELD_CORES >= 32) || (fences_all.size() - first > HELD_HISTORY);
+  for (int i = first; i < fences_all.size(); i++) begin
+    if (fences_all[i].fence.addr_all && held_space(fences_all[i].fence, id, 1'b0)) wide = 1'b1;
+  end
+  if (wide) return 1'b1;
+  for (int i = first; i < fences_all.size(); i++) begin
+    ref_fence_t f = fences_all[i].fence;
+    if (!f.addr_all && f.ftype != FENCE_HGVMA && held_space(f, id, trace.global_map) &&
+        held_blocks_meet(f, base, span)) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Hold a miss in an MSHR (walkers busy) or in its ingress entry (MSHRs busy) while fences
+// enter, then check its fill against the model and whether the next request hits
+task automatic held_case(string what, bit virt, int priv, ref_ctx_t c, longint unsigned va,
+                         ref_fence_t list[$], bit in_ingress, longint unsigned root_busy,
+                         ref_ctx_t c_busy);
+  int busy = in_ingress ? MSHRS : 4;
+  int port;
+  int slot;
+  int id;
+  int again;
+  int first;
+  int reads;
+  int guard = 0;
+  bit wide;
+  bit stale;
+  axi_cfg[SLICE_ID].r_latency_min = 300;
+  axi_cfg[SLICE_ID].r_latency_max = 300;
+  for (int i = 0; i < busy; i++) begin
+    longint unsigned other = fresh_va(64'h1000);
+    void'(pt_map(PT_SV48, root_busy, other, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+    free_slot(port, slot);
+    void'(send(port, slot, other, ACC_LOAD, PRIV_S, 0, c_busy, 0, 0));
+  end
+  wait_cycles(busy + 10);
+
+  // Send the miss and check that it waits
+  watch_vpn = (va >> 12) & ((64'h1 << `DZ_VPN_W) - 1);
+  watch_starts = 0;
+  watch_nofill_starts = 0;
+  free_slot(port, slot);
+  id = send(port, slot, va, ACC_LOAD, priv, virt, c, 0, 0);
+  while (reqs_all[id].accept_cycle == 0 && guard < 1000) begin
+    @(posedge clk);
+    guard++;
+  end
+  wait_cycles(4);
+  if (in_ingress) pass_check(reqs_all[id].retries > 0, {what, ": miss waits for an MSHR"});
+  else pass_check(watch_starts == 0, {what, ": miss waits for a walker"});
+
+  // Send the fences, no more than six outstanding, and let their sweeps end
+  first = fences_all.size();
+  foreach (list[i]) begin
+    fence(list[i].ftype, list[i].addr, list[i].addr_all, list[i].pages, list[i].asid,
+          list[i].asid_all, list[i].vmid, list[i].vmid_all);
+    if (i % 6 == 5) wait_fences();
+  end
+  wait_fences();
+  while (sweep_active) @(posedge clk);
+  pass_check(!reqs_all[id].answered, {what, ": miss still held after the fences"});
+  stale = held_stale(id, first, in_ingress ? list.size() : 0, wide);
+
+  // Let the miss walk, and compare its fill with the model
+  guard = 0;
+  while (!reqs_all[id].answered && guard < 40000) begin
+    @(posedge clk);
+    guard++;
+  end
+  pass_check(reqs_all[id].answered && reqs_all[id].fault == FAULT_NONE, {what, ": miss answered"});
+  pass_check(reqs_all[id].fill == !stale, $sformatf(
+             "%s: held miss fill %0d, model %0d", what, reqs_all[id].fill, !stale));
+  pass_check(watch_starts == 1 && watch_nofill_starts == int'(wide), $sformatf(
+             "%s: %0d walk starts, %0d without fill, model %0d", what, watch_starts,
+             watch_nofill_starts, wide));
+  drain();
+
+  // The next request of the address space hits exactly when the held miss filled
+  reads = ar_count;
+  free_slot(port, slot);
+  again = send(port, slot, va, ACC_LOAD, priv, virt, c, 0, 0);
+  drain();
+  pass_check((ar_count == reads) == !stale, $sformatf(
+             "%s: next request %s", what, (ar_count == reads) ? "hits" : "walks"));
+  pass_check(reqs_all[again].ppn == reqs_all[id].ppn, {what, ": next request answers the page"});
+  $display("tb_l2_slice: held_fences: %s, %0d fences, model %s", what, list.size(),
+           stale ? "stale" : "fills");
+  watch_vpn = '1;
+  settle_memory();
+endtask
+
+// Build a fence descriptor
+function automatic ref_fence_t held_fence(int ftype, longint unsigned addr, bit addr_all,
+                                          int pages, int asid, bit asid_all, int vmid,
+                                          bit vmid_all);
+  ref_fence_t f;
+  f.ftype = ftype;
+  f.addr = addr;
+  f.addr_all = addr_all;
+  f.pages = pages;
+  f.asid = asid;
+  f.asid_all = asid_all;
+  f.vmid = vmid;
+  f.vmid_all = vmid_all;
+  return f;
+endfunction
+
+// Misses held across fences fill unless a fence covers them
+task automatic test_held_fences();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 80), 0, 0);
+  longint unsigned root_busy = pt_new_root(PT_SV48);
+  ref_ctx_t c_busy = make_ctx(pt_atp(PT_SV48, root_busy, 81), 0, 0);
+  longint unsigned groot = pt_new_root(PT_SV48X4);
+  longint unsigned vsroot = pt_new_guest_root(PT_SV48X4, groot, cycle);
+  ref_ctx_t cv = make_ctx(0, pt_atp(PT_SV48, vsroot, 84), pt_atp(PT_SV48X4, groot, 85));
+  ref_fence_t list[$];
+  test_name = "held_fences";
+  $display("tb_l2_slice: running %s", test_name);
+  for (int variant = 0; variant < 11; variant++) begin
+    longint unsigned va = fresh_va(64'h1000);
+    longint unsigned gpa = pt_alloc_guest(64'h1000, 64'h1000);
+    longint unsigned pa = fresh_pa(64'h1000);
+    bit virt = variant >= 9;
+    bit in_ingress = 1'b0;
+    string what;
+    list.delete();
+    if (virt) begin
+      void'(pt_map_guest(PT_SV48, vsroot, PT_SV48X4, groot, va, gpa, 0, PTE_LEAF_URWX, cycle));
+      void'(pt_map(PT_SV48X4, groot, gpa, pa, 0, PTE_GSTAGE, cycle));
+    end else begin
+      void'(pt_map(PT_SV48, root, va, pa, 0, PTE_LEAF_RWX, cycle));
+    end
+    case (variant)
+      0: begin
+        what = "fences of other address spaces";
+        list.push_back(held_fence(FENCE_SFENCE, 0, 1, 0, 82, 0, 0, 0));
+        list.push_back(held_fence(FENCE_HVVMA, 0, 1, 0, 0, 1, 85, 0));
+        list.push_back(held_fence(FENCE_HGVMA, 0, 1, 0, 0, 0, 85, 0));
+      end
+      1: begin
+        what = "address fence of another page";
+        list.push_back(held_fence(FENCE_SFENCE, va + 64'h20_0000, 0, 1, 80, 0, 0, 0));
+        list.push_back(held_fence(FENCE_SFENCE, va + 64'h1_0000, 0, 2, 80, 0, 0, 0));
+      end
+      2: begin
+        what = "address fence of its 16-page block";
+        list.push_back(held_fence(FENCE_SFENCE, va ^ 64'h8000, 0, 1, 80, 0, 0, 0));
+      end
+      3: begin
+        what = "range that ends in its block";
+        list.push_back(held_fence(FENCE_SFENCE, (va & ~64'hffff) - 64'h3000, 0, 4, 0, 1, 0, 0));
+      end
+      4: begin
+        what = "fence of its own address space";
+        list.push_back(held_fence(FENCE_SFENCE, 0, 1, 0, 80, 0, 0, 0));
+      end
+      5, 6: begin
+        what = (variant == 5) ? "history full" : "one fence beyond the history";
+        for (int i = 0; i < HELD_HISTORY + variant - 5; i++) begin
+          list.push_back(held_fence(FENCE_SFENCE, 0, 1, 0, 82 + i % 2, 0, 0, 0));
+        end
+      end
+      7, 8: begin
+        what = (variant == 7) ? "ingress wait below the epoch range" :
+            "ingress wait at the epoch range";
+        in_ingress = 1'b1;
+        for (int i = 0; i < 32 - HELD_CORES + variant - 8; i++) begin
+          list.push_back(held_fence(FENCE_SFENCE, 0, 1, 0, 82 + i % 2, 0, 0, 0));
+        end
+      end
+      9: begin
+        what = "address HFENCE.GVMA of its guest page";
+        list.push_back(held_fence(FENCE_HGVMA, gpa, 0, 1, 0, 0, 85, 0));
+        list.push_back(held_fence(FENCE_HVVMA, va + 64'h40_0000, 0, 1, 84, 0, 85, 0));
+      end
+      default: begin
+        what = "HFENCE.GVMA of its VMID";
+        list.push_back(held_fence(FENCE_HGVMA, 0, 1, 0, 0, 0, 85, 0));
+      end
+    endcase
+    held_case(what, virt, virt ? PRIV_U : PRIV_S, virt ? cv : c, va, list, in_ingress, root_busy,
+              c_busy);
+  end
+endtask
+
 task automatic run_tests(string only);
   if (only == "" || only == "basic") test_basic();
   if (only == "" || only == "merge_fault") test_merge_fault();
@@ -1243,6 +1470,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "marked_replay") test_marked_replay();
   if (only == "" || only == "fence_starve") test_fence_starve();
   if (only == "" || only == "address_marks") test_address_marks();
+  if (only == "" || only == "held_fences") test_held_fences();
   if (only == "" || only == "sweep_race") test_sweep_race();
   if (only == "" || only == "gstage_store") test_gstage_store();
   if (only == "" || only == "gstage_hit_perm") test_gstage_hit_perm();
