@@ -31,6 +31,7 @@ module dz_l2_slice_prop_chk #(
     input wire [`DZ_FAULT_W-1:0] m_ret_fault,
     input wire [  `DZ_PPN_W-1:0] m_ret_ppn,
     input wire [ `DZ_SIZE_W-1:0] m_ret_size,
+    input wire                   m_ret_fill,
     input wire                   m_ret_global,
     input wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
     input wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
@@ -62,7 +63,6 @@ module dz_l2_slice_prop_chk #(
 
   localparam integer SLOTS = 1 << `DZ_SLOT_W;
   localparam integer PORTS = 1 << `DZ_PORT_W;
-  localparam integer ENTRIES = 2 << `DZ_PORT_W;
   localparam integer IDS = 1 << `DZ_AXI_ID_W;
   localparam integer SIZES = 5;
   localparam integer FENCE_LOG = 64;
@@ -118,6 +118,7 @@ module dz_l2_slice_prop_chk #(
   int answers_checked;
   int answers_after_fence;
   int answers_timed;
+  int fills_checked;
   logic stale;
   logic epoch_wrong;
   logic unrequested;
@@ -125,8 +126,7 @@ module dz_l2_slice_prop_chk #(
   logic late;
   logic done_answer_reg;
   logic fill_wrong;
-  longint entry_epoch[ENTRIES];
-  logic [ENTRIES-1:0] entry_known;
+  logic [SLOTS-1:0] slot_retried[PORTS];
   longint slot_epoch[PORTS][SLOTS];
 
   // Match size of a translation for a fence type
@@ -291,7 +291,7 @@ module dz_l2_slice_prop_chk #(
       late <= 1'b0;
       done_answer_reg <= 1'b0;
       fill_wrong <= 1'b0;
-      entry_known <= '0;
+      for (int i = 0; i < PORTS; i++) slot_retried[i] <= '0;
     end else begin
       slow = slow_now();
       done_answer_reg <= done_answer;
@@ -312,9 +312,13 @@ module dz_l2_slice_prop_chk #(
         end else begin
           answers_checked++;
           if (m_ret_fault == `DZ_FAULT_NONE) stale <= stale_answer();
-          if (done_answer_reg && m_ret_fill) fill_wrong <= stale_fill();
+          if (done_answer_reg && m_ret_fill) begin
+            fills_checked++;
+            fill_wrong <= stale_fill();
+          end
           if (!slot_excused[p][k]) answers_timed++;
           slot_live[p][k] <= 1'b0;
+          slot_retried[p][k] <= 1'b0;
           live_count--;
         end
       end
@@ -330,6 +334,7 @@ module dz_l2_slice_prop_chk #(
           if (s_retry_valid) begin
             if (!slot_live[t.port][t.slot]) bad_disposition <= 1'b1;
             slot_live[t.port][t.slot] <= 1'b0;
+            slot_retried[t.port][t.slot] <= 1'b1;
             live_count--;
           end
         end
@@ -345,17 +350,12 @@ module dz_l2_slice_prop_chk #(
         end
       end
 
-      // Track entries and slots, with the request epoch widened when its entry is first taken
-      if (s_release_valid) entry_known[s_release_entry] <= 1'b0;
+      // Track entries and slots, with the request epoch widened when the miss is first taken
       if (s_req_valid && s_req_ready) begin
         taken_t t;
         p = int'(s_req_port);
         k = int'(s_req_slot);
-        if (!entry_known[s_req_entry] || (s_release_valid && (s_release_entry == s_req_entry))) begin
-          entry_epoch[s_req_entry] = request_index(s_req_epoch);
-        end
-        entry_known[s_req_entry] <= 1'b1;
-        slot_epoch[p][k] <= entry_epoch[s_req_entry];
+        if (!slot_retried[p][k]) slot_epoch[p][k] <= request_index(s_req_epoch);
         t.entry = s_req_entry;
         t.port = s_req_port;
         t.slot = s_req_slot;
@@ -420,6 +420,8 @@ module dz_l2_slice_prop_chk #(
              answers_checked, answers_after_fence);
     $display("dz_l2_slice_prop_chk: %m %0d answers timed against %0d cycles", answers_timed,
              RSP_BOUND);
+    $display("dz_l2_slice_prop_chk: %m %0d walk fills checked against the fences of their miss",
+             fills_checked);
   end
 
   // Properties
@@ -462,6 +464,7 @@ bind dz_l2_slice dz_l2_slice_prop_chk #(
     .m_ret_fault(m_ret_fault),
     .m_ret_ppn(m_ret_ppn),
     .m_ret_size(m_ret_size),
+    .m_ret_fill(m_ret_fill),
     .m_ret_global(m_ret_global),
     .m_ret_s1_size(m_ret_s1_size),
     .m_ret_epoch(m_ret_epoch),

@@ -53,7 +53,10 @@ module dz_fence_history #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam integer BLOCK_W = `DZ_VPN_W - 4;
-  localparam integer ENTRIES = (4 * NUM_CORES < (2 << `DZ_PORT_W)) ? 4 * NUM_CORES : (2 << `DZ_PORT_W);
+  localparam integer ENTRY_IDS = 2 << `DZ_PORT_W;
+
+  // Two ingress entries for each of the two ports of a core
+  localparam integer ENTRIES = (4 * NUM_CORES < ENTRY_IDS) ? 4 * NUM_CORES : ENTRY_IDS;
   localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
 
   // An ingress entry is old once this many fences have entered since it can last have been empty

@@ -32,4 +32,5 @@ dv/checkers/dz_l2_pipe_chk.sv
 dv/checkers/dz_l2_fence_queue_chk.sv
 dv/checkers/dz_sp_array_chk.sv
 dv/checkers/dz_mshr_chk.sv
+dv/checkers/dz_l2_slice_prop_chk.sv
 dv/unit/l2_slice/tb_l2_slice.sv
