@@ -1296,6 +1296,7 @@ task automatic held_case(string what, bit virt, int priv, ref_ctx_t c, longint u
   int guard = 0;
   bit wide;
   bit stale;
+  string how;
   axi_cfg[SLICE_ID].r_latency_min = 300;
   axi_cfg[SLICE_ID].r_latency_max = 300;
   for (int i = 0; i < busy; i++) begin
@@ -1351,8 +1352,8 @@ task automatic held_case(string what, bit virt, int priv, ref_ctx_t c, longint u
   free_slot(port, slot);
   again = send(port, slot, va, ACC_LOAD, priv, virt, c, 0, 0);
   drain();
-  pass_check((ar_count == reads) == !stale, $sformatf(
-             "%s: next request %s", what, (ar_count == reads) ? "hits" : "walks"));
+  how = (ar_count == reads) ? "hits" : "walks";
+  pass_check((ar_count == reads) == !stale, $sformatf("%s: next request %s", what, how));
   pass_check(reqs_all[again].ppn == reqs_all[id].ppn, {what, ": next request answers the page"});
   $display("tb_l2_slice: held_fences: %s, %0d fences, model %s", what, list.size(),
            stale ? "stale" : "fills");
