@@ -3,8 +3,9 @@
 `include "dz_defs.vh"
 
 module dz_walk_cache_chk #(
-    parameter integer ENTRIES = 32,
-    parameter integer TAG_W   = 8
+    parameter integer ENTRIES  = 32,
+    parameter integer TAG_W    = 8,
+    parameter integer RANGE_EN = 0
 ) (
     input wire clk,
     input wire rst,
@@ -20,8 +21,83 @@ module dz_walk_cache_chk #(
     input wire s_invalidate_valid,
     input wire [TAG_W-1:0] s_fill_tag,
     input wire [TAG_W-1:0] s_invalidate_mask,
-    input wire [TAG_W-1:0] s_invalidate_tag
+    input wire [TAG_W-1:0] s_invalidate_tag,
+    input wire s_invalidate_range,
+    input wire [`DZ_VPN_W-1:4] s_invalidate_first,
+    input wire [`DZ_VPN_W-1:4] s_invalidate_last,
+    input wire [TAG_W-1:0] tag_reg[ENTRIES],
+    input wire [`DZ_VPN_W-1:0] page_reg[ENTRIES],
+    input wire [ENTRIES*`DZ_SIZE_W-1:0] entry_sizes,
+    input wire fill_write,
+    input wire [`DZ_VPN_W-1:0] s_fill_page,
+    input wire [`DZ_SIZE_W-1:0] s_fill_size
 );
+
+  // Pages of an entry size, with 4 KiB and 64 KiB pages taken as a 16-page block
+  function automatic longint unsigned pages_of(logic [`DZ_SIZE_W-1:0] size);
+    case (size)
+      `DZ_SIZE_2M: return 64'd512;
+      `DZ_SIZE_1G: return 64'd262144;
+      `DZ_SIZE_512G: return 64'd134217728;
+      default: return 64'd16;
+    endcase
+  endfunction
+
+  // Expected clears, from the entry's page range against the range of the fence's two blocks
+  logic [ENTRIES-1:0] expect_clear;
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      longint unsigned span;
+      longint unsigned low;
+      longint unsigned range_low;
+      longint unsigned range_high;
+      bit in_range;
+      span = pages_of(entry_sizes[e*`DZ_SIZE_W+:`DZ_SIZE_W]);
+      low = longint'(page_reg[e]) / span * span;
+      range_low = longint'(s_invalidate_first) * 16;
+      range_high = longint'(s_invalidate_last) * 16 + 15;
+      in_range = (low <= range_high) && (low + span - 1 >= range_low);
+      expect_clear[e] = s_invalidate_valid &&
+          ((tag_reg[e] & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
+          (!RANGE_EN || !s_invalidate_range || in_range);
+    end
+  end
+
+  // Expected overlap of a fill with the range
+  logic fill_in_range;
+  always_comb begin
+    longint unsigned span;
+    longint unsigned low;
+    span = pages_of(s_fill_size);
+    low = longint'(s_fill_page) / span * span;
+    fill_in_range = (low <= longint'(s_invalidate_last) * 16 + 15) &&
+        (low + span - 1 >= longint'(s_invalidate_first) * 16);
+  end
+
+  wire [ENTRIES-1:0] fill_kept = s_fill_valid && fill_write ? fill_select : '0;
+  wire [ENTRIES-1:0] fill_taken = s_fill_valid ? fill_select : '0;
+  wire [ENTRIES-1:0] any_level_hits = level_hits_0 | level_hits_1 | level_hits_2 | level_hits_3;
+
+  // A lookup never uses an entry that the invalidation of its cycle clears
+  assert property (@(posedge clk) disable iff (rst) (any_level_hits & expect_clear) == '0)
+  else $error("walk cache: lookup hit an entry that its cycle's invalidation clears");
+
+  // An invalidation clears every entry it covers, unless a surviving fill rewrote it
+  assert property (@(posedge clk) disable iff (rst) s_invalidate_valid |=> (valid_reg & $past(
+      expect_clear & ~fill_kept
+  )) == '0)
+  else $error("walk cache: an entry the invalidation covers is still valid");
+
+  // An invalidation keeps every valid entry it does not cover, unless a fill took its slot
+  assert property (@(posedge clk) disable iff (rst) s_invalidate_valid |=> (~valid_reg & $past(
+      valid_reg & ~expect_clear & ~fill_taken
+  )) == '0)
+  else $error("walk cache: an entry outside the invalidation was cleared");
+
+  // A range reaches only a cache that holds entry sizes
+  assert property (@(posedge clk) disable iff (rst) s_invalidate_valid && s_invalidate_range |->
+                   RANGE_EN != 0)
+  else $error("walk cache: range invalidation of a cache without entry sizes");
 
   // One entry per key, so a lookup meets at most one entry per level
   assert property (@(posedge clk) disable iff (rst) $onehot0(
@@ -45,7 +121,8 @@ module dz_walk_cache_chk #(
 
   // A fill that the same cycle's invalidation covers leaves no valid entry behind
   assert property (@(posedge clk) disable iff (rst) s_fill_valid && s_invalidate_valid &&
-                   ((s_fill_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) |=>
+                   ((s_fill_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
+                   (!RANGE_EN || !s_invalidate_range || fill_in_range) |=>
                    $stable(
       valid_reg
   ) || ((valid_reg & ~$past(
@@ -66,8 +143,9 @@ module dz_walk_cache_chk #(
 endmodule
 
 bind dz_walk_cache dz_walk_cache_chk #(
-    .ENTRIES(ENTRIES),
-    .TAG_W  (TAG_W)
+    .ENTRIES (ENTRIES),
+    .TAG_W   (TAG_W),
+    .RANGE_EN(RANGE_EN)
 ) walk_cache_chk (
     .clk               (clk),
     .rst               (rst),
@@ -83,5 +161,14 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .s_invalidate_valid(s_invalidate_valid),
     .s_fill_tag        (s_fill_tag),
     .s_invalidate_mask (s_invalidate_mask),
-    .s_invalidate_tag  (s_invalidate_tag)
+    .s_invalidate_tag  (s_invalidate_tag),
+    .s_invalidate_range(s_invalidate_range),
+    .s_invalidate_first(s_invalidate_first),
+    .s_invalidate_last (s_invalidate_last),
+    .tag_reg           (tag_reg),
+    .page_reg          (page_reg),
+    .entry_sizes       (entry_sizes),
+    .fill_write        (fill_write),
+    .s_fill_page       (s_fill_page),
+    .s_fill_size       (s_fill_size)
 );

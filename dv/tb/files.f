@@ -31,4 +31,5 @@ dv/checkers/dz_shootdown_chk.sv
 dv/checkers/dz_sp_array_chk.sv
 dv/checkers/dz_sweep_chk.sv
 dv/checkers/dz_walk_cache_chk.sv
+dv/checkers/dz_walk_lookup_chk.sv
 dv/checkers/dz_walker_chk.sv

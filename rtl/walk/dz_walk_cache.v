@@ -3,32 +3,39 @@
 `include "dz_defs.vh"
 
 module dz_walk_cache #(
-    parameter integer ENTRIES = 32,
-    parameter integer TAG_W   = 8,
-    parameter integer DATA_W  = 44
+    parameter integer ENTRIES  = 32,
+    parameter integer TAG_W    = 8,
+    parameter integer DATA_W   = 44,
+    parameter integer RANGE_EN = 0
 ) (
     input wire clk,
     input wire rst,
 
     // Lookup, deepest level first
-    input  wire [    TAG_W-1:0] s_lookup_tag,
-    input  wire [`DZ_VPN_W-1:0] s_lookup_page,
-    output wire                 m_lookup_hit,
-    output wire [          1:0] m_lookup_level,
-    output wire [   DATA_W-1:0] m_lookup_data,
+    input  wire [     TAG_W-1:0] s_lookup_tag,
+    input  wire [ `DZ_VPN_W-1:0] s_lookup_page,
+    output wire                  m_lookup_hit,
+    output wire [           1:0] m_lookup_level,
+    output wire [    DATA_W-1:0] m_lookup_data,
+    output wire [`DZ_SIZE_W-1:0] m_lookup_size,
 
     // Fill, and its late cancel
-    input wire                 s_fill_valid,
-    input wire                 s_fill_cancel,
-    input wire [    TAG_W-1:0] s_fill_tag,
-    input wire [          1:0] s_fill_level,
-    input wire [`DZ_VPN_W-1:0] s_fill_page,
-    input wire [   DATA_W-1:0] s_fill_data,
+    input wire                  s_fill_valid,
+    input wire                  s_fill_cancel,
+    input wire [     TAG_W-1:0] s_fill_tag,
+    input wire [           1:0] s_fill_level,
+    input wire [ `DZ_VPN_W-1:0] s_fill_page,
+    input wire [    DATA_W-1:0] s_fill_data,
+    input wire [`DZ_SIZE_W-1:0] s_fill_size,
 
-    // Invalidate every entry whose masked tag matches
-    input wire             s_invalidate_valid,
-    input wire [TAG_W-1:0] s_invalidate_mask,
-    input wire [TAG_W-1:0] s_invalidate_tag
+    // Invalidate every entry whose masked tag matches, and with a range only the entries whose
+    // page at their own size overlaps one of the two 16-page blocks
+    input wire                 s_invalidate_valid,
+    input wire [    TAG_W-1:0] s_invalidate_mask,
+    input wire [    TAG_W-1:0] s_invalidate_tag,
+    input wire                 s_invalidate_range,
+    input wire [`DZ_VPN_W-1:4] s_invalidate_first,
+    input wire [`DZ_VPN_W-1:4] s_invalidate_last
 );
 
   localparam integer INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
@@ -36,11 +43,42 @@ module dz_walk_cache #(
   localparam integer LAST_ENTRY = ENTRIES - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_ENTRY[INDEX_W-1:0];
 
+  // Page bits inside a 16-page block and inside the larger pages
+  localparam [`DZ_VPN_W-1:0] SPAN_BLOCK = {{(`DZ_VPN_W - 4) {1'b0}}, 4'hF};
+  localparam [`DZ_VPN_W-1:0] SPAN_2M = {{(`DZ_VPN_W - 9) {1'b0}}, 9'h1FF};
+  localparam [`DZ_VPN_W-1:0] SPAN_1G = {{(`DZ_VPN_W - 18) {1'b0}}, 18'h3_FFFF};
+  localparam [`DZ_VPN_W-1:0] SPAN_512G = {{(`DZ_VPN_W - 27) {1'b0}}, 27'h7FF_FFFF};
+
   // Page bits above a level's offset
   function automatic [`DZ_VPN_W-1:0] level_mask;
     input [1:0] level;
     begin
       level_mask = {`DZ_VPN_W{1'b1}} << (9 * level);
+    end
+  endfunction
+
+  // Page bits that a range compare ignores at a page size
+  function automatic [`DZ_VPN_W-1:0] size_span;
+    input [`DZ_SIZE_W-1:0] size;
+    begin
+      case (size)
+        `DZ_SIZE_2M: size_span = SPAN_2M;
+        `DZ_SIZE_1G: size_span = SPAN_1G;
+        `DZ_SIZE_512G: size_span = SPAN_512G;
+        default: size_span = SPAN_BLOCK;
+      endcase
+    end
+  endfunction
+
+  // Return 1 when a page of a size overlaps either 16-page block of the range
+  function automatic range_overlap;
+    input [`DZ_VPN_W-1:0] page;
+    input [`DZ_SIZE_W-1:0] size;
+    input [`DZ_VPN_W-1:4] first;
+    input [`DZ_VPN_W-1:4] last;
+    begin
+      range_overlap = (((page ^ {first, 4'd0}) & ~size_span(size)) == {`DZ_VPN_W{1'b0}}) ||
+          (((page ^ {last, 4'd0}) & ~size_span(size)) == {`DZ_VPN_W{1'b0}});
     end
   endfunction
 
@@ -56,12 +94,37 @@ module dz_walk_cache #(
   integer entry;
   integer depth;
 
+  // Sizes of the entries, zero where no range clears
+  wire [ENTRIES*`DZ_SIZE_W-1:0] entry_sizes;
+
+  // Match entries against the invalidation
+  reg [ENTRIES-1:0] range_hits;
+  reg [ENTRIES-1:0] invalidate_hits;
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      range_hits[entry] = range_overlap(
+        page_reg[entry],
+        entry_sizes[entry*`DZ_SIZE_W+:`DZ_SIZE_W],
+        s_invalidate_first,
+        s_invalidate_last
+      );
+      invalidate_hits[entry] = s_invalidate_valid &&
+          ((tag_reg[entry] & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
+          ((RANGE_EN == 0) || !s_invalidate_range || range_hits[entry]);
+    end
+  end
+
+  // Hide entries that the invalidation clears in this cycle
+  // The invalidation arrives one cycle after its fence marked the walks, so a walk that the
+  // fence left unmarked must not use an entry in that cycle.
+  wire [ENTRIES-1:0] live = valid_reg & ~invalidate_hits;
+
   // Match lookup per level
   reg [ENTRIES-1:0] level_hits[0:LEVELS-1];
   always @* begin
     for (depth = 0; depth < LEVELS; depth = depth + 1) level_hits[depth] = {ENTRIES{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (valid_reg[entry] && (tag_reg[entry] == s_lookup_tag) &&
+      if (live[entry] && (tag_reg[entry] == s_lookup_tag) &&
           (((page_reg[entry] ^ s_lookup_page) & level_mask(
               level_reg[entry]
           )) == {`DZ_VPN_W{1'b0}}))
@@ -90,9 +153,19 @@ module dz_walk_cache #(
     end
   end
 
+  // Read the hit entry's size through its match line
+  reg [`DZ_SIZE_W-1:0] chosen_size;
+  always @* begin
+    chosen_size = {`DZ_SIZE_W{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (chosen_hits[entry]) chosen_size = chosen_size | entry_sizes[entry*`DZ_SIZE_W+:`DZ_SIZE_W];
+    end
+  end
+
   assign m_lookup_hit   = |chosen_hits;
   assign m_lookup_level = chosen_level;
   assign m_lookup_data  = chosen_data;
+  assign m_lookup_size  = chosen_size;
 
   // Match fill against held entries
   // A fill replaces the entry with its key, so at most one entry matches and its
@@ -137,18 +210,16 @@ module dz_walk_cache #(
 
   // Drop a fill that is cancelled or that the invalidation of this cycle covers
   wire fill_killed = s_invalidate_valid &&
-      ((s_fill_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask));
+      ((s_fill_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
+      ((RANGE_EN == 0) || !s_invalidate_range ||
+       range_overlap(
+      fill_page, s_fill_size, s_invalidate_first, s_invalidate_last
+  ));
   wire fill_write = s_fill_valid && !s_fill_cancel && !fill_killed;
 
   // Update valid bits
   always @* begin
-    valid_next = valid_reg;
-    if (s_invalidate_valid) begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if ((tag_reg[entry] & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask))
-          valid_next[entry] = 1'b0;
-      end
-    end
+    valid_next = live;
 
     // Set the filled entry after the clears, since a surviving fill is outside the fence
     // A dropped fill has still written the payload, so its entry is cleared instead.
@@ -193,5 +264,21 @@ module dz_walk_cache #(
       end
     end
   end
+
+  // Hold entry sizes only where a range can clear
+  genvar slot_index;
+  generate
+    if (RANGE_EN != 0) begin : g_sizes
+      reg [`DZ_SIZE_W-1:0] size_reg[0:ENTRIES-1];
+      for (slot_index = 0; slot_index < ENTRIES; slot_index = slot_index + 1) begin : g_slot
+        always @(posedge clk) begin
+          if (s_fill_valid && fill_select[slot_index]) size_reg[slot_index] <= s_fill_size;
+        end
+        assign entry_sizes[slot_index*`DZ_SIZE_W+:`DZ_SIZE_W] = size_reg[slot_index];
+      end
+    end else begin : g_no_sizes
+      assign entry_sizes = {(ENTRIES * `DZ_SIZE_W) {1'b0}};
+    end
+  endgenerate
 
 endmodule

@@ -20,6 +20,9 @@ module dz_walk_lookup #(
     input wire                        s_mark_asid_all,
     input wire [      `DZ_VMID_W-1:0] s_mark_vmid,
     input wire                        s_mark_vmid_all,
+    input wire                        s_mark_address,
+    input wire [       `DZ_VPN_W-1:4] s_mark_first,
+    input wire [       `DZ_VPN_W-1:4] s_mark_last,
 
     // Registered step result
     input wire                   s_fill_request,
@@ -37,6 +40,7 @@ module dz_walk_lookup #(
     input wire [  `DZ_PPN_W-3:0] s_g_root,
     input wire                   s_s1_sv48,
     input wire                   s_g_sv48,
+    input wire                   s_g_paged,
     input wire                   s_s1wc_fill,
     input wire [            1:0] s_s1wc_level,
     input wire [    `DZ_PPN_W:0] s_s1wc_data,
@@ -75,9 +79,15 @@ module dz_walk_lookup #(
     output wire [ `DZ_SIZE_W-1:0] m_final_s1_size
 );
 
-  localparam integer NTLB_TAG_W = `DZ_VMID_W + `DZ_DOMAIN_W;
+  // Keys: the tags, and the roots that the walk's path starts from
+  // A nofill walk may carry an old root under a recycled ASID or VMID, so a hit must name the
+  // same root. A stage-1 entry at V=1 holds a PTE read through the G stage, so its key also
+  // holds the G-stage mode and root.
+  localparam integer G_ROOT_W = `DZ_PPN_W - 2;
+  localparam integer S1_KEY_W = S1_TAG_W + `DZ_PPN_W + 2 + G_ROOT_W;
+  localparam integer G_KEY_W = G_TAG_W + G_ROOT_W;
   localparam integer S1WC_DATA_W = `DZ_PPN_W + 1;
-  localparam integer NTLB_DATA_W = `DZ_PBMT_W + `DZ_SIZE_W + `DZ_GPERM_W + `DZ_PPN_W;
+  localparam integer NTLB_DATA_W = `DZ_PBMT_W + `DZ_GPERM_W + `DZ_PPN_W;
   localparam [2:0] ACTION_TRANSLATE = 3'd3;
   localparam [1:0] PURPOSE_PTE = 2'd0;
   localparam [1:0] PURPOSE_UPDATE = 2'd1;
@@ -96,53 +106,108 @@ module dz_walk_lookup #(
     end
   endfunction
 
-  wire [`DZ_VPN_W-1:0] gpn = s_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
+  wire [       `DZ_VPN_W-1:0] gpn = s_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
+  wire [        S1_KEY_W-1:0] s1_key = {s_s1_tag, s_s1_root, s_g_paged, s_g_sv48, s_g_root};
+  wire [         G_KEY_W-1:0] g_key = {s_g_tag, s_g_root};
 
-  // Fence invalidation masks per cache
-  wire fence_sfence = s_mark_valid && (s_mark_type == `DZ_FENCE_SFENCE);
-  wire fence_hvvma = s_mark_valid && (s_mark_type == `DZ_FENCE_HVVMA);
-  wire fence_hgvma = s_mark_valid && (s_mark_type == `DZ_FENCE_HGVMA);
-  wire [`DZ_ASID_W-1:0] asid_mask = s_mark_asid_all ? {`DZ_ASID_W{1'b0}} : {`DZ_ASID_W{1'b1}};
-  wire [`DZ_VMID_W-1:0] vmid_mask = (s_mark_vmid_all && !fence_hvvma) ? {`DZ_VMID_W{1'b0}} :
-      {`DZ_VMID_W{1'b1}};
-  wire [S1_TAG_W-1:0] s1_invalidate_mask = {
+  // Register the fence mark
+  // The invalidation takes effect one cycle after the fence marks the walks, which keeps the
+  // range compare off the path from the fence queue. Each cache hides the entries it clears
+  // in that cycle from lookups.
+  reg                         invalidate_valid_reg;
+  reg  [`DZ_FENCE_TYPE_W-1:0] invalidate_type_reg;
+  reg  [      `DZ_ASID_W-1:0] invalidate_asid_reg;
+  reg                         invalidate_asid_all_reg;
+  reg  [      `DZ_VMID_W-1:0] invalidate_vmid_reg;
+  reg                         invalidate_vmid_all_reg;
+  reg                         invalidate_address_reg;
+  reg  [       `DZ_VPN_W-1:4] invalidate_first_reg;
+  reg  [       `DZ_VPN_W-1:4] invalidate_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      invalidate_valid_reg <= 1'b0;
+    end else begin
+      invalidate_valid_reg <= s_mark_valid;
+    end
+    invalidate_type_reg <= s_mark_type;
+    invalidate_asid_reg <= s_mark_asid;
+    invalidate_asid_all_reg <= s_mark_asid_all;
+    invalidate_vmid_reg <= s_mark_vmid;
+    invalidate_vmid_all_reg <= s_mark_vmid_all;
+    invalidate_address_reg <= s_mark_address;
+    invalidate_first_reg <= s_mark_first;
+    invalidate_last_reg <= s_mark_last;
+  end
+
+  // Decode the fence per cache
+  // Keep every non-leaf entry on a fence with an address range, because such a fence orders only
+  // the leaf PTEs of its addresses (RISC-V privileged architecture, Supervisor Memory-Management
+  // Fence Instruction, which Hypervisor Memory-Management Fence Instructions extends to both
+  // HFENCE forms). A stage-1 entry holds a guest-physical table address, so HFENCE.GVMA reaches
+  // only the nested TLB there.
+  wire fence_sfence = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_SFENCE);
+  wire fence_hvvma = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_HVVMA);
+  wire fence_hgvma = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_HGVMA);
+  wire fence_wide = !invalidate_address_reg;
+  wire s1_invalidate = fence_wide && (fence_sfence || ((HYP_EN != 0) && (fence_hvvma || fence_hgvma)));
+  wire g_invalidate = fence_wide && fence_hgvma;
+  wire [`DZ_ASID_W-1:0] asid_mask = invalidate_asid_all_reg ? {`DZ_ASID_W{1'b0}} :
+      {`DZ_ASID_W{1'b1}};
+  wire [`DZ_VMID_W-1:0] vmid_mask = (invalidate_vmid_all_reg && !fence_hvvma) ?
+      {`DZ_VMID_W{1'b0}} : {`DZ_VMID_W{1'b1}};
+  wire [S1_KEY_W-1:0] s1_invalidate_mask = {
     1'b1,
     fence_sfence ? {`DZ_VMID_W{1'b0}} : vmid_mask,
     fence_hgvma ? {`DZ_ASID_W{1'b0}} : asid_mask,
-    {(`DZ_DOMAIN_W + 1) {1'b0}}
+    {(S1_KEY_W - S1_TAG_W + `DZ_DOMAIN_W + 1) {1'b0}}
   };
-  wire [S1_TAG_W-1:0] s1_invalidate_tag = {
-    !fence_sfence, s_mark_vmid, s_mark_asid, {(`DZ_DOMAIN_W + 1) {1'b0}}
+  wire [S1_KEY_W-1:0] s1_invalidate_tag = {
+    !fence_sfence,
+    invalidate_vmid_reg,
+    invalidate_asid_reg,
+    {(S1_KEY_W - S1_TAG_W + `DZ_DOMAIN_W + 1) {1'b0}}
   };
-  wire [G_TAG_W-1:0] g_invalidate_mask = {vmid_mask, {(`DZ_DOMAIN_W + 1) {1'b0}}};
-  wire [G_TAG_W-1:0] g_invalidate_tag = {s_mark_vmid, {(`DZ_DOMAIN_W + 1) {1'b0}}};
+  wire [G_KEY_W-1:0] g_invalidate_mask = {vmid_mask, {(G_KEY_W - `DZ_VMID_W) {1'b0}}};
+  wire [G_KEY_W-1:0] g_invalidate_tag = {invalidate_vmid_reg, {(G_KEY_W - `DZ_VMID_W) {1'b0}}};
 
   // Stage-1 non-leaf cache
   wire s1wc_hit;
   wire [1:0] s1wc_level;
   wire [S1WC_DATA_W-1:0] s1wc_data;
 
+  // Stage-1 entries hold no page size
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DZ_SIZE_W-1:0] s1wc_size;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dz_walk_cache #(
-      .ENTRIES(S1WC_ENTRIES),
-      .TAG_W  (S1_TAG_W),
-      .DATA_W (S1WC_DATA_W)
+      .ENTRIES (S1WC_ENTRIES),
+      .TAG_W   (S1_KEY_W),
+      .DATA_W  (S1WC_DATA_W),
+      .RANGE_EN(0)
   ) stage1_cache (
       .clk               (clk),
       .rst               (rst),
-      .s_lookup_tag      (s_s1_tag),
+      .s_lookup_tag      (s1_key),
       .s_lookup_page     (s_vpn),
       .m_lookup_hit      (s1wc_hit),
       .m_lookup_level    (s1wc_level),
       .m_lookup_data     (s1wc_data),
+      .m_lookup_size     (s1wc_size),
       .s_fill_valid      (s_fill_request && s_s1wc_fill),
       .s_fill_cancel     (!s_fill_allowed),
-      .s_fill_tag        (s_s1_tag),
+      .s_fill_tag        (s1_key),
       .s_fill_level      (s_s1wc_level),
       .s_fill_page       (s_vpn),
       .s_fill_data       (s_s1wc_data),
-      .s_invalidate_valid(fence_sfence || ((HYP_EN != 0) && (fence_hvvma || fence_hgvma))),
+      .s_fill_size       (`DZ_SIZE_4K),
+      .s_invalidate_valid(s1_invalidate),
       .s_invalidate_mask (s1_invalidate_mask),
-      .s_invalidate_tag  (s1_invalidate_tag)
+      .s_invalidate_tag  (s1_invalidate_tag),
+      .s_invalidate_range(1'b0),
+      .s_invalidate_first(invalidate_first_reg),
+      .s_invalidate_last (invalidate_last_reg)
   );
 
   // G-stage non-leaf cache and nested TLB
@@ -151,58 +216,73 @@ module dz_walk_lookup #(
   wire [`DZ_PPN_W-1:0] gwc_data;
   wire ntlb_hit;
   wire [NTLB_DATA_W-1:0] ntlb_data;
+  wire [`DZ_SIZE_W-1:0] ntlb_size;
 
   generate
     if (HYP_EN != 0) begin : g_stage_caches
-      // Nested TLB entries are all level 0
+      // Nested TLB entries are all level 0, and G-stage non-leaf entries hold no page size
       /* verilator lint_off UNUSEDSIGNAL */
       wire [1:0] ntlb_level;
+      wire [`DZ_SIZE_W-1:0] gwc_size;
       /* verilator lint_on UNUSEDSIGNAL */
 
       dz_walk_cache #(
-          .ENTRIES(GWC_ENTRIES),
-          .TAG_W  (G_TAG_W),
-          .DATA_W (`DZ_PPN_W)
+          .ENTRIES (GWC_ENTRIES),
+          .TAG_W   (G_KEY_W),
+          .DATA_W  (`DZ_PPN_W),
+          .RANGE_EN(0)
       ) g_cache (
           .clk               (clk),
           .rst               (rst),
-          .s_lookup_tag      (s_g_tag),
+          .s_lookup_tag      (g_key),
           .s_lookup_page     (gpn),
           .m_lookup_hit      (gwc_hit),
           .m_lookup_level    (gwc_level),
           .m_lookup_data     (gwc_data),
+          .m_lookup_size     (gwc_size),
           .s_fill_valid      (s_fill_request && s_gwc_fill),
           .s_fill_cancel     (!s_fill_allowed),
-          .s_fill_tag        (s_g_tag),
+          .s_fill_tag        (g_key),
           .s_fill_level      (s_gwc_level),
           .s_fill_page       (gpn),
           .s_fill_data       (s_gwc_data),
-          .s_invalidate_valid(fence_hgvma),
+          .s_fill_size       (`DZ_SIZE_4K),
+          .s_invalidate_valid(g_invalidate),
           .s_invalidate_mask (g_invalidate_mask),
-          .s_invalidate_tag  (g_invalidate_tag)
+          .s_invalidate_tag  (g_invalidate_tag),
+          .s_invalidate_range(1'b0),
+          .s_invalidate_first(invalidate_first_reg),
+          .s_invalidate_last (invalidate_last_reg)
       );
 
+      // Clear nested TLB entries by range at their G-stage leaf size
       dz_walk_cache #(
-          .ENTRIES(NTLB_ENTRIES),
-          .TAG_W  (NTLB_TAG_W),
-          .DATA_W (NTLB_DATA_W)
+          .ENTRIES (NTLB_ENTRIES),
+          .TAG_W   (G_KEY_W),
+          .DATA_W  (NTLB_DATA_W),
+          .RANGE_EN(1)
       ) nested_tlb (
           .clk               (clk),
           .rst               (rst),
-          .s_lookup_tag      (s_g_tag[G_TAG_W-1:1]),
+          .s_lookup_tag      (g_key),
           .s_lookup_page     (gpn),
           .m_lookup_hit      (ntlb_hit),
           .m_lookup_level    (ntlb_level),
           .m_lookup_data     (ntlb_data),
+          .m_lookup_size     (ntlb_size),
           .s_fill_valid      (s_fill_request && s_ntlb_fill),
           .s_fill_cancel     (!s_fill_allowed),
-          .s_fill_tag        (s_g_tag[G_TAG_W-1:1]),
+          .s_fill_tag        (g_key),
           .s_fill_level      (2'd0),
           .s_fill_page       (gpn),
-          .s_fill_data       ({s_g_pbmt, s_g_size, s_g_gperm, s_g_ppn}),
+          .s_fill_data       ({s_g_pbmt, s_g_gperm, s_g_ppn}),
+          .s_fill_size       (s_g_size),
           .s_invalidate_valid(fence_hgvma),
-          .s_invalidate_mask (g_invalidate_mask[G_TAG_W-1:1]),
-          .s_invalidate_tag  (g_invalidate_tag[G_TAG_W-1:1])
+          .s_invalidate_mask (g_invalidate_mask),
+          .s_invalidate_tag  (g_invalidate_tag),
+          .s_invalidate_range(invalidate_address_reg),
+          .s_invalidate_first(invalidate_first_reg),
+          .s_invalidate_last (invalidate_last_reg)
       );
     end else begin : g_stage_absent
       // Sink the G-stage cache inputs of a build without the G stage
@@ -213,7 +293,8 @@ module dz_walk_lookup #(
         s_gwc_level,
         s_gwc_data,
         s_ntlb_fill,
-        s_g_tag,
+        g_key,
+        g_invalidate,
         g_invalidate_mask,
         g_invalidate_tag
       };
@@ -224,11 +305,17 @@ module dz_walk_lookup #(
       assign gwc_data  = {`DZ_PPN_W{1'b0}};
       assign ntlb_hit  = 1'b0;
       assign ntlb_data = {NTLB_DATA_W{1'b0}};
+      assign ntlb_size = `DZ_SIZE_4K;
     end
   endgenerate
 
+  // Let every walk use the caches, nofill walks included, since a hit names the walk's own roots
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_nofill = s_nofill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Start stage 1 below the deepest cached table
-  wire s1wc_use = s1wc_hit && !s_nofill;
+  wire s1wc_use = s1wc_hit;
   wire [1:0] s1_root_level = s_s1_sv48 ? 2'd3 : 2'd2;
   assign m_start_level = s1wc_use ? s1wc_level - 2'd1 : s1_root_level;
   wire [`DZ_PPN_W-1:0] start_table = s1wc_use ? s1wc_data[`DZ_PPN_W-1:0] : s_s1_root;
@@ -237,7 +324,6 @@ module dz_walk_lookup #(
 
   // Check nested TLB permission for the purpose
   wire [`DZ_PBMT_W-1:0] ntlb_pbmt = ntlb_data[NTLB_DATA_W-1-:`DZ_PBMT_W];
-  wire [`DZ_SIZE_W-1:0] ntlb_size = ntlb_data[`DZ_GPERM_W+`DZ_PPN_W+:`DZ_SIZE_W];
   wire [`DZ_GPERM_W-1:0] ntlb_gperm = ntlb_data[`DZ_PPN_W+:`DZ_GPERM_W];
   wire [`DZ_PPN_W-1:0] ntlb_ppn = ntlb_data[`DZ_PPN_W-1:0];
   reg ntlb_permitted;
@@ -256,11 +342,11 @@ module dz_walk_lookup #(
     end
   end
 
-  assign m_ntlb_use  = ntlb_hit && !s_nofill && ntlb_permitted;
+  assign m_ntlb_use  = ntlb_hit && ntlb_permitted;
   assign m_ntlb_addr = {ntlb_ppn, s_gpa[`DZ_OFFSET_W-1:0]};
 
   // Start G stage below the deepest cached table
-  wire gwc_use = gwc_hit && !s_nofill;
+  wire gwc_use = gwc_hit;
   wire [1:0] g_root_level = s_g_sv48 ? 2'd3 : 2'd2;
   assign m_g_walk_level = gwc_use ? gwc_level - 2'd1 : g_root_level;
   wire [10:0] g_root_index = s_g_sv48 ? gpn[37:27] : gpn[28:18];

@@ -11,4 +11,5 @@ dv/model/dz_tb_mem_pkg.sv
 dv/model/dz_ref_pkg.sv
 dv/checkers/dz_walker_chk.sv
 dv/checkers/dz_walk_cache_chk.sv
+dv/checkers/dz_walk_lookup_chk.sv
 dv/unit/walker/tb_walker.sv

@@ -729,7 +729,7 @@ task automatic test_walk_caches();
   w = make_walk("nofill walk", v + 64'h1000, ACC_LOAD, PRIV_S, 0, c);
   w.nofill = 1;
   run_counted(w, d, reads);
-  check(reads == 4, $sformatf("nofill walk read %0d PTEs", reads));
+  check(reads == 1, $sformatf("nofill walk of a cached root read %0d PTEs", reads));
   w = make_walk("other domain", v + 64'h1000, ACC_LOAD, PRIV_S, 0, c);
   w.domain = 3;
   run_counted(w, d, reads);
@@ -1156,4 +1156,197 @@ task automatic run_tests(string test);
   if (all || test == "concurrent") test_concurrent();
   if (all || test == "random") test_random(600);
   if (all || test == "reset") test_reset();
+  if (all || test == "cache_roots") test_cache_roots();
+  if (all || test == "cache_fences") test_cache_fences();
+endtask
+
+// Fence with an address range, given as the slice gives it: the two aligned 16-page blocks
+task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr, int pages);
+  longint unsigned first_page = (addr >> 12) & 64'h3f_ffff_ffff;
+  longint unsigned last_page = first_page + longint'((pages > 1) ? pages - 1 : 0);
+  @(negedge clk);
+  s_mark_valid = 1'b1;
+  s_mark_type = 2'(ftype);
+  s_mark_asid = 16'(asid);
+  s_mark_asid_all = (ftype == FENCE_HGVMA);
+  s_mark_vmid = 14'(vmid);
+  s_mark_vmid_all = 1'b0;
+  s_mark_address = 1'b1;
+  s_mark_first = 34'(first_page >> 4);
+  s_mark_last = 34'(last_page >> 4);
+  marks_sent++;
+  @(negedge clk);
+  s_mark_valid = 1'b0;
+  s_mark_address = 1'b0;
+endtask
+
+// Walk cache keys: nofill walks hit entries of their own roots and never another root's
+task automatic test_cache_roots();
+  longint unsigned root = pt_new_root(PT_SV48);
+  longint unsigned other_root = pt_new_root(PT_SV48);
+  int asid = 83;
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, asid), 0, 0);
+  ref_ctx_t recycled = make_ctx(pt_atp(PT_SV48, other_root, asid), 0, 0);
+  longint unsigned v = sext48(64'h0000_6666_1234_5000);
+  walk_t w;
+  done_t d;
+  int reads;
+  $display("tb_walker: walk cache keys hold the roots");
+  fence_all();
+  void'(pt_map(PT_SV48, root, v, 64'h0000_0007_1110_0000, 0, LEAF_RW, cycle));
+  void'(pt_map(PT_SV48, root, v + 64'h1000, 64'h0000_0007_1111_0000, 0, LEAF_RW, cycle));
+  void'(pt_map(PT_SV48, other_root, v + 64'h1000, 64'h0000_0007_2222_0000, 0, LEAF_RW, cycle));
+
+  // Fill from one root, then walk nofill under the same root and under another
+  run_counted(make_walk("fill from the first root", v, ACC_LOAD, PRIV_S, 0, c), d, reads);
+  check(reads == 4, $sformatf("cold Sv48 walk read %0d PTEs, expected 4", reads));
+  w = make_walk("nofill under the same root", v + 64'h1000, ACC_LOAD, PRIV_S, 0, c);
+  w.nofill = 1;
+  run_counted(w, d, reads);
+  check(reads == 1, $sformatf("nofill walk of a cached root read %0d PTEs, expected 1", reads));
+  w = make_walk("nofill under another root, same ASID", v + 64'h1000, ACC_LOAD, PRIV_S, 0, recycled);
+  w.nofill = 1;
+  run_counted(w, d, reads);
+  check(reads == 4, $sformatf("walk under another root read %0d PTEs, expected 4", reads));
+  check(d.ppn == (64'h0000_0007_2222_0000 >> 12), "walk under another root uses its own tables");
+
+  // Fill from the other root, and the first root still hits only its own entries
+  run_counted(make_walk("fill from the other root", v + 64'h1000, ACC_LOAD, PRIV_S, 0, recycled), d,
+              reads);
+  check(reads == 4, $sformatf("first walk of the other root read %0d PTEs, expected 4", reads));
+  w = make_walk("nofill under the first root again", v + 64'h1000, ACC_LOAD, PRIV_S, 0, c);
+  w.nofill = 1;
+  run_counted(w, d, reads);
+  check(reads == 1, $sformatf("nofill walk of the first root read %0d PTEs, expected 1", reads));
+  check(d.ppn == (64'h0000_0007_1111_0000 >> 12), "first root's walk uses its own tables");
+
+  if (HYP_EN != 0) begin
+    longint unsigned groot = pt_new_root(PT_SV48X4);
+    longint unsigned other_groot = pt_new_root(PT_SV48X4);
+    longint unsigned vsroot = pt_new_guest_root(PT_SV48X4, groot, cycle);
+    int vmid = 410;
+    ref_ctx_t n = make_ctx(0, pt_atp(PT_SV48, vsroot, 9), pt_atp(PT_SV48X4, groot, vmid));
+    ref_ctx_t moved = make_ctx(0, pt_atp(PT_SV48, vsroot, 9), pt_atp(PT_SV48X4, other_groot, vmid));
+    longint unsigned gv = sext48(64'h0000_2222_3333_4000);
+    void'(pt_map_guest(
+        PT_SV48, vsroot, PT_SV48X4, groot, gv, 64'h0000_0000_5555_0000, 0, LEAF_URWX, cycle
+    ));
+    void'(pt_map(
+        PT_SV48X4, groot, 64'h0000_0000_5555_0000, 64'h0000_0008_1111_0000, 0, PTE_GSTAGE, cycle
+    ));
+
+    // Back the same guest-physical root with other host pages under the other G-stage root
+    pt_back_guest_page(PT_SV48X4, other_groot, vsroot, cycle);
+    void'(pt_map_guest(
+        PT_SV48, vsroot, PT_SV48X4, other_groot, gv, 64'h0000_0000_5556_0000, 0, LEAF_URWX, cycle
+    ));
+    void'(pt_map(
+        PT_SV48X4, other_groot, 64'h0000_0000_5556_0000, 64'h0000_0008_2222_0000, 0, PTE_GSTAGE,
+        cycle
+    ));
+
+    run_counted(make_walk("nested fill", gv, ACC_LOAD, PRIV_U, 1, n), d, reads);
+    check(reads <= 24, $sformatf("nested cold walk read %0d PTEs, at most 24", reads));
+    w = make_walk("nested nofill under the same roots", gv, ACC_LOAD, PRIV_U, 1, n);
+    w.nofill = 1;
+    run_counted(w, d, reads);
+    check(reads == 1, $sformatf("nested nofill walk of cached roots read %0d PTEs, expected 1",
+                                reads));
+    w = make_walk("nested nofill under another G-stage root", gv, ACC_LOAD, PRIV_U, 1, moved);
+    w.nofill = 1;
+    run_counted(w, d, reads);
+    check(reads == 24, $sformatf(
+          "Sv48 over Sv48x4 under another G-stage root read %0d PTEs, expected 24", reads));
+    check(d.ppn == (64'h0000_0008_2222_0000 >> 12),
+          "walk under another G-stage root uses its own G-stage tables");
+  end
+endtask
+
+// Address fences keep the non-leaf entries, wide fences clear them, and an address
+// HFENCE.GVMA clears nested TLB entries by their G-stage leaf size
+task automatic test_cache_fences();
+  longint unsigned root = pt_new_root(PT_SV48);
+  int asid = 91;
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, asid), 0, 0);
+  longint unsigned v = sext48(64'h0000_4444_5555_6000);
+  done_t d;
+  int reads;
+  $display("tb_walker: walk caches under address and wide fences");
+  fence_all();
+  void'(pt_map(PT_SV48, root, v, 64'h0000_0007_3330_0000, 0, LEAF_RW, cycle));
+  void'(pt_map(PT_SV48, root, v + 64'h1000, 64'h0000_0007_3331_0000, 0, LEAF_RW, cycle));
+  run_counted(make_walk("fill before address SFENCE.VMA", v, ACC_LOAD, PRIV_S, 0, c), d, reads);
+  check(reads == 4, $sformatf("cold Sv48 walk read %0d PTEs, expected 4", reads));
+  fence_range(FENCE_SFENCE, asid, 0, v, 1);
+  run_counted(make_walk("after address SFENCE.VMA", v + 64'h1000, ACC_LOAD, PRIV_S, 0, c), d, reads
+              );
+  check(reads == 1, $sformatf("walk after an address SFENCE.VMA read %0d PTEs, expected 1", reads
+        ));
+  fence_range(FENCE_SFENCE, asid, 0, v, 16);
+  run_counted(make_walk("after range SFENCE.VMA", v, ACC_LOAD, PRIV_S, 0, c), d, reads);
+  check(reads == 1, $sformatf("walk after a 16-page SFENCE.VMA read %0d PTEs, expected 1", reads));
+  fence(FENCE_SFENCE, asid, 0, 0, 0);
+  run_counted(make_walk("after ASID-wide SFENCE.VMA", v, ACC_LOAD, PRIV_S, 0, c), d, reads);
+  check(reads == 4, $sformatf("walk after an ASID-wide SFENCE.VMA read %0d PTEs, expected 4", reads
+        ));
+
+  if (HYP_EN != 0) begin
+    longint unsigned groot = pt_new_root(PT_SV48X4);
+    longint unsigned vsroot = pt_new_guest_root(PT_SV48X4, groot, cycle);
+    int vmid = 420;
+    int vs_asid = 11;
+    ref_ctx_t n = make_ctx(0, pt_atp(PT_SV48, vsroot, vs_asid), pt_atp(PT_SV48X4, groot, vmid));
+    longint unsigned gpa_2m = 64'h0000_0000_6640_0000;
+    longint unsigned gpa_out = 64'h0000_0000_7770_0000;
+    longint unsigned old_pa = 64'h0000_000a_0000_0000;
+    longint unsigned new_pa = 64'h0000_000a_0020_0000;
+    longint unsigned gv_in = sext48(64'h0000_1111_2222_3000);
+    longint unsigned gv_out = gv_in + 64'h1000;
+
+    // Map one data page inside a 2 MiB G-stage leaf and one outside it
+    void'(pt_map_guest(
+        PT_SV48, vsroot, PT_SV48X4, groot, gv_in, gpa_2m + 64'h5000, 0, LEAF_URWX, cycle
+    ));
+    void'(pt_map_guest(PT_SV48, vsroot, PT_SV48X4, groot, gv_out, gpa_out, 0, LEAF_URWX, cycle));
+    void'(pt_map(PT_SV48X4, groot, gpa_2m, old_pa, 1, PTE_GSTAGE, cycle));
+    void'(pt_map(PT_SV48X4, groot, gpa_out, 64'h0000_0008_3333_0000, 0, PTE_GSTAGE, cycle));
+    run_counted(make_walk("fill inside the G-stage superpage", gv_in, ACC_LOAD, PRIV_U, 1, n), d,
+                reads);
+    run_counted(make_walk("fill outside the G-stage superpage", gv_out, ACC_LOAD, PRIV_U, 1, n), d,
+                reads);
+    run_counted(make_walk("warm inside", gv_in, ACC_LOAD, PRIV_U, 1, n), d, reads);
+    check(reads == 1, $sformatf("warm nested walk read %0d PTEs, expected 1", reads));
+
+    // Address HFENCE.VVMA keeps the stage-1 entries and the nested TLB
+    fence_range(FENCE_HVVMA, vs_asid, vmid, gv_in, 1);
+    run_counted(make_walk("after address HFENCE.VVMA", gv_in, ACC_LOAD, PRIV_U, 1, n), d, reads);
+    check(reads == 1, $sformatf("nested walk after an address HFENCE.VVMA read %0d PTEs, expected 1",
+                                reads));
+
+    // Remap the 2 MiB G-stage leaf and fence another 4 KiB page inside it
+    void'(pt_map(PT_SV48X4, groot, gpa_2m, new_pa, 1, PTE_GSTAGE, cycle));
+    fence_range(FENCE_HGVMA, 0, vmid, gpa_2m + 64'h1f_0000, 1);
+
+    // Read the VS leaf, then the G-stage leaf below the kept G-stage non-leaf entry
+    run_counted(make_walk("inside after address HFENCE.GVMA", gv_in, ACC_LOAD, PRIV_U, 1, n), d,
+                reads);
+    check(reads == 2, $sformatf(
+          "walk inside the fenced G-stage superpage read %0d PTEs, expected 2", reads));
+    check(d.ppn == ((new_pa + 64'h5000) >> 12), "walk inside the fenced superpage uses the new page"
+          );
+    run_counted(make_walk("outside after address HFENCE.GVMA", gv_out, ACC_LOAD, PRIV_U, 1, n), d,
+                reads);
+    check(reads == 1, $sformatf(
+          "walk outside the fenced G-stage superpage read %0d PTEs, expected 1", reads));
+
+    // Wide fences clear what they cover
+    fence(FENCE_HVVMA, vs_asid, 0, vmid, 0);
+    run_counted(make_walk("after wide HFENCE.VVMA", gv_out, ACC_LOAD, PRIV_U, 1, n), d, reads);
+    check(reads == 4, $sformatf("nested walk after a wide HFENCE.VVMA read %0d PTEs, expected 4",
+                                reads));
+    fence(FENCE_HGVMA, 0, 1, vmid, 0);
+    run_counted(make_walk("after wide HFENCE.GVMA", gv_out, ACC_LOAD, PRIV_U, 1, n), d, reads);
+    check(reads > 4, $sformatf("nested walk after a wide HFENCE.GVMA read %0d PTEs, more than 4",
+                               reads));
+  end
 endtask
