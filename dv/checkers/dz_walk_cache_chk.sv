@@ -159,7 +159,7 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .s_fill_valid      (s_fill_valid),
     .s_fill_cancel     (s_fill_cancel),
     .s_invalidate_valid(s_invalidate_valid),
-    .s_fill_tag        (s_fill_tag),
+    .s_fill_tag        (s_tag),
     .s_invalidate_mask (s_invalidate_mask),
     .s_invalidate_tag  (s_invalidate_tag),
     .s_invalidate_range(s_invalidate_range),

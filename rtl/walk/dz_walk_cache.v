@@ -11,8 +11,10 @@ module dz_walk_cache #(
     input wire clk,
     input wire rst,
 
+    // Tag of the step, shared by its lookup and its fill
+    input wire [TAG_W-1:0] s_tag,
+
     // Lookup, deepest level first
-    input  wire [     TAG_W-1:0] s_lookup_tag,
     input  wire [ `DZ_VPN_W-1:0] s_lookup_page,
     output wire                  m_lookup_hit,
     output wire [           1:0] m_lookup_level,
@@ -22,7 +24,6 @@ module dz_walk_cache #(
     // Fill, and its late cancel
     input wire                  s_fill_valid,
     input wire                  s_fill_cancel,
-    input wire [     TAG_W-1:0] s_fill_tag,
     input wire [           1:0] s_fill_level,
     input wire [ `DZ_VPN_W-1:0] s_fill_page,
     input wire [    DATA_W-1:0] s_fill_data,
@@ -119,13 +120,18 @@ module dz_walk_cache #(
   // fence left unmarked must not use an entry in that cycle.
   wire [ENTRIES-1:0] live = valid_reg & ~invalidate_hits;
 
+  // Compare the step's tag once for its lookup and its fill
+  reg  [ENTRIES-1:0] tag_hits;
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) tag_hits[entry] = (tag_reg[entry] == s_tag);
+  end
+
   // Match lookup per level
   reg [ENTRIES-1:0] level_hits[0:LEVELS-1];
   always @* begin
     for (depth = 0; depth < LEVELS; depth = depth + 1) level_hits[depth] = {ENTRIES{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (live[entry] && (tag_reg[entry] == s_lookup_tag) &&
-          (((page_reg[entry] ^ s_lookup_page) & level_mask(
+      if (live[entry] && tag_hits[entry] && (((page_reg[entry] ^ s_lookup_page) & level_mask(
               level_reg[entry]
           )) == {`DZ_VPN_W{1'b0}}))
         level_hits[level_reg[entry]][entry] = 1'b1;
@@ -174,7 +180,7 @@ module dz_walk_cache #(
   reg  [  ENTRIES-1:0] fill_hits;
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      fill_hits[entry] = valid_reg[entry] && (tag_reg[entry] == s_fill_tag) &&
+      fill_hits[entry] = valid_reg[entry] && tag_hits[entry] &&
           (level_reg[entry] == s_fill_level) && (page_reg[entry] == fill_page);
     end
   end
@@ -210,7 +216,7 @@ module dz_walk_cache #(
 
   // Drop a fill that is cancelled or that the invalidation of this cycle covers
   wire fill_killed = s_invalidate_valid &&
-      ((s_fill_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
+      ((s_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
       ((RANGE_EN == 0) || !s_invalidate_range ||
        range_overlap(
       fill_page, s_fill_size, s_invalidate_first, s_invalidate_last
@@ -257,7 +263,7 @@ module dz_walk_cache #(
     integer slot;
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
       if (s_fill_valid && fill_select[slot]) begin
-        tag_reg[slot]   <= s_fill_tag;
+        tag_reg[slot]   <= s_tag;
         level_reg[slot] <= s_fill_level;
         page_reg[slot]  <= fill_page;
         data_reg[slot]  <= s_fill_data;
