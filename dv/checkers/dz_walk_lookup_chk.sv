@@ -45,8 +45,8 @@ module dz_walk_lookup_chk #(
   else $error("walk lookup: an address fence cleared non-leaf entries");
 
   // A wide fence clears the non-leaf entries of its stage
-  assert property (@(posedge clk) disable iff (rst) wide && (invalidate_type_reg == `DZ_FENCE_SFENCE)
-                   |-> s1_invalidate)
+  assert property (@(posedge clk) disable iff (rst)
+                   wide && (invalidate_type_reg == `DZ_FENCE_SFENCE) |-> s1_invalidate)
   else $error("walk lookup: a wide SFENCE.VMA left the stage-1 cache");
 
   assert property (@(posedge clk) disable iff (rst) wide && (HYP_EN != 0) &&

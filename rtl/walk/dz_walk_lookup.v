@@ -144,13 +144,14 @@ module dz_walk_lookup #(
   // Keep every non-leaf entry on a fence with an address range, because such a fence orders only
   // the leaf PTEs of its addresses (RISC-V privileged architecture, Supervisor Memory-Management
   // Fence Instruction, which Hypervisor Memory-Management Fence Instructions extends to both
-  // HFENCE forms). A stage-1 entry holds a guest-physical table address, so HFENCE.GVMA reaches
-  // only the nested TLB there.
+  // HFENCE forms). An address HFENCE.GVMA therefore clears only nested TLB entries, since a
+  // stage-1 entry at V=1 holds the guest-physical address of its next table.
   wire fence_sfence = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_SFENCE);
   wire fence_hvvma = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_HVVMA);
   wire fence_hgvma = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_HGVMA);
   wire fence_wide = !invalidate_address_reg;
-  wire s1_invalidate = fence_wide && (fence_sfence || ((HYP_EN != 0) && (fence_hvvma || fence_hgvma)));
+  wire fence_virtual = (HYP_EN != 0) && (fence_hvvma || fence_hgvma);
+  wire s1_invalidate = fence_wide && (fence_sfence || fence_virtual);
   wire g_invalidate = fence_wide && fence_hgvma;
   wire [`DZ_ASID_W-1:0] asid_mask = invalidate_asid_all_reg ? {`DZ_ASID_W{1'b0}} :
       {`DZ_ASID_W{1'b1}};

@@ -1176,7 +1176,7 @@ task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr,
   s_mark_last = 34'(last_page >> 4);
   marks_sent++;
   @(negedge clk);
-  s_mark_valid = 1'b0;
+  s_mark_valid   = 1'b0;
   s_mark_address = 1'b0;
 endtask
 
@@ -1204,7 +1204,7 @@ task automatic test_cache_roots();
   w.nofill = 1;
   run_counted(w, d, reads);
   check(reads == 1, $sformatf("nofill walk of a cached root read %0d PTEs, expected 1", reads));
-  w = make_walk("nofill under another root, same ASID", v + 64'h1000, ACC_LOAD, PRIV_S, 0, recycled);
+  w = make_walk("nofill under another root", v + 64'h1000, ACC_LOAD, PRIV_S, 0, recycled);
   w.nofill = 1;
   run_counted(w, d, reads);
   check(reads == 4, $sformatf("walk under another root read %0d PTEs, expected 4", reads));
@@ -1241,7 +1241,12 @@ task automatic test_cache_roots();
         PT_SV48, vsroot, PT_SV48X4, other_groot, gv, 64'h0000_0000_5556_0000, 0, LEAF_URWX, cycle
     ));
     void'(pt_map(
-        PT_SV48X4, other_groot, 64'h0000_0000_5556_0000, 64'h0000_0008_2222_0000, 0, PTE_GSTAGE,
+        PT_SV48X4,
+        other_groot,
+        64'h0000_0000_5556_0000,
+        64'h0000_0008_2222_0000,
+        0,
+        PTE_GSTAGE,
         cycle
     ));
 
@@ -1250,8 +1255,8 @@ task automatic test_cache_roots();
     w = make_walk("nested nofill under the same roots", gv, ACC_LOAD, PRIV_U, 1, n);
     w.nofill = 1;
     run_counted(w, d, reads);
-    check(reads == 1, $sformatf("nested nofill walk of cached roots read %0d PTEs, expected 1",
-                                reads));
+    check(reads == 1, $sformatf(
+          "nested nofill walk of cached roots read %0d PTEs, expected 1", reads));
     w = make_walk("nested nofill under another G-stage root", gv, ACC_LOAD, PRIV_U, 1, moved);
     w.nofill = 1;
     run_counted(w, d, reads);
@@ -1278,10 +1283,9 @@ task automatic test_cache_fences();
   run_counted(make_walk("fill before address SFENCE.VMA", v, ACC_LOAD, PRIV_S, 0, c), d, reads);
   check(reads == 4, $sformatf("cold Sv48 walk read %0d PTEs, expected 4", reads));
   fence_range(FENCE_SFENCE, asid, 0, v, 1);
-  run_counted(make_walk("after address SFENCE.VMA", v + 64'h1000, ACC_LOAD, PRIV_S, 0, c), d, reads
-              );
-  check(reads == 1, $sformatf("walk after an address SFENCE.VMA read %0d PTEs, expected 1", reads
-        ));
+  run_counted(make_walk("after address SFENCE.VMA", v + 64'h1000, ACC_LOAD, PRIV_S, 0, c), d,
+              reads);
+  check(reads == 1, $sformatf("walk after an address SFENCE.VMA read %0d PTEs, expected 1", reads));
   fence_range(FENCE_SFENCE, asid, 0, v, 16);
   run_counted(make_walk("after range SFENCE.VMA", v, ACC_LOAD, PRIV_S, 0, c), d, reads);
   check(reads == 1, $sformatf("walk after a 16-page SFENCE.VMA read %0d PTEs, expected 1", reads));
@@ -1320,8 +1324,8 @@ task automatic test_cache_fences();
     // Address HFENCE.VVMA keeps the stage-1 entries and the nested TLB
     fence_range(FENCE_HVVMA, vs_asid, vmid, gv_in, 1);
     run_counted(make_walk("after address HFENCE.VVMA", gv_in, ACC_LOAD, PRIV_U, 1, n), d, reads);
-    check(reads == 1, $sformatf("nested walk after an address HFENCE.VVMA read %0d PTEs, expected 1",
-                                reads));
+    check(reads == 1, $sformatf("walk after an address HFENCE.VVMA read %0d PTEs, expected 1", reads
+          ));
 
     // Remap the 2 MiB G-stage leaf and fence another 4 KiB page inside it
     void'(pt_map(PT_SV48X4, groot, gpa_2m, new_pa, 1, PTE_GSTAGE, cycle));
@@ -1332,8 +1336,8 @@ task automatic test_cache_fences();
                 reads);
     check(reads == 2, $sformatf(
           "walk inside the fenced G-stage superpage read %0d PTEs, expected 2", reads));
-    check(d.ppn == ((new_pa + 64'h5000) >> 12), "walk inside the fenced superpage uses the new page"
-          );
+    check(d.ppn == ((new_pa + 64'h5000) >> 12),
+          "walk inside the fenced superpage uses the new page");
     run_counted(make_walk("outside after address HFENCE.GVMA", gv_out, ACC_LOAD, PRIV_U, 1, n), d,
                 reads);
     check(reads == 1, $sformatf(
@@ -1342,11 +1346,11 @@ task automatic test_cache_fences();
     // Wide fences clear what they cover
     fence(FENCE_HVVMA, vs_asid, 0, vmid, 0);
     run_counted(make_walk("after wide HFENCE.VVMA", gv_out, ACC_LOAD, PRIV_U, 1, n), d, reads);
-    check(reads == 4, $sformatf("nested walk after a wide HFENCE.VVMA read %0d PTEs, expected 4",
-                                reads));
+    check(reads == 4, $sformatf(
+          "nested walk after a wide HFENCE.VVMA read %0d PTEs, expected 4", reads));
     fence(FENCE_HGVMA, 0, 1, vmid, 0);
     run_counted(make_walk("after wide HFENCE.GVMA", gv_out, ACC_LOAD, PRIV_U, 1, n), d, reads);
-    check(reads > 4, $sformatf("nested walk after a wide HFENCE.GVMA read %0d PTEs, more than 4",
-                               reads));
+    check(reads > 4, $sformatf(
+          "nested walk after a wide HFENCE.GVMA read %0d PTEs, more than 4", reads));
   end
 endtask
