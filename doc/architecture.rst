@@ -172,16 +172,26 @@ An address-specific HFENCE.VVMA compares V=1 entries at their VS-stage leaf size
 name any address in its superpage. A range of up to 16 pages matches every entry that overlaps the two
 aligned 16-page blocks holding its first and last page.
 
-The fence also judges every miss slot that has not answered its core and whose address space it
-covers. The slot match uses the same V, ASID and VMID terms as the entry match (``dz_fence_space``),
-with the global bit taken as clear and no address, because the answer is not known yet. Every slice
-answer carries an answer epoch, the slice's fence count at the point where the translation was taken.
-A covered slot whose miss is out records the fence's stream index, which is the L1's fence count
-including that fence. When the answer arrives, the slot keeps it if its epoch is at or after the
-recorded index, and otherwise returns to waiting and sends the miss again. A covered slot that already
-holds its answer keeps it if the stored epoch is at or after the fence's own index, and otherwise
-sends the miss again. A slot that no fence has covered since it sent its miss keeps its answer, and a
-slot of another address space is not touched. No answer is picked in a fence cycle.
+The fence also judges every miss slot that has not answered its core, but only where it can reach
+the page the slot receives. The address-space match uses the same V, ASID and VMID terms as the entry
+match (``dz_fence_space``), with the global bit taken as clear. An address-specific SFENCE.VMA or
+HFENCE.VVMA of at most 16 pages then reaches the answer only if one of the two aligned 16-page blocks
+that the array compares overlaps the answer's page, which is the page that holds the slot's address
+at the answer's size, or at the VS-stage leaf size for a V=1 answer. HFENCE.GVMA, whose guest-physical
+page the slot does not know, a fence of all addresses or of more than 16 pages, and any fence judged
+against a fault reach every page of the address space. Every slice answer carries an answer epoch,
+the slice's fence count at the point where the translation was taken. A slot whose miss is out does
+not know its answer's size yet, so it records the fence's stream index, the L1's fence count including
+that fence, once per page class: the 16-page block (which holds 4 KiB and 64 KiB pages), 2 MiB, 1 GiB,
+512 GiB and the whole address space. A fence that reaches the page of one class reaches the larger
+page of every class above it, so it records its index in that class and every larger one. When the
+answer arrives, the slot keeps it if its epoch is at or after the index recorded for the answer's
+class, and otherwise returns to waiting and sends the miss again. A slot that already holds its
+answer is judged in the fence cycle against its known page. It keeps the answer if the fence does not
+reach that page or if the stored epoch is at or after the fence's own index, and otherwise sends the
+miss again. A fence that reaches no page of a slot neither restarts it nor counts toward its restarts.
+No answer is picked in a fence cycle. The page compares read the slots' registered addresses and the
+fence descriptor only, so they add nothing to the lookup path.
 
 Epochs are five bits wide and compared by the sign of their difference modulo 32, so the comparison is
 exact while the two epochs lie less than 16 apart. A slice runs at most eight fences ahead of the L1s,

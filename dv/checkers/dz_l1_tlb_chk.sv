@@ -21,6 +21,7 @@ module dz_l1_tlb_chk #(
     input wire                   m_miss_valid,
     input wire [`DZ_SLICE_W-1:0] m_miss_slice,
     input wire [ `DZ_SLOT_W-1:0] m_miss_slot,
+    input wire [  `DZ_VPN_W-1:0] m_miss_vpn,
     input wire                   m_miss_virt,
     input wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
     input wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
@@ -28,36 +29,42 @@ module dz_l1_tlb_chk #(
 
     input wire [            NUM_SLICES-1:0] s_ret_valid,
     input wire [ NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
+    input wire [NUM_SLICES*`DZ_FAULT_W-1:0] s_ret_fault,
+    input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_size,
+    input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
     input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
 
-    input wire                        fence_valid,
-    input wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
-    input wire [      `DZ_ASID_W-1:0] fence_asid,
-    input wire                        fence_asid_all,
-    input wire [      `DZ_VMID_W-1:0] fence_vmid,
-    input wire                        fence_vmid_all,
-    input wire                        fence_ack,
-    input wire                        fence_starve,
-    input wire                        event_lookup,
-    input wire                        event_hit,
+    input wire                         fence_valid,
+    input wire [ `DZ_FENCE_TYPE_W-1:0] fence_type,
+    input wire [        `DZ_VPN_W-1:0] fence_vpn,
+    input wire                         fence_addr_all,
+    input wire [`DZ_FENCE_RANGE_W-1:0] fence_range,
+    input wire [       `DZ_ASID_W-1:0] fence_asid,
+    input wire                         fence_asid_all,
+    input wire [       `DZ_VMID_W-1:0] fence_vmid,
+    input wire                         fence_vmid_all,
+    input wire                         fence_ack,
+    input wire                         fence_starve,
+    input wire                         event_lookup,
+    input wire                         event_hit,
 
     // Internal state
-    input wire                   req_accept,
-    input wire                   req_lookup,
-    input wire [    ENTRIES-1:0] lookup_match,
-    input wire                   answer_valid,
-    input wire [            1:0] answer_slot,
-    input wire                   fill_valid,
-    input wire                   hold_full,
-    input wire                   hold_valid_reg,
-    input wire [            1:0] slot_state_reg [4],
-    input wire [            1:0] slot_state_next[4],
-    input wire [            3:0] slot_fenced_reg,
-    input wire [            3:0] slot_covered,
-    input wire [`DZ_EPOCH_W-1:0] slot_need_reg  [4],
-    input wire                   pend_miss_reg,
-    input wire                   pend_hold_reg,
-    input wire [            1:0] pend_slot_reg,
+    input wire               req_accept,
+    input wire               req_lookup,
+    input wire [ENTRIES-1:0] lookup_match,
+    input wire               answer_valid,
+    input wire [        1:0] answer_slot,
+    input wire               fill_valid,
+    input wire               hold_full,
+    input wire               hold_valid_reg,
+    input wire [        1:0] slot_state_reg [4],
+    input wire [        1:0] slot_state_next[4],
+    input wire [        3:0] slot_covered,
+    input wire [        4:0] slot_fenced    [4],
+    input wire [       24:0] slot_need      [4],
+    input wire               pend_miss_reg,
+    input wire               pend_hold_reg,
+    input wire [        1:0] pend_slot_reg,
 
     // Entry array
     input wire [   ENTRIES-1:0] entry_valid,
@@ -79,41 +86,108 @@ module dz_l1_tlb_chk #(
   localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
   localparam integer HALF = EPOCHS / 2;
   localparam integer STREAM_MAX = 8;
+  localparam integer CLASSES = 5;
+  localparam integer FENCE_LOG = 64;
 
-  bit     [      TAGS-1:0] tag_open;
-  logic   [           3:0] credit_any;
-  logic                    returns_ok;
-  logic                    entries_ok;
+  // Fence as this L1 applied it, with its index in the stream
+  typedef struct packed {
+    logic [`DZ_FENCE_TYPE_W-1:0]  kind;
+    logic [`DZ_VPN_W-1:0]         vpn;
+    logic                         addr_all;
+    logic [`DZ_FENCE_RANGE_W-1:0] range;
+    logic [`DZ_ASID_W-1:0]        asid;
+    logic                         asid_all;
+    logic [`DZ_VMID_W-1:0]        vmid;
+    logic                         vmid_all;
+    longint                       index;
+  } fence_rec_t;
+
+  bit     [       TAGS-1:0] tag_open;
+  logic   [            3:0] credit_any;
+  logic                     returns_ok;
+  logic                     entries_ok;
 
   // Fence stream as this L1 sees it, counted without wrap
-  longint                  fence_count;
-  longint                  fence_index;
-  longint                  send_epoch  [SLOTS];
-  logic                    slot_virt   [SLOTS];
-  logic   [`DZ_ASID_W-1:0] slot_asid   [SLOTS];
-  logic   [`DZ_VMID_W-1:0] slot_vmid   [SLOTS];
-  bit     [     SLOTS-1:0] slot_live;
-  bit     [     SLOTS-1:0] cover_seen;
-  longint                  cover_need  [SLOTS];
-  longint                  answer_epoch[SLOTS];
-  int                      restarts    [SLOTS];
-  logic                    epochs_ok;
-  logic                    window_ok;
-  logic                    answer_ok;
-  logic                    starve_ok;
-  logic   [`DZ_ASID_W-1:0] miss_asid;
-  logic   [`DZ_VMID_W-1:0] miss_vmid;
+  longint                   fence_count;
+  longint                   fence_index;
+  longint                   send_epoch  [SLOTS];
+  longint                   send_index  [SLOTS];
+  logic                     slot_virt   [SLOTS];
+  logic   [ `DZ_ASID_W-1:0] slot_asid   [SLOTS];
+  logic   [ `DZ_VMID_W-1:0] slot_vmid   [SLOTS];
+  logic   [  `DZ_VPN_W-1:0] slot_vpn    [SLOTS];
+  bit     [      SLOTS-1:0] slot_live;
+  longint                   answer_epoch[SLOTS];
+  logic   [`DZ_FAULT_W-1:0] answer_fault[SLOTS];
+  logic   [ `DZ_SIZE_W-1:0] answer_size [SLOTS];
+  logic   [ `DZ_SIZE_W-1:0] answer_leaf [SLOTS];
+  int                       restarts    [SLOTS];
+  logic                     epochs_ok;
+  logic                     window_ok;
+  logic                     answer_ok;
+  logic                     restart_ok;
+  logic                     log_ok;
+  logic                     starve_ok;
+  logic   [ `DZ_ASID_W-1:0] miss_asid;
+  logic   [ `DZ_VMID_W-1:0] miss_vmid;
 
-  // Address space covered by the fence, restated apart from the RTL
-  function automatic logic space_covered(logic virt, logic [`DZ_ASID_W-1:0] asid,
-                                         logic [`DZ_VMID_W-1:0] vmid);
-    case (fence_type)
-      `DZ_FENCE_SFENCE: return !virt && (fence_asid_all || (asid == fence_asid));
-      `DZ_FENCE_HVVMA:
-      return virt && (vmid == fence_vmid) && (fence_asid_all || (asid == fence_asid));
-      `DZ_FENCE_HGVMA: return virt && (fence_vmid_all || (vmid == fence_vmid));
+  // Address space covered by a fence, restated apart from the RTL
+  function automatic logic space_of(fence_rec_t f, logic virt, logic [`DZ_ASID_W-1:0] asid,
+                                    logic [`DZ_VMID_W-1:0] vmid);
+    case (f.kind)
+      `DZ_FENCE_SFENCE: return !virt && (f.asid_all || (asid == f.asid));
+      `DZ_FENCE_HVVMA: return virt && (vmid == f.vmid) && (f.asid_all || (asid == f.asid));
+      `DZ_FENCE_HGVMA: return virt && (f.vmid_all || (vmid == f.vmid));
       default: return 1'b0;
     endcase
+  endfunction
+
+  // Fences applied, the last ones kept for the restart checks
+  fence_rec_t fences[$];
+  fence_rec_t fence_now;
+
+  // Fence range reaches the page of a slot's answer, restated apart from the RTL
+  // The range is widened to the aligned 16-page blocks that hold its first and last page. A V=1
+  // answer is compared at its VS-stage leaf size. HFENCE.GVMA, a fence of all addresses or of
+  // more than 16 pages, and any fence against a fault reach every page of the address space.
+  function automatic logic reaches_page(fence_rec_t f, int k, logic [`DZ_FAULT_W-1:0] fault,
+                                        logic [`DZ_SIZE_W-1:0] size,
+                                        logic [`DZ_SIZE_W-1:0] s1_size);
+    longint unsigned offset;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned base;
+    if (!space_of(f, slot_virt[k], slot_asid[k], slot_vmid[k])) return 1'b0;
+    if ((f.kind == `DZ_FENCE_HGVMA) || f.addr_all || (f.range > `DZ_FENCE_RANGE_MAX) ||
+        (fault != `DZ_FAULT_NONE)) begin
+      return 1'b1;
+    end
+    case (slot_virt[k] ? s1_size : size)
+      `DZ_SIZE_4K: offset = 0;
+      `DZ_SIZE_64K: offset = 64'hF;
+      `DZ_SIZE_2M: offset = 64'h1FF;
+      `DZ_SIZE_1G: offset = 64'h3_FFFF;
+      `DZ_SIZE_512G: offset = 64'h7FF_FFFF;
+      default: return 1'b1;
+    endcase
+    first = longint'(f.vpn) & ~64'hF;
+    last  = (longint'(f.vpn) + ((f.range == 0) ? 0 : longint'(f.range) - 1)) | 64'hF;
+    base  = longint'(slot_vpn[k]) & ~offset;
+    return (base <= last) && ((base | offset) >= first);
+  endfunction
+
+  // A fence applied since the send that reaches the answer's page and postdates its epoch
+  function automatic logic outdated(int k, longint epoch, longint since,
+                                    logic [`DZ_FAULT_W-1:0] fault, logic [`DZ_SIZE_W-1:0] size,
+                                    logic [`DZ_SIZE_W-1:0] s1_size);
+    foreach (fences[i]) begin
+      if ((fences[i].index > since) && (fences[i].index > epoch) && reaches_page(
+              fences[i], k, fault, size, s1_size
+          )) begin
+        return 1'b1;
+      end
+    end
+    return fence_valid && (fence_index > epoch) && reaches_page(fence_now, k, fault, size, s1_size);
   endfunction
 
   // Recorded index without wrap: the latest count that equals it modulo the range
@@ -135,8 +209,19 @@ module dz_l1_tlb_chk #(
   endfunction
 
   assign fence_index = fence_count + longint'(fence_valid);
-  assign miss_asid   = m_miss_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
-  assign miss_vmid   = m_miss_ctx[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
+  assign fence_now = '{
+          kind: fence_type,
+          vpn: fence_vpn,
+          addr_all: fence_addr_all,
+          range: fence_range,
+          asid: fence_asid,
+          asid_all: fence_asid_all,
+          vmid: fence_vmid,
+          vmid_all: fence_vmid_all,
+          index: fence_index
+      };
+  assign miss_asid = m_miss_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+  assign miss_vmid = m_miss_ctx[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
 
   // Check every epoch compare of the slots, and the window of every answer epoch
   always_comb begin
@@ -150,10 +235,12 @@ module dz_l1_tlb_chk #(
         epoch = unwrap_answer(s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
         if (epoch < send_epoch[k]) window_ok = 1'b0;
         if (slot_covered[k] && !within_half(epoch, fence_index)) epochs_ok = 1'b0;
-        if (!slot_covered[k] && slot_fenced_reg[k] && !within_half(
-                epoch, unwrap_need(slot_need_reg[k])
-            )) begin
-          epochs_ok = 1'b0;
+        for (int c = 0; c < CLASSES; c++) begin
+          if (slot_fenced[k][c] && !within_half(
+                  epoch, unwrap_need(slot_need[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W])
+              )) begin
+            epochs_ok = 1'b0;
+          end
         end
       end
     end
@@ -166,12 +253,52 @@ module dz_l1_tlb_chk #(
     end
   end
 
-  // Check that an answer is at or after every covering fence since its send
+  // Check that the log holds every fence after an epoch and a send
+  function automatic logic log_holds(longint epoch, longint since);
+    return (fences.size() < FENCE_LOG) || (fences[0].index <= ((epoch > since) ? epoch : since) + 1);
+  endfunction
+
+  // Check that an answer is at or after every fence since its send that reaches its page, and
+  // that every restart has such a fence behind it
+  // A slot restarts when its answer arrives or when a fence finds it held, never otherwise.
   always_comb begin
-    answer_ok = 1'b1;
-    if (answer_valid && cover_seen[answer_slot] &&
-        (answer_epoch[answer_slot] < cover_need[answer_slot])) begin
-      answer_ok = 1'b0;
+    int k;
+    longint epoch;
+    answer_ok  = 1'b1;
+    restart_ok = 1'b1;
+    log_ok     = 1'b1;
+    if (answer_valid) begin
+      k = int'(answer_slot);
+      answer_ok = !outdated(k, answer_epoch[k], send_index[k], answer_fault[k], answer_size[k],
+                            answer_leaf[k]);
+      log_ok = log_ok && log_holds(answer_epoch[k], send_index[k]);
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (s_ret_valid[s]) begin
+        k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
+        epoch = unwrap_answer(s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        if ((slot_state_next[k] == SLOT_WAIT) && !outdated(
+                k,
+                epoch,
+                send_index[k],
+                s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W],
+                s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W],
+                s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W]
+            )) begin
+          restart_ok = 1'b0;
+        end
+        log_ok = log_ok && log_holds(epoch, send_index[k]);
+      end
+    end
+    for (k = 0; k < SLOTS; k++) begin
+      if ((slot_state_reg[k] == SLOT_RETURNED) && (slot_state_next[k] == SLOT_WAIT)) begin
+        if (!outdated(
+                k, answer_epoch[k], send_index[k], answer_fault[k], answer_size[k], answer_leaf[k]
+            )) begin
+          restart_ok = 1'b0;
+        end
+        log_ok = log_ok && log_holds(answer_epoch[k], send_index[k]);
+      end
     end
   end
 
@@ -188,7 +315,7 @@ module dz_l1_tlb_chk #(
     if (rst) begin
       fence_count <= 0;
       slot_live   <= '0;
-      cover_seen  <= '0;
+      fences.delete();
       for (int k = 0; k < SLOTS; k++) restarts[k] <= 0;
     end else begin
       for (int k = 0; k < SLOTS; k++) begin
@@ -198,28 +325,32 @@ module dz_l1_tlb_chk #(
         end else if (slot_state_reg[k] == SLOT_FREE) begin
           restarts[k] <= 0;
         end
-        if (fence_valid && slot_live[k] && space_covered(
-                slot_virt[k], slot_asid[k], slot_vmid[k]
-            )) begin
-          cover_seen[k] <= 1'b1;
-          cover_need[k] <= fence_index;
-        end
       end
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (s_ret_valid[s]) begin
           answer_epoch[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= unwrap_answer(
-              s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+              s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]
+          );
+          answer_fault[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <=
+              s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W];
+          answer_size[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
+          answer_leaf[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <=
+              s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
         end
       end
       if (answer_valid) slot_live[answer_slot] <= 1'b0;
       if (m_miss_valid) begin
         slot_live[m_miss_slot]  <= 1'b1;
-        cover_seen[m_miss_slot] <= fence_valid && space_covered(m_miss_virt, miss_asid, miss_vmid);
-        cover_need[m_miss_slot] <= fence_index;
+        send_index[m_miss_slot] <= fence_index;
+        slot_vpn[m_miss_slot]   <= m_miss_vpn;
         send_epoch[m_miss_slot] <= fence_count;
         slot_virt[m_miss_slot]  <= m_miss_virt;
         slot_asid[m_miss_slot]  <= miss_asid;
         slot_vmid[m_miss_slot]  <= miss_vmid;
+      end
+      if (fence_valid) begin
+        fences.push_back(fence_now);
+        if (fences.size() > FENCE_LOG) fences.pop_front();
       end
       fence_count <= fence_index;
     end
@@ -343,6 +474,10 @@ module dz_l1_tlb_chk #(
   assert property (@(posedge clk) disable iff (rst) epochs_ok);
   a_answer_after_covering_fences :
   assert property (@(posedge clk) disable iff (rst) answer_ok);
+  a_restart_has_covering_fence :
+  assert property (@(posedge clk) disable iff (rst) restart_ok);
+  a_fence_log_long_enough :
+  assert property (@(posedge clk) disable iff (rst) log_ok);
   a_starve_after_restarts :
   assert property (@(posedge clk) disable iff (rst) fence_starve |-> starve_ok);
 
@@ -365,15 +500,22 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .m_miss_valid(m_miss_valid),
     .m_miss_slice(m_miss_slice),
     .m_miss_slot(m_miss_slot),
+    .m_miss_vpn(m_miss_vpn),
     .m_miss_virt(m_miss_virt),
     .m_miss_ctx(m_miss_ctx),
     .m_miss_epoch(m_miss_epoch),
     .m_miss_credit(m_miss_credit),
     .s_ret_valid(s_ret_valid),
     .s_ret_slot(s_ret_slot),
+    .s_ret_fault(s_ret_fault),
+    .s_ret_size(s_ret_size),
+    .s_ret_s1_size(s_ret_s1_size),
     .s_ret_epoch(s_ret_epoch),
     .fence_valid(fence_valid),
     .fence_type(fence_type),
+    .fence_vpn(fence_vpn),
+    .fence_addr_all(fence_addr_all),
+    .fence_range(fence_range),
     .fence_asid(fence_asid),
     .fence_asid_all(fence_asid_all),
     .fence_vmid(fence_vmid),
@@ -392,9 +534,9 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .hold_valid_reg(slots.hold_valid_reg),
     .slot_state_reg(slots.slot_state_reg),
     .slot_state_next(slots.slot_state_next),
-    .slot_fenced_reg(slots.slot_fenced_reg),
     .slot_covered(slots.slot_covered),
-    .slot_need_reg(slots.slot_need_reg),
+    .slot_fenced(slots.fenced),
+    .slot_need(slots.class_need),
     .pend_miss_reg(slots.pend_miss_reg),
     .pend_hold_reg(slots.pend_hold_reg),
     .pend_slot_reg(slots.pend_slot_reg),

@@ -56,7 +56,13 @@ module dz_l1_array #(
     input wire [       `DZ_ASID_W-1:0] fence_asid,
     input wire                         fence_asid_all,
     input wire [       `DZ_VMID_W-1:0] fence_vmid,
-    input wire                         fence_vmid_all
+    input wire                         fence_vmid_all,
+
+    // Fence blocks, for the miss slots
+    output wire [`DZ_VPN_W-1:0] fence_first_base,
+    output wire [`DZ_VPN_W-1:0] fence_last_base,
+    output wire                 fence_two_blocks,
+    output wire                 fence_every_page
 );
 
   localparam integer PAGE_BITS = 27;
@@ -132,8 +138,6 @@ module dz_l1_array #(
   wire [    BLOCK_W-1:0] fence_block_first;
   wire [    BLOCK_W-1:0] fence_block_last;
   wire [   BLOCK_BITS:0] fence_span;
-  wire                   fence_two_blocks;
-  wire                   fence_every_page;
 
   // Compare every entry against both context keys
   // Pick by V only after the compare, so the V input never reaches the tag comparators.
@@ -226,6 +230,8 @@ module dz_l1_array #(
   assign fence_two_blocks = fence_span[BLOCK_BITS];
   assign fence_every_page = fence_addr_all || (fence_range > `DZ_FENCE_RANGE_MAX);
   assign fence_block_last = fence_block_first + 1'b1;
+  assign fence_first_base = {fence_block_first, {BLOCK_BITS{1'b0}}};
+  assign fence_last_base = {fence_block_last, {BLOCK_BITS{1'b0}}};
 
   // Match every entry against the fence
   // Type 3 is reserved and matches nothing.
@@ -248,8 +254,8 @@ module dz_l1_array #(
       );
       mask = page_mask((fence_type == `DZ_FENCE_HVVMA) ? s1_size_reg[i] : size_reg[i]) | 27'hF;
       address_hit = (fence_type == `DZ_FENCE_HGVMA) || fence_every_page ||
-          vpn_equal(vpn_reg[i], {fence_block_first, {BLOCK_BITS{1'b0}}}, mask) ||
-          (fence_two_blocks && vpn_equal(vpn_reg[i], {fence_block_last, {BLOCK_BITS{1'b0}}}, mask));
+          vpn_equal(vpn_reg[i], fence_first_base, mask) ||
+          (fence_two_blocks && vpn_equal(vpn_reg[i], fence_last_base, mask));
       fence_hit[i] = space_hit && address_hit;
     end
   end

@@ -84,9 +84,13 @@ module dz_l1_slots #(
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
     input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
 
-    // Phase-2 fence applied this cycle
+    // Phase-2 fence applied this cycle, with the blocks the array compares
     input  wire                        fence_valid,
     input  wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
+    input  wire [       `DZ_VPN_W-1:0] fence_first_base,
+    input  wire [       `DZ_VPN_W-1:0] fence_last_base,
+    input  wire                        fence_two_blocks,
+    input  wire                        fence_every_page,
     input  wire [      `DZ_ASID_W-1:0] fence_asid,
     input  wire                        fence_asid_all,
     input  wire [      `DZ_VMID_W-1:0] fence_vmid,
@@ -107,6 +111,21 @@ module dz_l1_slots #(
   localparam integer NEED_LAG = (1 << (`DZ_EPOCH_W - 1)) - 1 - STREAM_MAX;
   localparam [`DZ_EPOCH_W-1:0] EPOCH_TOP = 1 << (`DZ_EPOCH_W - 1);
 
+  // Page classes an answer is judged in
+  // A fence that overlaps a page of one class overlaps the larger page of every class above it,
+  // so each class keeps the index of the last fence that overlapped it. The address-space class
+  // takes faults, whose page is not known, and every fence of the slot's address space.
+  localparam integer PAGE_SIZES = 4;
+  localparam integer CLASSES = PAGE_SIZES + 1;
+  localparam integer CLASS_W = 3;
+  localparam [CLASS_W-1:0] CLASS_BLOCK = 3'd0;
+  localparam [CLASS_W-1:0] CLASS_2M = 3'd1;
+  localparam [CLASS_W-1:0] CLASS_1G = 3'd2;
+  localparam [CLASS_W-1:0] CLASS_512G = 3'd3;
+  localparam [CLASS_W-1:0] CLASS_SPACE = 3'd4;
+  localparam integer NEEDS_W = CLASSES * `DZ_EPOCH_W;
+  localparam integer PAGE_NEED_W = PAGE_SIZES * `DZ_EPOCH_W;
+
   // The shared helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
   `include "dz_func.vh"
@@ -118,6 +137,43 @@ module dz_l1_slots #(
     input [`DZ_EPOCH_W-1:0] need;
     begin
       epoch_at_or_after = ((epoch - need) & EPOCH_TOP) == {`DZ_EPOCH_W{1'b0}};
+    end
+  endfunction
+
+  // Class of an answer, by the page a fence compares
+  function automatic [CLASS_W-1:0] class_of;
+    input [`DZ_FAULT_W-1:0] fault;
+    input [`DZ_SIZE_W-1:0] size;
+    begin
+      if (fault != `DZ_FAULT_NONE) begin
+        class_of = CLASS_SPACE;
+      end else begin
+        case (size)
+          `DZ_SIZE_4K, `DZ_SIZE_64K: class_of = CLASS_BLOCK;
+          `DZ_SIZE_2M: class_of = CLASS_2M;
+          `DZ_SIZE_1G: class_of = CLASS_1G;
+          `DZ_SIZE_512G: class_of = CLASS_512G;
+          default: class_of = CLASS_SPACE;
+        endcase
+      end
+    end
+  endfunction
+
+  // Page of a class that holds a VPN, equal to a fence block's page
+  // Every class covers at least a 16-page block, the unit of the fence range.
+  function automatic block_page_equal;
+    input [`DZ_VPN_W-1:0] vpn;
+    input [`DZ_VPN_W-1:0] base;
+    input [CLASS_W-1:0] page_class;
+    reg [`DZ_VPN_W-1:0] offset;
+    begin
+      case (page_class)
+        CLASS_2M: offset = 38'h000_0000_01FF;
+        CLASS_1G: offset = 38'h000_0003_FFFF;
+        CLASS_512G: offset = 38'h000_07FF_FFFF;
+        default: offset = 38'h000_0000_000F;
+      endcase
+      block_page_equal = ((vpn ^ base) & ~offset) == {`DZ_VPN_W{1'b0}};
     end
   endfunction
 
@@ -171,6 +227,18 @@ module dz_l1_slots #(
   reg  [  NUM_SLOTS-1:0] slot_fenced_next;
   reg  [`DZ_EPOCH_W-1:0] slot_need_reg     [ 0:NUM_SLOTS-1];
   reg  [`DZ_EPOCH_W-1:0] slot_need_next    [ 0:NUM_SLOTS-1];
+  reg  [ PAGE_SIZES-1:0] page_fenced_reg   [ 0:NUM_SLOTS-1];
+  reg  [ PAGE_SIZES-1:0] page_fenced_next  [ 0:NUM_SLOTS-1];
+  reg  [PAGE_NEED_W-1:0] page_need_reg     [ 0:NUM_SLOTS-1];
+  reg  [PAGE_NEED_W-1:0] page_need_next    [ 0:NUM_SLOTS-1];
+  reg  [    CLASSES-1:0] fenced            [ 0:NUM_SLOTS-1];
+  reg  [    CLASSES-1:0] fenced_next       [ 0:NUM_SLOTS-1];
+  reg  [    NEEDS_W-1:0] class_need        [ 0:NUM_SLOTS-1];
+  reg  [    NEEDS_W-1:0] class_need_next   [ 0:NUM_SLOTS-1];
+  reg  [    CLASSES-1:0] class_lagging     [ 0:NUM_SLOTS-1];
+  reg  [    CLASSES-1:0] class_overlap     [ 0:NUM_SLOTS-1];
+  reg  [    CLASS_W-1:0] arrival_class     [ 0:NUM_SLOTS-1];
+  reg  [    CLASS_W-1:0] held_class        [ 0:NUM_SLOTS-1];
   reg  [`DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
   reg  [  NUM_SLOTS-1:0] slot_nofill_reg;
   reg  [  NUM_SLOTS-1:0] slot_nofill_next;
@@ -181,8 +249,8 @@ module dz_l1_slots #(
   reg  [  NUM_SLOTS-1:0] slot_stale;
   reg  [  NUM_SLOTS-1:0] slot_sendable;
   reg  [  NUM_SLOTS-1:0] slot_covered;
-  reg  [  NUM_SLOTS-1:0] slot_lagging;
   reg  [  NUM_SLOTS-1:0] arrival_fresh;
+  reg  [  NUM_SLOTS-1:0] held_covered;
   reg  [  NUM_SLOTS-1:0] held_fresh;
 
   // Holding register
@@ -417,7 +485,6 @@ module dz_l1_slots #(
   assign fill_s1_size = answer_ret[RET_S1_SIZE_LO+:`DZ_SIZE_W];
 
   // Find the slots whose address space the fence covers
-  // Addresses are not compared, so every slot of a covered address space is judged by its epoch.
   always @* begin : cover_slots
     integer k;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
@@ -435,67 +502,128 @@ module dz_l1_slots #(
     end
   end
 
-  // Judge answers against the recorded fence index
-  // An answer is fresh when its epoch is at or after the index of every covering fence applied
-  // since the miss was sent. A fence in this cycle counts with its own index.
+  // Find the page classes the fence overlaps in each covered slot
+  // HFENCE.GVMA names guest-physical pages, which the slot does not know, so it covers every
+  // class by VMID like a fence of all addresses.
+  always @* begin : overlap_pages
+    integer k;
+    integer c;
+    reg [`DZ_VPN_W-1:0] vpn;
+    reg wide;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      vpn  = slot_req_reg[k][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
+      wide = fence_every_page || (fence_type == `DZ_FENCE_HGVMA);
+      for (c = 0; c < PAGE_SIZES; c = c + 1) begin
+        class_overlap[k][c] = slot_covered[k] &&
+            (wide || block_page_equal(vpn, fence_first_base, c[CLASS_W-1:0]) ||
+             (fence_two_blocks && block_page_equal(vpn, fence_last_base, c[CLASS_W-1:0])));
+      end
+      class_overlap[k][CLASS_SPACE] = slot_covered[k];
+    end
+  end
+
+  // Gather the recorded fences of every class, the address-space class on top
+  always @* begin : gather_classes
+    integer k;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      fenced[k] = {slot_fenced_reg[k], page_fenced_reg[k]};
+      class_need[k] = {slot_need_reg[k], page_need_reg[k]};
+    end
+  end
+
+  // Classify the arriving and the held answer of every slot
+  // A V=1 answer is judged at its VS-stage leaf size, the page an address HFENCE.VVMA compares.
+  always @* begin : classify_answers
+    integer k;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      arrival_class[k] = class_of(
+        ret_slot_word[k][RET_FAULT_LO+:`DZ_FAULT_W],
+        slot_req_reg[k][REQ_VIRT] ? ret_slot_word[k][RET_S1_SIZE_LO+:`DZ_SIZE_W] :
+            ret_slot_word[k][RET_SIZE_LO+:`DZ_SIZE_W]
+      );
+      held_class[k] = class_of(
+        slot_ret_reg[k][RET_FAULT_LO+:`DZ_FAULT_W],
+        slot_req_reg[k][REQ_VIRT] ? slot_ret_reg[k][RET_S1_SIZE_LO+:`DZ_SIZE_W] :
+            slot_ret_reg[k][RET_SIZE_LO+:`DZ_SIZE_W]
+      );
+    end
+  end
+
+  // Judge answers against the recorded fence index of their class
+  // An answer is fresh when its epoch is at or after the index of every fence applied since the
+  // miss was sent that overlaps its page. A fence in this cycle counts with its own index.
   always @* begin : judge_answers
     integer k;
+    integer c;
+    reg [CLASSES-1:0] after_need;
     reg [`DZ_EPOCH_W-1:0] lag;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      arrival_fresh[k] = slot_covered[k] ? epoch_at_or_after(ret_slot_epoch[k], epoch_next) :
-          (!slot_fenced_reg[k] || epoch_at_or_after(ret_slot_epoch[k], slot_need_reg[k]));
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        after_need[c] = !fenced[k][c] ||
+            epoch_at_or_after(ret_slot_epoch[k], class_need[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        lag = epoch_next - class_need[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W];
+        class_lagging[k][c] = fenced[k][c] && (lag > NEED_LAG[`DZ_EPOCH_W-1:0]);
+      end
+      arrival_fresh[k] = class_overlap[k][arrival_class[k]] ?
+          epoch_at_or_after(ret_slot_epoch[k], epoch_next) : after_need[arrival_class[k]];
+      held_covered[k] = class_overlap[k][held_class[k]];
       held_fresh[k] = epoch_at_or_after(slot_epoch_reg[k], epoch_next);
-      lag = epoch_next - slot_need_reg[k];
-      slot_lagging[k] = slot_fenced_reg[k] && (lag > NEED_LAG[`DZ_EPOCH_W-1:0]);
     end
   end
 
   // Advance every slot
-  // A covering fence records its index in a sent slot and restarts a returned slot whose answer
-  // predates it. Restarts, not fences, are counted toward the starvation limit.
+  // A fence records its index in every class of a sent slot whose page it overlaps, and restarts
+  // a returned slot whose answer predates it and lies in its range. Restarts, not fences, are
+  // counted toward the starvation limit.
   always @* begin : advance_slots
     integer k;
-    slot_fenced_next = slot_fenced_reg;
-    slot_nofill_next = slot_nofill_reg;
+    integer c;
     slot_restart = {NUM_SLOTS{1'b0}};
-    starve_next = 1'b0;
+    starve_next  = 1'b0;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
       slot_state_next[k] = slot_state[k];
       slot_count_next[k] = slot_count_reg[k];
-      slot_need_next[k]  = slot_need_reg[k];
+      slot_nofill_next[k] = slot_nofill_reg[k];
+      fenced_next[k] = fenced[k];
+      class_need_next[k] = class_need[k];
       if (pend_claim[k]) begin
-        slot_count_next[k]  = {COUNT_W{1'b0}};
-        slot_fenced_next[k] = 1'b0;
+        slot_count_next[k] = {COUNT_W{1'b0}};
+        fenced_next[k] = {CLASSES{1'b0}};
       end
       case (slot_state[k])
         SLOT_FREE: begin
           if (alloc_valid && (free_slot == k[`DZ_SLOT_W-1:0])) begin
-            slot_state_next[k]  = SLOT_WAIT;
-            slot_count_next[k]  = {COUNT_W{1'b0}};
-            slot_fenced_next[k] = 1'b0;
+            slot_state_next[k] = SLOT_WAIT;
+            slot_count_next[k] = {COUNT_W{1'b0}};
+            fenced_next[k] = {CLASSES{1'b0}};
           end
         end
         SLOT_WAIT: begin
           if (send_valid && (send_slot == k[`DZ_SLOT_W-1:0])) begin
-            slot_state_next[k]  = SLOT_SENT;
+            slot_state_next[k] = SLOT_SENT;
             slot_nofill_next[k] = slot_stale[k];
-            slot_fenced_next[k] = 1'b0;
+            fenced_next[k] = {CLASSES{1'b0}};
           end
         end
         SLOT_SENT: begin
           if (ret_arrive[k]) begin
-            slot_state_next[k]  = arrival_fresh[k] ? SLOT_RETURNED : SLOT_WAIT;
-            slot_restart[k]     = !arrival_fresh[k];
-            slot_fenced_next[k] = 1'b0;
-          end else if (slot_covered[k]) begin
-            slot_fenced_next[k] = 1'b1;
-            slot_need_next[k]   = epoch_next;
-          end else if (slot_lagging[k]) begin
-            slot_need_next[k] = epoch_next - NEED_LAG[`DZ_EPOCH_W-1:0];
+            slot_state_next[k] = arrival_fresh[k] ? SLOT_RETURNED : SLOT_WAIT;
+            slot_restart[k]    = !arrival_fresh[k];
+            fenced_next[k]     = {CLASSES{1'b0}};
+          end else begin
+            for (c = 0; c < CLASSES; c = c + 1) begin
+              if (class_overlap[k][c]) begin
+                fenced_next[k][c] = 1'b1;
+                class_need_next[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W] = epoch_next;
+              end else if (class_lagging[k][c]) begin
+                class_need_next[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W] =
+                    epoch_next - NEED_LAG[`DZ_EPOCH_W-1:0];
+              end
+            end
           end
         end
         default: begin
-          if (slot_covered[k] && !held_fresh[k]) begin
+          if (held_covered[k] && !held_fresh[k]) begin
             slot_state_next[k] = SLOT_WAIT;
             slot_restart[k] = 1'b1;
           end else if (answer_valid && (answer_slot == k[`DZ_SLOT_W-1:0])) begin
@@ -510,6 +638,17 @@ module dz_l1_slots #(
       if (slot_count_next[k] == STARVE_LIMIT[COUNT_W-1:0]) begin
         starve_next = 1'b1;
       end
+    end
+  end
+
+  // Split the fence records into the address-space class and the page classes
+  always @* begin : split_classes
+    integer k;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      slot_fenced_next[k] = fenced_next[k][CLASS_SPACE];
+      slot_need_next[k]   = class_need_next[k][CLASS_SPACE*`DZ_EPOCH_W+:`DZ_EPOCH_W];
+      page_fenced_next[k] = fenced_next[k][PAGE_SIZES-1:0];
+      page_need_next[k]   = class_need_next[k][PAGE_NEED_W-1:0];
     end
   end
 
@@ -528,6 +667,9 @@ module dz_l1_slots #(
       end
       slot_fenced_reg <= {NUM_SLOTS{1'b0}};
       slot_nofill_reg <= {NUM_SLOTS{1'b0}};
+      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+        page_fenced_reg[k] <= {PAGE_SIZES{1'b0}};
+      end
       pend_miss_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
       send_pointer_reg <= {`DZ_SLOT_W{1'b0}};
@@ -541,6 +683,9 @@ module dz_l1_slots #(
       end
       slot_fenced_reg <= slot_fenced_next;
       slot_nofill_reg <= slot_nofill_next;
+      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+        page_fenced_reg[k] <= page_fenced_next[k];
+      end
       pend_miss_reg <= req_lookup && !lookup_hit;
       hold_valid_reg <= hold_valid_next;
       send_pointer_reg <= send_pointer_next;
@@ -561,6 +706,7 @@ module dz_l1_slots #(
         slot_req_reg[k] <= alloc_req;
       end
       slot_need_reg[k] <= slot_need_next[k];
+      page_need_reg[k] <= page_need_next[k];
       if (ret_arrive[k]) begin
         slot_ret_reg[k]   <= ret_slot_word[k];
         slot_epoch_reg[k] <= ret_slot_epoch[k];

@@ -160,6 +160,12 @@ module dz_l1_tlb #(
   wire [`DZ_GPERM_W-1:0] fill_gperm;
   wire [ `DZ_SIZE_W-1:0] fill_s1_size;
 
+  // Fence blocks from the array
+  wire [  `DZ_VPN_W-1:0] fence_first_base;
+  wire [  `DZ_VPN_W-1:0] fence_last_base;
+  wire                   fence_two_blocks;
+  wire                   fence_every_page;
+
   // Response register
   reg                    rsp_valid_reg;
   reg                    rsp_valid_next;
@@ -315,7 +321,11 @@ module dz_l1_tlb #(
       .fence_asid(fence_asid),
       .fence_asid_all(fence_asid_all),
       .fence_vmid(fence_vmid),
-      .fence_vmid_all(fence_vmid_all)
+      .fence_vmid_all(fence_vmid_all),
+      .fence_first_base(fence_first_base),
+      .fence_last_base(fence_last_base),
+      .fence_two_blocks(fence_two_blocks),
+      .fence_every_page(fence_every_page)
   );
 
   // Miss slots and holding register
@@ -388,6 +398,10 @@ module dz_l1_tlb #(
       .s_ret_epoch(s_ret_epoch),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
+      .fence_first_base(fence_first_base),
+      .fence_last_base(fence_last_base),
+      .fence_two_blocks(fence_two_blocks),
+      .fence_every_page(fence_every_page),
       .fence_asid(fence_asid),
       .fence_asid_all(fence_asid_all),
       .fence_vmid(fence_vmid),

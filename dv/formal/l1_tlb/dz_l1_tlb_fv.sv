@@ -221,6 +221,7 @@ module dz_l1_tlb_fv #(
   wire req_accept = s_req_valid && s_req_ready;
   reg [TAGS-1:0] tag_open;
   reg req_stall;
+  reg req_accepted;
   reg [`DZ_VA_W-1:0] stall_va;
   reg [`DZ_ACC_W-1:0] stall_access;
   reg [`DZ_PRIV_W-1:0] stall_priv;
@@ -236,6 +237,7 @@ module dz_l1_tlb_fv #(
       if (req_accept) tag_open[s_req_tag] <= 1'b1;
       req_stall <= s_req_valid && !s_req_ready;
     end
+    req_accepted <= !rst && req_accept;
     stall_va <= s_req_va;
     stall_access <= s_req_access;
     stall_priv <= s_req_priv;
@@ -310,8 +312,28 @@ module dz_l1_tlb_fv #(
     end
   end
 
+  // Address space of a miss covered by the watched fence, at any address
+  wire miss_space = dz_fence_covers(
+      star_type,
+      star_vpn,
+      1'b1,
+      star_range,
+      star_asid,
+      star_asid_all,
+      star_vmid,
+      star_vmid_all,
+      m_miss_virt,
+      miss_s1bare,
+      1'b0,
+      miss_asid,
+      miss_vmid,
+      m_miss_vpn,
+      `DZ_SIZE_4K
+  );
+
   // Miss slots as seen at the ports
   reg [NUM_SLOTS-1:0] slot_out;
+  reg [NUM_SLOTS-1:0] slot_space;
   reg [NUM_SLOTS-1:0] slot_early;
   reg [NUM_SLOTS-1:0] slot_virt;
   reg [`DZ_SLICE_W-1:0] slot_slice[NUM_SLOTS];
@@ -334,6 +356,7 @@ module dz_l1_tlb_fv #(
         slot_virt[m_miss_slot] <= m_miss_virt;
         slot_slice[m_miss_slot] <= m_miss_slice;
         slot_cover[m_miss_slot] <= miss_cover;
+        slot_space[m_miss_slot] <= miss_space;
         slot_epoch[m_miss_slot] <= m_miss_epoch;
       end
     end
@@ -377,11 +400,15 @@ module dz_l1_tlb_fv #(
     end
   end
 
-  // Marked answers
+  // Marked answers, and answers marked as lying beside the watched fence's range
   wire rsp_marked = (m_rsp_fault == `DZ_FAULT_NONE) &&
       (m_rsp_ppn[MAGIC_LO+:MAGIC_W] == magic_ppn) && (m_rsp_pbmt == magic_pbmt);
+  wire rsp_beside = (m_rsp_fault == `DZ_FAULT_NONE) &&
+      (m_rsp_ppn[MAGIC_LO+:MAGIC_W] == magic_ppn) && (m_rsp_pbmt == `DZ_PBMT_PMA);
 
   reg [NUM_SLICES-1:0] ret_marked;
+  reg [NUM_SLICES-1:0] ret_beside;
+  reg [NUM_SLICES-1:0] ret_beside_legal;
   reg [NUM_SLICES-1:0] ret_covered;
   reg [NUM_SLICES-1:0] ret_legal;
   reg [NUM_SLICES-1:0] ret_in_window;
@@ -403,6 +430,9 @@ module dz_l1_tlb_fv #(
       ret_marked[s] = (s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] == `DZ_FAULT_NONE) &&
           (s_ret_ppn[s*`DZ_PPN_W+MAGIC_LO+:MAGIC_W] == magic_ppn) &&
           (s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W] == magic_pbmt);
+      ret_beside[s] = (s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] == `DZ_FAULT_NONE) &&
+          (s_ret_ppn[s*`DZ_PPN_W+MAGIC_LO+:MAGIC_W] == magic_ppn) &&
+          (s_ret_pbmt[s*`DZ_PBMT_W+:`DZ_PBMT_W] == `DZ_PBMT_PMA);
       ret_covered[s] = slot_early[ret_slot] && (ret_match < SIZES) &&
           slot_cover[ret_slot][s_ret_global[s]*SIZES+ret_match];
       // Stamp each answer between its miss's epoch and the slices' count, and a stale one before
@@ -413,6 +443,8 @@ module dz_l1_tlb_fv #(
       ret_span = fence_index - slot_epoch[ret_slot];
       ret_in_window[s] = ret_offset <= ret_span + AHEAD;
       ret_before_star[s] = ret_star_offset[`DZ_EPOCH_W-1];
+      ret_beside_legal[s] = slot_early[ret_slot] && slot_space[ret_slot] && !ret_covered[s] &&
+          ret_before_star[s] && !star_addr_all && (star_type != `DZ_FENCE_HGVMA);
       ret_legal[s] = slot_out[ret_slot] && (slot_slice[ret_slot] == s) && ret_in_window[s] &&
           (ret_size <= `DZ_SIZE_512G) && (ret_s1_size <= `DZ_SIZE_512G) &&
           (slot_virt[ret_slot] ? (ret_s1_size >= ret_size) : (ret_s1_size == ret_size)) &&
@@ -449,6 +481,10 @@ module dz_l1_tlb_fv #(
         if (s_ret_valid[s]) begin
           assume (ret_legal[s]);
           if ((CHECK == 0) && ret_marked[s]) assume (ret_covered[s] && ret_before_star[s]);
+
+          // Put the other marker only on an answer older than an address fence of its address
+          // space whose range misses its page
+          if ((CHECK == 0) && ret_beside[s]) assume (ret_beside_legal[s]);
         end
       end
 
@@ -511,6 +547,8 @@ module dz_l1_tlb_fv #(
         c_fence_then_hit : cover (star_done && m_rsp_valid && event_hit);
         c_fence_then_answer : cover (star_done && m_rsp_valid && !event_hit &&
                                      (m_rsp_fault == `DZ_FAULT_NONE));
+        // A response with no request accepted in the cycle before comes from a miss slot
+        c_kept_beside_fence : cover (star_done && m_rsp_valid && rsp_beside && !req_accepted);
         c_fresh_return_after_fence : cover (star_acked && s_ret_valid[0] && !ret_marked[0] &&
                                             slot_early[s_ret_slot[0+:`DZ_SLOT_W]] &&
                                             !ret_before_star[0]);

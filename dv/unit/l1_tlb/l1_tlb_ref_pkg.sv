@@ -304,6 +304,38 @@ package l1_tlb_ref_pkg;
     endcase
   endfunction
 
+  // Pages of 4 KiB in a page of the given size, zero for a size that does not exist
+  function automatic longint unsigned pages_in(bit [`DZ_SIZE_W-1:0] size);
+    case (size)
+      `DZ_SIZE_4K: return 1;
+      `DZ_SIZE_64K: return 16;
+      `DZ_SIZE_2M: return 512;
+      `DZ_SIZE_1G: return 512 * 512;
+      `DZ_SIZE_512G: return 512 * 512 * 512;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Fence reaches the answer to a miss, so an answer taken before it must be discarded
+  // The fence must cover the miss's address space. An address-specific SFENCE.VMA or HFENCE.VVMA
+  // of at most 16 pages then reaches the answer only if the aligned 16-page blocks that hold its
+  // first and last page overlap the answer's page, the page that holds the miss's address at the
+  // answer's size (at V=1 the VS-stage leaf size). HFENCE.GVMA, a fence of all addresses or of
+  // more than 16 pages, and a fault answer are judged by address space alone.
+  function automatic bit fence_reaches_answer(fence_t f, bit virt, ctx_t ctx,
+                                              bit [`DZ_VPN_W-1:0] vpn, ret_t ret);
+    longint unsigned count = (f.range == 0) ? 1 : longint'(f.range);
+    longint unsigned low = (64'(f.vpn) / 16) * 16;
+    longint unsigned high = ((64'(f.vpn) + count - 1) / 16) * 16 + 15;
+    longint unsigned span = pages_in(virt ? ret.s1_size : ret.size);
+    longint unsigned base;
+    if (!fence_covers_miss(f, virt, ctx)) return 0;
+    if (f.kind == `DZ_FENCE_HGVMA || f.addr_all || f.range > `DZ_FENCE_RANGE_MAX) return 1;
+    if (ret.fault != `DZ_FAULT_NONE || span == 0) return 1;
+    base = (64'(vpn) / span) * span;
+    return base <= high && base + span - 1 >= low;
+  endfunction
+
   // Core response for a slice answer
   function automatic rsp_t answer_of(ret_t ret, bit [63:0] va);
     rsp_t rsp = '0;

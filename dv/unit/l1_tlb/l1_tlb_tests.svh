@@ -552,7 +552,7 @@ task automatic test_starvation();
   latency_min = 6;
   va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
   hold_all(1);
-  base_sends = sends;
+  base_sends   = sends;
   base_resends = resends;
   push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
   wait_sends(base_sends + 1, 200);
@@ -606,7 +606,7 @@ task automatic test_answer_epoch();
       retake_percent = taken_after ? 100 : 0;
       va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
       avoid.push_back(va[49:12]);
-      base_sends = sends;
+      base_sends   = sends;
       base_resends = resends;
       base_retakes = retakes;
       hold_all(1);
@@ -615,7 +615,7 @@ task automatic test_answer_epoch();
       slot = slot_of_vpn(va[49:12]);
 
       // Land the answer after, with or before the fence at the L1
-      at = cyc + 64'(fence_lead) + 3;
+      at   = cyc + 64'(fence_lead) + 3;
       case (variant % 3)
         0: due = at + 2;
         1: due = at;
@@ -635,12 +635,12 @@ task automatic test_answer_epoch();
       end
       wait_idle(500);
       if (resends != base_resends + 64'(want_resend)) begin
-        fail($sformatf("variant %0d: %0d resends, want %0d", variant, resends - base_resends,
-                       want_resend));
+        fail($sformatf(
+             "variant %0d: %0d resends, want %0d", variant, resends - base_resends, want_resend));
       end
       if (sends != base_sends + 1 + 64'(want_resend)) begin
-        fail($sformatf("variant %0d: %0d sends, want %0d", variant, sends - base_sends,
-                       1 + want_resend));
+        fail($sformatf(
+             "variant %0d: %0d sends, want %0d", variant, sends - base_sends, 1 + want_resend));
       end
       if (want_resend) resent++;
       else kept++;
@@ -649,6 +649,253 @@ task automatic test_answer_epoch();
   $display("[%s] %0d: answer_epoch: %0d answers kept, %0d discarded and resent", NAME, cyc, kept,
            resent);
   end_test("answer_epoch");
+endtask
+
+// Judge one answer against one address fence that lands after, with or before it
+// The answer is taken before the fence, so the L1 must discard it exactly when the fence reaches
+// its page. The model decides, and the caller states what the model must say.
+task automatic judge_once(bit [63:0] va, bit virt, ctx_t c, fence_t f, int timing, bit want,
+                          string what);
+  int slot;
+  longint at;
+  longint due;
+  longint last;
+  longint base_sends = sends;
+  longint base_resends = resends;
+  bit model;
+  hold_all(1);
+  push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, virt, c, 0);
+  wait_sends(base_sends + 1, 200);
+  slot = slot_of_vpn(va[49:12]);
+  at   = cyc + 64'(fence_lead) + 3;
+  case (timing)
+    0: due = at + 2;
+    1: due = at;
+    default: due = at - 1;
+  endcase
+  f.at = at;
+  fence_queue.push_back(f);
+  set_due(slot, due);
+  hold_all(0);
+
+  // Ask the model before any resend replaces the slot
+  last = (due > at) ? due : at;
+  while (cyc <= last + 1) @(negedge clk);
+  model = outdated(slots[slot], last);
+  if (model != want) fail($sformatf("%s timing %0d: model says restart %0d", what, timing, model));
+  wait_idle(500);
+  if (resends != base_resends + 64'(want)) begin
+    fail($sformatf(
+         "%s timing %0d: %0d restarts, want %0d", what, timing, resends - base_resends, want));
+  end
+  if (sends != base_sends + 1 + 64'(want)) begin
+    fail($sformatf("%s timing %0d: %0d sends, want %0d", what, timing, sends - base_sends, 1 + want
+         ));
+  end
+endtask
+
+// Address fence of one ASID or VMID at a chosen page
+function automatic fence_t fence_at_page(bit [1:0] kind, bit [`DZ_VPN_W-1:0] vpn, bit virt,
+                                         ctx_t c);
+  fence_t f = '{default: 0};
+  f.kind  = kind;
+  f.vpn   = vpn;
+  f.range = 5'(urange(0, 1));
+  f.asid  = virt ? asid_of(vsatp_of(c)) : asid_of(satp_of(c));
+  f.vmid  = vmid_of(hgatp_of(c));
+  return f;
+endfunction
+
+// Page of a VPN in another 16-page block of the same page of the given size
+function automatic bit [`DZ_VPN_W-1:0] other_block(bit [`DZ_VPN_W-1:0] vpn, bit [2:0] size);
+  bit [`DZ_VPN_W-1:0] offset = offset_mask(size);
+  bit [`DZ_VPN_W-1:0] moved;
+  do begin
+    moved = (vpn & ~offset) | (38'(rnd()) & offset);
+  end while (moved[37:4] == vpn[37:4]);
+  return moved;
+endfunction
+
+// Page in the middle of the neighbouring page of the given size, or block for a 4 KiB page, so
+// that no block of a short range reaches back
+function automatic bit [`DZ_VPN_W-1:0] other_page(bit [`DZ_VPN_W-1:0] vpn, bit [2:0] size);
+  bit [`DZ_VPN_W-1:0] offset = (size == `DZ_SIZE_4K) ? 38'hF : offset_mask(size);
+  bit [`DZ_VPN_W-1:0] span = offset + 1;
+  return ((vpn & ~offset) ^ span) | (span >> 1) | 38'h100;
+endfunction
+
+// V=0 page of a given size in a fresh address space, not global, so no earlier fill can hit it
+int fresh_asid = 16'h40;
+
+function automatic bit find_fresh(bit [2:0] size, output ctx_t c, output bit [63:0] va);
+  bit [63:0] r;
+  ret_t ret;
+  for (int space = 0; space < 64; space++) begin
+    c = context_v0(`DZ_MODE_SV48, 16'(fresh_asid));
+    c[`DZ_CTX_SUM] = 1;
+    fresh_asid++;
+    for (int tries = 0; tries < 4000; tries++) begin
+      r   = rnd();
+      va  = {30'h0, r[21:0], r[43:32]};
+      ret = translate(va[49:12], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
+      if (ret.fault == `DZ_FAULT_NONE && ret.size == size && !ret.global_page) return 1;
+    end
+  end
+  fail($sformatf("no page of size %0d found", size));
+  return 0;
+endfunction
+
+// Address fences judged by the answer's page at V=0: a 4 KiB, 2 MiB and 1 GiB answer, each fenced
+// inside its page away from the request's own block, and next to its page
+task automatic test_page_judging();
+  bit [2:0] sizes[3] = '{`DZ_SIZE_4K, `DZ_SIZE_2M, `DZ_SIZE_1G};
+  ctx_t c;
+  bit [63:0] va;
+  bit [`DZ_VPN_W-1:0] vpn;
+  fence_t f;
+  begin_test("page_judging");
+  foreach (sizes[z]) begin
+    for (int timing = 0; timing < 3; timing++) begin
+      if (!find_fresh(sizes[z], c, va)) break;
+      vpn = va[49:12];
+      if (sizes[z] == `DZ_SIZE_4K) begin
+        // A 4 KiB answer is judged by its 16-page block
+        f = fence_at_page(`DZ_FENCE_SFENCE, vpn ^ 38'(urange(1, 15)), 0, c);
+        f.range = 1;
+      end else begin
+        f = fence_at_page(`DZ_FENCE_SFENCE, other_block(vpn, sizes[z]), 0, c);
+      end
+      judge_once(va, 0, c, f, timing, 1, $sformatf("size %0d inside", sizes[z]));
+      if (!find_fresh(sizes[z], c, va)) break;
+      vpn = va[49:12];
+      f   = fence_at_page(`DZ_FENCE_SFENCE, other_page(vpn, sizes[z]), 0, c);
+      judge_once(va, 0, c, f, timing, 0, $sformatf("size %0d outside", sizes[z]));
+    end
+  end
+  end_test("page_judging");
+endtask
+
+// HFENCE.VVMA judged by the VS-stage leaf: a 4 KiB combined page in a 2 MiB VS-stage leaf is
+// restarted by a fence elsewhere in that leaf and kept by one in the next 2 MiB
+task automatic test_leaf_judging();
+  ctx_t c = context_v1(`DZ_MODE_SV48, 16'h5, `DZ_MODE_SV48, 14'h5);
+  bit [`DZ_VPN_W-1:0] vpn;
+  bit [`DZ_VPN_W-1:0] used[$];
+  bit [63:0] r;
+  ret_t ret;
+  fence_t f;
+  int found;
+  begin_test("leaf_judging");
+  c[`DZ_CTX_VSUM] = 1;
+  for (int round = 0; round < 6; round++) begin
+    found = 0;
+    for (int tries = 0; tries < 50000 && found == 0; tries++) begin
+      r   = rnd();
+      vpn = {16'h0, r[21:0]};
+      ret = translate(vpn, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c);
+      if (ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_4K && ret.s1_size == `DZ_SIZE_2M)
+        found = 1;
+      foreach (used[i]) if (page_holds(used[i], `DZ_SIZE_2M, vpn)) found = 0;
+    end
+    if (found == 0) begin
+      fail("no 4 KiB combined page in a 2 MiB VS-stage leaf found");
+      break;
+    end
+    used.push_back(vpn);
+    if (round % 2 == 0) f = fence_at_page(`DZ_FENCE_HVVMA, other_block(vpn, `DZ_SIZE_2M), 1, c);
+    else f = fence_at_page(`DZ_FENCE_HVVMA, other_page(vpn, `DZ_SIZE_2M), 1, c);
+    f.asid_all = ret.global_page;
+    judge_once({14'h0, vpn, r[43:32]}, 1, c, f, round / 2, round % 2 == 0,
+               round % 2 == 0 ? "VS leaf inside" : "VS leaf outside");
+  end
+  end_test("leaf_judging");
+endtask
+
+// HFENCE.GVMA judged by VMID: any address of the slot's VMID restarts it, another VMID does not
+task automatic test_gvma_judging();
+  ctx_t c = context_v1(`DZ_MODE_SV48, 16'h6, `DZ_MODE_SV48, 14'h6);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  fence_t f;
+  begin_test("gvma_judging");
+  c[`DZ_CTX_VSUM] = 1;
+  for (int timing = 0; timing < 3; timing++) begin
+    for (int same = 0; same < 2; same++) begin
+      va = find_page(1, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+      avoid.push_back(va[49:12]);
+      f = fence_at_page(`DZ_FENCE_HGVMA, other_page(va[49:12], `DZ_SIZE_1G), 1, c);
+      if (same == 0) f.vmid = f.vmid ^ 14'h1;
+      judge_once(va, 1, c, f, timing, same == 1, same == 1 ? "GVMA same VMID" : "GVMA other VMID");
+    end
+  end
+  end_test("gvma_judging");
+endtask
+
+// Starvation guard counts restarts only: each round a fence beside the page, which must neither
+// restart nor count, then one inside it that restarts
+task automatic test_guard_by_page();
+  ctx_t c = context_v0(`DZ_MODE_SV48, 16'hB);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  bit [`DZ_VPN_W-1:0] vpn;
+  int slot;
+  longint at;
+  longint base_sends;
+  longint base_resends;
+  longint first_fence;
+  longint last_restart;
+  longint answered;
+  begin_test("guard_by_page");
+  c[`DZ_CTX_SUM] = 1;
+  latency_min = 6;
+  va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, 32'(`DZ_SIZE_2M), avoid);
+  vpn = va[49:12];
+  hold_all(1);
+  base_sends   = sends;
+  base_resends = resends;
+  push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+  wait_sends(base_sends + 1, 200);
+  first_fence = cyc;
+  for (int i = 0; i < STARVE_LIMIT; i++) begin
+    slot = slot_of_vpn(vpn);
+    at   = cyc + 3;
+    fence_queue.push_back(fence_at_page(`DZ_FENCE_SFENCE, other_page(vpn, `DZ_SIZE_2M), 0, c));
+    fence_queue[fence_queue.size()-1].at = at;
+    fence_queue.push_back(fence_at_page(`DZ_FENCE_SFENCE, other_block(vpn, `DZ_SIZE_2M), 0, c));
+    fence_queue[fence_queue.size()-1].at = at + 2;
+    set_due(slot, at + 3);
+    hold_all(0);
+    wait_sends(sends + 1, 200);
+    hold_all(1);
+  end
+  last_restart = last_return_at;
+  if (resends != base_resends + STARVE_LIMIT) begin
+    fail($sformatf("%0d restarts, want %0d", resends - base_resends, STARVE_LIMIT));
+  end
+  for (longint t = first_fence; t <= last_restart; t++) begin
+    if (starve_at.exists(t) && starve_at[t]) fail($sformatf("fence_starve early at %0d", t));
+  end
+  if (!starve_at.exists(last_restart + 1) || !starve_at[last_restart+1]) begin
+    fail("fence_starve not raised after the last restart");
+  end
+
+  // Fences beside the page while the flag is high leave the answer in place
+  slot = slot_of_vpn(vpn);
+  at   = cyc + 3;
+  for (int i = 0; i < 3; i++) begin
+    fence_queue.push_back(fence_at_page(`DZ_FENCE_SFENCE, other_page(vpn, `DZ_SIZE_2M), 0, c));
+    fence_queue[fence_queue.size()-1].at = at + 64'(2 * i);
+  end
+  set_due(slot, at + 2);
+  hold_all(0);
+  wait_idle(500);
+  if (resends != base_resends + STARVE_LIMIT) fail("a fence beside the page restarted the miss");
+  answered = response_log[response_log.size()-1].answered;
+  for (longint t = last_restart + 1; t < answered; t++) begin
+    if (!starve_at[t]) fail($sformatf("fence_starve low at %0d before the answer", t));
+  end
+  if (starve_at[answered] || starve_at[answered+1]) fail("fence_starve high after the answer");
+  end_test("guard_by_page");
 endtask
 
 // Epoch: misses carry the count of applied fences, through its wrap and in the fence cycle
@@ -808,7 +1055,7 @@ endtask
 task automatic test_random(int count);
   begin_test("random");
   build_pool();
-  drop_fills  = 1;
+  drop_fills = 1;
   latency_min = 1;
   latency_max = 40;
   retake_percent = 50;
@@ -829,7 +1076,11 @@ task automatic run_all(int random_count);
   test_fence_range();
   if (HYP_EN != 0) test_splinter();
   test_answer_epoch();
+  test_page_judging();
+  if (HYP_EN != 0) test_leaf_judging();
+  if (HYP_EN != 0) test_gvma_judging();
   test_starvation();
+  test_guard_by_page();
   test_restart_saturation();
   test_epoch();
   test_stale_context();
