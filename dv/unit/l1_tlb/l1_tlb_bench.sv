@@ -602,9 +602,7 @@ module l1_tlb_bench
     entry_t e = entry_of(slot);
     foreach (fence_log[i]) begin
       if (fence_log[i].at >= slot.sent && fence_log[i].at <= answered - 1 &&
-          fence_log[i].index > slot.epoch && fence_covers(
-              fence_log[i], e
-          )) begin
+          fence_log[i].index > slot.epoch && fence_covers(fence_log[i], e)) begin
         return 1;
       end
     end
@@ -617,9 +615,7 @@ module l1_tlb_bench
     foreach (fence_log[i]) begin
       if (fence_log[i].at >= slot.sent && fence_log[i].at <= last &&
           fence_log[i].index > slot.epoch &&
-          fence_reaches_answer(
-              fence_log[i], slot.virt, slot.ctx, slot.vpn, slot.ret
-          )) begin
+          fence_reaches_answer(fence_log[i], slot.virt, slot.ctx, slot.vpn, slot.ret)) begin
         return 1;
       end
     end
@@ -718,11 +714,8 @@ module l1_tlb_bench
             )) begin
           found = 1;
           if (outdated(slots[k], cyc - 1)) begin
-            fail($sformatf(
-                 "slot %0d kept epoch %0d past a covering fence with a later index",
-                 k,
-                 slots[k].epoch
-                 ));
+            fail($sformatf("slot %0d kept epoch %0d past a covering fence with a later index", k,
+                           slots[k].epoch));
           end
           if (slots[k].ret.fault == `DZ_FAULT_NONE && slots[k].ret.fill && !slots[k].nofill) begin
             fills_expected++;
@@ -801,8 +794,8 @@ module l1_tlb_bench
           fail($sformatf("slot %0d resent with other fields", k));
         end
         if (!outdated(slots[k], cyc - 2)) begin
-          fail($sformatf(
-               "slot %0d discarded epoch %0d that no covering fence outdates", k, slots[k].epoch));
+          fail($sformatf("slot %0d discarded epoch %0d that no covering fence outdates", k,
+                         slots[k].epoch));
         end
       end
       default: begin
@@ -952,8 +945,8 @@ module l1_tlb_bench
         end
         if (slots[k].frozen && (slice_epoch - slots[k].epoch >= STREAM_MAX)) retake = 1;
         if (retake) begin
-          slots[k].ret =
-              translate(slots[k].vpn, slots[k].access, slots[k].priv, slots[k].virt, slots[k].ctx);
+          slots[k].ret = translate(slots[k].vpn, slots[k].access, slots[k].priv, slots[k].virt,
+                                   slots[k].ctx);
           if (slots[k].nofill) slots[k].ret.fill = force_fill_nofill && slots[k].ret.fill;
           slots[k].frozen = 0;
           retakes++;

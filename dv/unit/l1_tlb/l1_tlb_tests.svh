@@ -552,7 +552,7 @@ task automatic test_starvation();
   latency_min = 6;
   va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
   hold_all(1);
-  base_sends   = sends;
+  base_sends = sends;
   base_resends = resends;
   push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
   wait_sends(base_sends + 1, 200);
@@ -606,7 +606,7 @@ task automatic test_answer_epoch();
       retake_percent = taken_after ? 100 : 0;
       va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
       avoid.push_back(va[49:12]);
-      base_sends   = sends;
+      base_sends = sends;
       base_resends = resends;
       base_retakes = retakes;
       hold_all(1);
@@ -615,7 +615,7 @@ task automatic test_answer_epoch();
       slot = slot_of_vpn(va[49:12]);
 
       // Land the answer after, with or before the fence at the L1
-      at   = cyc + 64'(fence_lead) + 3;
+      at = cyc + 64'(fence_lead) + 3;
       case (variant % 3)
         0: due = at + 2;
         1: due = at;
@@ -635,12 +635,12 @@ task automatic test_answer_epoch();
       end
       wait_idle(500);
       if (resends != base_resends + 64'(want_resend)) begin
-        fail($sformatf(
-             "variant %0d: %0d resends, want %0d", variant, resends - base_resends, want_resend));
+        fail($sformatf("variant %0d: %0d resends, want %0d", variant, resends - base_resends,
+                       want_resend));
       end
       if (sends != base_sends + 1 + 64'(want_resend)) begin
-        fail($sformatf(
-             "variant %0d: %0d sends, want %0d", variant, sends - base_sends, 1 + want_resend));
+        fail($sformatf("variant %0d: %0d sends, want %0d", variant, sends - base_sends,
+                       1 + want_resend));
       end
       if (want_resend) resent++;
       else kept++;
@@ -685,12 +685,10 @@ task automatic judge_once(bit [63:0] va, bit virt, ctx_t c, fence_t f, int timin
   if (model != want) fail($sformatf("%s timing %0d: model says restart %0d", what, timing, model));
   wait_idle(500);
   if (resends != base_resends + 64'(want)) begin
-    fail($sformatf(
-         "%s timing %0d: %0d restarts, want %0d", what, timing, resends - base_resends, want));
+    fail($sformatf("%s timing %0d: %0d restarts", what, timing, resends - base_resends));
   end
   if (sends != base_sends + 1 + 64'(want)) begin
-    fail($sformatf("%s timing %0d: %0d sends, want %0d", what, timing, sends - base_sends, 1 + want
-         ));
+    fail($sformatf("%s timing %0d: %0d sends", what, timing, sends - base_sends));
   end
 endtask
 
@@ -1055,7 +1053,7 @@ endtask
 task automatic test_random(int count);
   begin_test("random");
   build_pool();
-  drop_fills = 1;
+  drop_fills  = 1;
   latency_min = 1;
   latency_max = 40;
   retake_percent = 50;
