@@ -60,7 +60,6 @@ module dz_l1_array #(
 
     // Fence blocks, for the miss slots
     output wire [`DZ_VPN_W-1:0] fence_first_base,
-    output wire [`DZ_VPN_W-1:0] fence_last_base,
     output wire                 fence_two_blocks,
     output wire                 fence_every_page
 );
@@ -231,7 +230,6 @@ module dz_l1_array #(
   assign fence_every_page = fence_addr_all || (fence_range > `DZ_FENCE_RANGE_MAX);
   assign fence_block_last = fence_block_first + 1'b1;
   assign fence_first_base = {fence_block_first, {BLOCK_BITS{1'b0}}};
-  assign fence_last_base = {fence_block_last, {BLOCK_BITS{1'b0}}};
 
   // Match every entry against the fence
   // Type 3 is reserved and matches nothing.
@@ -255,7 +253,7 @@ module dz_l1_array #(
       mask = page_mask((fence_type == `DZ_FENCE_HVVMA) ? s1_size_reg[i] : size_reg[i]) | 27'hF;
       address_hit = (fence_type == `DZ_FENCE_HGVMA) || fence_every_page ||
           vpn_equal(vpn_reg[i], fence_first_base, mask) ||
-          (fence_two_blocks && vpn_equal(vpn_reg[i], fence_last_base, mask));
+          (fence_two_blocks && vpn_equal(vpn_reg[i], {fence_block_last, {BLOCK_BITS{1'b0}}}, mask));
       fence_hit[i] = space_hit && address_hit;
     end
   end

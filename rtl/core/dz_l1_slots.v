@@ -88,7 +88,6 @@ module dz_l1_slots #(
     input  wire                        fence_valid,
     input  wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
     input  wire [       `DZ_VPN_W-1:0] fence_first_base,
-    input  wire [       `DZ_VPN_W-1:0] fence_last_base,
     input  wire                        fence_two_blocks,
     input  wire                        fence_every_page,
     input  wire [      `DZ_ASID_W-1:0] fence_asid,
@@ -159,21 +158,35 @@ module dz_l1_slots #(
     end
   endfunction
 
-  // Page of a class that holds a VPN, equal to a fence block's page
-  // Every class covers at least a 16-page block, the unit of the fence range.
-  function automatic block_page_equal;
+  // VPN bits inside the page of a class, at least a 16-page block, the unit of the fence range
+  function automatic [`DZ_VPN_W-1:0] class_offset;
+    input [CLASS_W-1:0] page_class;
+    begin
+      case (page_class)
+        CLASS_2M: class_offset = 38'h000_0000_01FF;
+        CLASS_1G: class_offset = 38'h000_0003_FFFF;
+        CLASS_512G: class_offset = 38'h000_07FF_FFFF;
+        default: class_offset = 38'h000_0000_000F;
+      endcase
+    end
+  endfunction
+
+  // Fence blocks overlap the page of a class that holds a VPN
+  // The second block reaches the page only when the first one is the last block of the page just
+  // below it. That page's base comes from the slot's registered address, so no adder sits between
+  // the fence descriptor and the compare.
+  function automatic fence_reaches;
     input [`DZ_VPN_W-1:0] vpn;
-    input [`DZ_VPN_W-1:0] base;
+    input [`DZ_VPN_W-1:0] below;
+    input [`DZ_VPN_W-1:0] first;
+    input two_blocks;
     input [CLASS_W-1:0] page_class;
     reg [`DZ_VPN_W-1:0] offset;
     begin
-      case (page_class)
-        CLASS_2M: offset = 38'h000_0000_01FF;
-        CLASS_1G: offset = 38'h000_0003_FFFF;
-        CLASS_512G: offset = 38'h000_07FF_FFFF;
-        default: offset = 38'h000_0000_000F;
-      endcase
-      block_page_equal = ((vpn ^ base) & ~offset) == {`DZ_VPN_W{1'b0}};
+      offset = class_offset(page_class);
+      fence_reaches = (((vpn ^ first) & ~offset) == {`DZ_VPN_W{1'b0}}) ||
+          (two_blocks && (((below ^ first) & ~offset) == {`DZ_VPN_W{1'b0}}) &&
+           ((first & offset) == (offset & ~38'hF)));
     end
   endfunction
 
@@ -237,6 +250,7 @@ module dz_l1_slots #(
   reg  [    NEEDS_W-1:0] class_need_next   [ 0:NUM_SLOTS-1];
   reg  [    CLASSES-1:0] class_lagging     [ 0:NUM_SLOTS-1];
   reg  [    CLASSES-1:0] class_overlap     [ 0:NUM_SLOTS-1];
+  reg  [  `DZ_VPN_W-1:0] page_below        [ 0:NUM_SLOTS-1] [0:PAGE_SIZES-1];
   reg  [    CLASS_W-1:0] arrival_class     [ 0:NUM_SLOTS-1];
   reg  [    CLASS_W-1:0] held_class        [ 0:NUM_SLOTS-1];
   reg  [`DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
@@ -502,21 +516,38 @@ module dz_l1_slots #(
     end
   end
 
+  // Find the base of the page below each slot's page, in every class
+  always @* begin : find_pages_below
+    integer k;
+    integer c;
+    reg [`DZ_VPN_W-1:0] vpn;
+    reg [`DZ_VPN_W-1:0] offset;
+    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+      vpn = slot_req_reg[k][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
+      for (c = 0; c < PAGE_SIZES; c = c + 1) begin
+        offset = class_offset(c[CLASS_W-1:0]);
+        page_below[k][c] = (vpn & ~offset) - (offset + 1'b1);
+      end
+    end
+  end
+
   // Find the page classes the fence overlaps in each covered slot
   // HFENCE.GVMA names guest-physical pages, which the slot does not know, so it covers every
   // class by VMID like a fence of all addresses.
   always @* begin : overlap_pages
     integer k;
     integer c;
-    reg [`DZ_VPN_W-1:0] vpn;
     reg wide;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      vpn  = slot_req_reg[k][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
       wide = fence_every_page || (fence_type == `DZ_FENCE_HGVMA);
       for (c = 0; c < PAGE_SIZES; c = c + 1) begin
-        class_overlap[k][c] = slot_covered[k] &&
-            (wide || block_page_equal(vpn, fence_first_base, c[CLASS_W-1:0]) ||
-             (fence_two_blocks && block_page_equal(vpn, fence_last_base, c[CLASS_W-1:0])));
+        class_overlap[k][c] = slot_covered[k] && (wide || fence_reaches(
+          slot_req_reg[k][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W],
+          page_below[k][c],
+          fence_first_base,
+          fence_two_blocks,
+          c[CLASS_W-1:0]
+        ));
       end
       class_overlap[k][CLASS_SPACE] = slot_covered[k];
     end

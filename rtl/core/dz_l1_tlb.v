@@ -162,7 +162,6 @@ module dz_l1_tlb #(
 
   // Fence blocks from the array
   wire [  `DZ_VPN_W-1:0] fence_first_base;
-  wire [  `DZ_VPN_W-1:0] fence_last_base;
   wire                   fence_two_blocks;
   wire                   fence_every_page;
 
@@ -323,7 +322,6 @@ module dz_l1_tlb #(
       .fence_vmid(fence_vmid),
       .fence_vmid_all(fence_vmid_all),
       .fence_first_base(fence_first_base),
-      .fence_last_base(fence_last_base),
       .fence_two_blocks(fence_two_blocks),
       .fence_every_page(fence_every_page)
   );
@@ -399,7 +397,6 @@ module dz_l1_tlb #(
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_first_base(fence_first_base),
-      .fence_last_base(fence_last_base),
       .fence_two_blocks(fence_two_blocks),
       .fence_every_page(fence_every_page),
       .fence_asid(fence_asid),

@@ -552,7 +552,7 @@ task automatic test_starvation();
   latency_min = 6;
   va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
   hold_all(1);
-  base_sends = sends;
+  base_sends   = sends;
   base_resends = resends;
   push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
   wait_sends(base_sends + 1, 200);
@@ -606,7 +606,7 @@ task automatic test_answer_epoch();
       retake_percent = taken_after ? 100 : 0;
       va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
       avoid.push_back(va[49:12]);
-      base_sends = sends;
+      base_sends   = sends;
       base_resends = resends;
       base_retakes = retakes;
       hold_all(1);
@@ -615,7 +615,7 @@ task automatic test_answer_epoch();
       slot = slot_of_vpn(va[49:12]);
 
       // Land the answer after, with or before the fence at the L1
-      at = cyc + 64'(fence_lead) + 3;
+      at   = cyc + 64'(fence_lead) + 3;
       case (variant % 3)
         0: due = at + 2;
         1: due = at;
@@ -635,12 +635,12 @@ task automatic test_answer_epoch();
       end
       wait_idle(500);
       if (resends != base_resends + 64'(want_resend)) begin
-        fail($sformatf("variant %0d: %0d resends, want %0d", variant, resends - base_resends,
-                       want_resend));
+        fail($sformatf(
+             "variant %0d: %0d resends, want %0d", variant, resends - base_resends, want_resend));
       end
       if (sends != base_sends + 1 + 64'(want_resend)) begin
-        fail($sformatf("variant %0d: %0d sends, want %0d", variant, sends - base_sends,
-                       1 + want_resend));
+        fail($sformatf(
+             "variant %0d: %0d sends, want %0d", variant, sends - base_sends, 1 + want_resend));
       end
       if (want_resend) resent++;
       else kept++;
@@ -771,6 +771,29 @@ task automatic test_page_judging();
     end
   end
   end_test("page_judging");
+endtask
+
+// Ranges that start in the last block of the page below the answer's page: one that runs into
+// the answer's page restarts the slot, one that stops short of it does not
+task automatic test_range_crossing();
+  bit [2:0] sizes[3] = '{`DZ_SIZE_4K, `DZ_SIZE_2M, `DZ_SIZE_1G};
+  ctx_t c;
+  bit [63:0] va;
+  bit [`DZ_VPN_W-1:0] base;
+  fence_t f;
+  begin_test("range_crossing");
+  foreach (sizes[z]) begin
+    for (int runs_in = 0; runs_in < 2; runs_in++) begin
+      if (!find_fresh(sizes[z], c, va)) break;
+      base = va[49:12] & ~((sizes[z] == `DZ_SIZE_4K) ? 38'hF : offset_mask(sizes[z]));
+      f = fence_at_page(`DZ_FENCE_SFENCE, base - 38'(urange(1, 3)), 0, c);
+      f.range = runs_in ? 5'(urange(4, 16)) : 5'(base - f.vpn);
+      if (runs_in == 0) f.vpn = f.vpn - 38'(urange(0, 8));
+      judge_once(va, 0, c, f, urange(0, 2), runs_in == 1, $sformatf(
+                 "size %0d range %0d from %h, page at %h", sizes[z], f.range, f.vpn, base));
+    end
+  end
+  end_test("range_crossing");
 endtask
 
 // HFENCE.VVMA judged by the VS-stage leaf: a 4 KiB combined page in a 2 MiB VS-stage leaf is
@@ -1053,7 +1076,7 @@ endtask
 task automatic test_random(int count);
   begin_test("random");
   build_pool();
-  drop_fills  = 1;
+  drop_fills = 1;
   latency_min = 1;
   latency_max = 40;
   retake_percent = 50;
@@ -1075,6 +1098,7 @@ task automatic run_all(int random_count);
   if (HYP_EN != 0) test_splinter();
   test_answer_epoch();
   test_page_judging();
+  test_range_crossing();
   if (HYP_EN != 0) test_leaf_judging();
   if (HYP_EN != 0) test_gvma_judging();
   test_starvation();
