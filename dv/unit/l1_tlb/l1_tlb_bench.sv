@@ -609,13 +609,13 @@ module l1_tlb_bench
     return 0;
   endfunction
 
-  // Fence applied since the send that covers the miss's address space and whose index is after
-  // the answer's epoch: the L1 must discard that answer
+  // Fence applied since the send that reaches the answer and whose index is after the answer's
+  // epoch: the L1 must discard that answer
   function automatic bit outdated(slot_t slot, longint last);
     foreach (fence_log[i]) begin
       if (fence_log[i].at >= slot.sent && fence_log[i].at <= last &&
-          fence_log[i].index > slot.epoch && fence_covers_miss(fence_log[i], slot.virt, slot.ctx))
-      begin
+          fence_log[i].index > slot.epoch &&
+          fence_reaches_answer(fence_log[i], slot.virt, slot.ctx, slot.vpn, slot.ret)) begin
         return 1;
       end
     end
