@@ -97,26 +97,26 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
      - High
      - A slot whose context snapshot differs from the core's current context sends and resends with
        nofill, which never hits, merges or fills.
-     - ``top_review_a``, ``make model`` ``asid_reuse``
+     - ``top_asid_reuse_inflight``, ``make model`` ``asid_reuse``
    * - Two cores use one ASID value for different page tables and share L2 entries and merged
        walks.
      - High
      - Each core has an ASID domain, compared in the L2, the walk caches and MSHR merging.
-     - ``top_review_b``
+     - ``top_asid_domains``
    * - Entries made while vsatp was Bare still hit after the guest turns paging on, which needs no
        fence.
      - High
      - Entries carry an s1bare bit, compared on lookup and fill.
-     - ``top_review_c``
+     - ``top_vsatp_bare_to_paged``
    * - A walker's A/D write reaches memory after the fence that covers its walk is done.
      - High
      - Each slice sends one settle pulse per fence once every AtomicCompare of a walk marked by it
        has returned, and done waits for every settle.
-     - ``top_review_d``, ``unit_shootdown_seed1``, ``make model`` ``ad_updates``
+     - ``top_fence_waits_ad_update``, ``unit_shootdown_seed1``, ``make model`` ``ad_updates``
    * - A steady stream of fences marks one miss slot again and again, so the miss is never answered.
      - Medium
      - After eight marks the slot raises fence_starve, and no new fence is accepted until it answers.
-     - ``top_review_e``, ``unit_shootdown_seed1``, ``make model`` ``starvation``
+     - ``top_starve_guard``, ``unit_shootdown_seed1``, ``make model`` ``starvation``
    * - Protocol model: a marked walk with no complete leaf answers its primary, and the L1 answers
        its core before phase 2 of the fence reaches it.
      - High
@@ -152,7 +152,7 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
    * - Protocol model: without the starvation guard one slot is marked without bound.
      - Medium
      - None needed: the guard bounds the marks. The run confirms it.
-     - ``make model`` ``no_starvation_guard``, ``top_review_e``, ``top_model_starve``
+     - ``make model`` ``no_starvation_guard``, ``top_starve_guard``, ``top_model_starve``
    * - Broadcast tree: the hubs register each L1's starvation flag, so the sequencer sees it one
        cycle late and can accept one more fence, which marks the slot once more.
      - Low
@@ -167,3 +167,57 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
        acknowledged the next descriptor.
      - ``unit_shootdown_seed1`` (children acknowledging at 4%), bound hub checker
        (``count_never_underflows``)
+
+Later review: fence precision under load
+----------------------------------------
+
+The live fence runs showed the stated load collapsing under a stream of single fences issued one at a
+time, because each fence disturbed far more than the pages it covers. The change that makes every
+fence disturb only what it covers keeps the non-leaf walk caches on address fences, makes
+HFENCE.GVMA precise and checks L1 miss slots by address. It was reviewed in the same way, against the
+requirements and the architecture and interface documents, before it was built. Every case below is
+fixed in the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - A single-page HFENCE.GVMA arrives while a walk's G-stage leaf read for that page is in flight,
+       just after the leaf was remapped. If the fence marks only walks that have consumed a G-stage
+       leaf in its range, this walk is not marked, and it answers the old mapping after done.
+     - High
+     - A walk records a guest-physical page when its G-stage translation starts (a nested-TLB
+       lookup, a G-stage walk, or a stage-1 walk-cache hit that uses a table's guest-physical
+       address), and the fence marks the walk on that record.
+     - ``top_fence_gvma_leaf_inflight``
+   * - A 2 MiB G-stage leaf holds a VS-stage table and a data page. It is remapped and fenced by an
+       HFENCE.GVMA that names another address inside it. A 4 KiB compare keeps the stage-1
+       walk-cache entry and the nested-TLB entry, and later walks read through the old host page.
+     - High
+     - Every guest-physical tag keeps the size of its G-stage leaf, and the fence's range is
+       compared at that size.
+     - ``top_fence_gvma_superpage``
+   * - A nested walk spends about a thousand cycles in its upper levels while address fences of
+       other pages of its address space arrive every 150 cycles. Each fence marks the walk by the
+       reach it still has, so it restarts until the starvation guard engages, and fences then miss
+       their 32 cycles.
+     - High
+     - Address fences order only leaf PTEs, so a walk is marked by its leaf. The slice records the
+       address fences that enter while a PTE read is outstanding and marks the walk only when that
+       read returns a leaf (the VS-stage leaf at V=1) that overlaps one of them. An L1 miss slot
+       is restarted only when the fence overlaps the page it receives.
+     - ``top_fence_nested_no_restart``, ``top_fence_slot_superpage``, the guard's engagement count
+       in every ``make perf-live`` run
+   * - The request epoch makes every miss that waited across any fence, and every walk that spans
+       any fence, fill nothing, whatever the fence covers. At one fence per 80 cycles nothing fills,
+       the working set erodes and walks go to the root.
+     - High
+     - Each slice keeps its recent fence descriptors, with a saturating count. A miss is refused a
+       fill only for the fences that cover it, which are the fences of all addresses of its address
+       space and the address fences that overlap its leaf page.
+     - ``top_fence_unrelated_fill``, the slice unit test ``unit_l2_slice_seed1``, the serial runs of
+       ``make perf-live``

@@ -52,7 +52,7 @@ runs at the ``default`` and ``c1s1`` configurations.
        each side is accepted in the update's cycle, and more follow to the same pages. Requests
        accepted up to the update's cycle must return the old context's translation, later ones the
        new context's. Both contexts are then translated again from the TLBs.
-     - ``top_corner_ctx_inflight``, ``top_ctx_switch``, ``top_review_a``
+     - ``top_corner_ctx_inflight``, ``top_ctx_switch``, ``top_asid_reuse_inflight``
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +136,71 @@ at the ``default`` configuration only, except the sweep race, which also runs at
        not seen before its eighth walk began, because the guard counts restarts and not fences. The
        guard is seen at the port when a core presents a fence while none of its own is in the block
        and ``s_fence_ready`` stays low.
-     - ``top_review_e``
+     - ``top_starve_guard``
+
+Fence precision
+---------------
+
+An address fence orders only the leaf PTEs of its range, and a fence that does not cover a miss must
+not cost it a walk. Each of these directed top-level tests checks one rule of the interface
+specification (section Fences) and runs at the ``default`` and ``c1s1`` configurations. Memory
+answers in a fixed time, and where a test says so it takes a read's data when it accepts the
+read's address, as a memory whose read passed a later store would, so a page remapped while its
+PTE read is in flight is returned in its old form. Expected translations come from the reference
+model, on memory as it stood at the request's acceptance or at the fence's acceptance, and the
+memory model's log gives every PTE read with its address and cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Rule
+     - What the test does and checks
+     - Test
+   * - A single-page HFENCE.GVMA restarts a walk that has started the G-stage translation of a page
+       in its range.
+     - A guest page's G-stage leaf is read with 100 cycles of latency, taking its data when the
+       address is accepted. The leaf is remapped and the page fenced 1, 50 and 90 cycles after that
+       read's address, while it is in flight, and 6 cycles after its R beat. The page is the data
+       page, whose leaf the walk reads last, or the page that holds the walk's VS leaf table, whose
+       new host page holds a copy of the table that names another guest page. A response after
+       done must be the new mapping, one before it either mapping, and later requests from the I
+       side and from the issuing core must get the new one.
+     - ``top_fence_gvma_leaf_inflight``
+   * - An address HFENCE.GVMA compares its range at the size of the G-stage leaf.
+     - A 2 MiB G-stage leaf holds a VS leaf table and data pages, and two host blocks hold copies of
+       the table that name different data pages. After every core has read two pages through the
+       block, it is moved to the other host block and fenced by an address in it that neither page
+       uses, then moved back and fenced by another such address. Every core and side must then get
+       the model's answer, which differs from the old one, no PTE read after done may address the old
+       host block, and the VS leaf table must be read in the new one.
+     - ``top_fence_gvma_superpage``
+   * - An L1 miss slot or a walk is restarted only when the fence overlaps the page it returns.
+     - A 2 MiB leaf is read with 100 cycles of latency, taking its data when the address is
+       accepted, at V=0 under SFENCE.VMA and at V=1 (a VS-stage 2 MiB leaf over G-stage 2 MiB
+       leaves) under HFENCE.VVMA. A calibration walk gives the cycle of the walk's last R beat, and
+       the fence is accepted from 150 cycles before it to 8 after it. A fence of another 4 KiB page
+       inside the 2 MiB page, after that page was remapped, must give the new mapping to a response
+       after done, which needs a second read of the leaf PTE. A fence of a page in the next 2 MiB
+       page must leave the answer (one read of the leaf PTE), and a fetch of the page afterwards
+       must hit the L2, within 8 cycles and with no PTE read.
+     - ``top_fence_slot_superpage``
+   * - A miss held in the slice across a fence is refused a fill only when that fence covers it.
+     - With 60 cycles of memory latency, a walk spans a fence that does not cover it: an ASID-wide
+       SFENCE.VMA of another ASID, an SFENCE.VMA of another page of its ASID at its leaf read, an
+       HFENCE.VVMA of another page at its VS leaf read, an HFENCE.VVMA of another ASID and an
+       HFENCE.GVMA of another VMID. Once every sweep has ended, the page is fetched from the I side
+       and, on a build with two cores or more, loaded by core 1 in the same ASID domain. Both must
+       hit the L2, within 8 cycles and with no PTE read.
+     - ``top_fence_unrelated_fill``
+   * - Address fences of other pages never restart a nested walk.
+     - A cold Sv48 over Sv48x4 walk on 100-cycle memory runs while an HFENCE.VVMA of another page of
+       its address space is presented 150 cycles after each previous one, at least five of them
+       during the walk. It must read memory as often as the same walk of a twin guest with the
+       same table layout and no fences, and read each of its four VS-stage PTEs once. No core with
+       no fence in the block may see ``s_fence_ready`` low (the cycle after a done pulse excepted),
+       and every fence must be accepted at most one cycle after it is presented.
+     - ``top_fence_nested_no_restart``
 
 Random regression
 -----------------

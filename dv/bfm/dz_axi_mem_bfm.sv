@@ -66,6 +66,7 @@ module dz_axi_mem_bfm
     longint unsigned due;
     longint unsigned start;
     bit atomic;
+    bit early;
     longint unsigned data;
     int resp;
     int log_index;
@@ -158,6 +159,11 @@ module dz_axi_mem_bfm
     p.due = cycle + pick_latency(axi_cfg[SLICE].r_latency_min, axi_cfg[SLICE].r_latency_max);
     p.atomic = 1'b0;
     p.log_index = -1;
+
+    // Read the store now when asked, as a memory whose read passed an older store would
+    p.resp = mem_error(araddr);
+    p.data = p.resp == 0 ? mem_read(araddr) : 64'hdead_beef_dead_beef;
+    p.early = axi_cfg[SLICE].read_early;
     if (axi_log_on) begin
       rec.atomic = 1'b0;
       rec.id = arid;
@@ -253,8 +259,10 @@ module dz_axi_mem_bfm
     for (int i = 0; i < read_q.size(); i++) begin
       if (read_q[i].due <= cycle) begin
         pending_t p = read_q[i];
-        p.resp = mem_error(p.addr);
-        p.data = p.resp == 0 ? mem_read(p.addr) : 64'hdead_beef_dead_beef;
+        if (!p.early) begin
+          p.resp = mem_error(p.addr);
+          p.data = p.resp == 0 ? mem_read(p.addr) : 64'hdead_beef_dead_beef;
+        end
         rsp_r_q.push_back(p);
         read_q.delete(i);
         i--;

@@ -103,6 +103,7 @@ package dz_bfm_pkg;
     int b_latency_max;
     int atomic_delay;
     bit reorder;
+    bit read_early;
   } axi_cfg_t;
 
   // Records
@@ -174,6 +175,7 @@ package dz_bfm_pkg;
       axi_cfg[s].b_latency_max = 2;
       axi_cfg[s].atomic_delay = 0;
       axi_cfg[s].reorder = 1'b0;
+      axi_cfg[s].read_early = 1'b0;
     end
   endfunction
 

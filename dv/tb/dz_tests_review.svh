@@ -8,7 +8,7 @@ task automatic slow_memory(int latency);
 endtask
 
 // (a) satp changes root under the same ASID with a miss in flight, then SFENCE.VMA ASID
-task automatic test_review_a();
+task automatic test_asid_reuse_inflight();
   longint unsigned root_a = pt_new_root(PT_SV48);
   longint unsigned root_c = pt_new_root(PT_SV48);
   longint unsigned va = 64'h0000_0000_4400_0000;
@@ -34,14 +34,14 @@ task automatic test_review_a();
 endtask
 
 // (b) two cores, one ASID, two roots, default domains
-task automatic test_review_b();
+task automatic test_asid_domains();
   longint unsigned root_a = pt_new_root(PT_SV48);
   longint unsigned root_b = pt_new_root(PT_SV48);
   longint unsigned va = 64'h0000_0000_4500_0000;
   int id0;
   int id1;
   if (NUM_CORES < 2) begin
-    $display("[%0d] review_b: needs two cores, checks one core against two ASIDs", cycle);
+    $display("[%0d] asid_domains: needs two cores, checks one core against two ASIDs", cycle);
     return;
   end
   for (int k = 0; k < 4; k++) begin
@@ -83,7 +83,7 @@ task automatic test_review_b();
 endtask
 
 // (c) vsatp Bare then Sv48 with ASID 0: the G-stage-only entry must not be used
-task automatic test_review_c();
+task automatic test_vsatp_bare_to_paged();
   guest_t g;
   longint unsigned va = 64'h0000_0001_1000_0000;
   int id;
@@ -110,7 +110,7 @@ task automatic test_review_c();
 endtask
 
 // (d) an AtomicCompare delayed 200 cycles while an HFENCE.GVMA runs
-task automatic test_review_d();
+task automatic test_fence_waits_ad_update();
   guest_t g;
   longint unsigned va = 64'h0000_0000_4600_0000;
   int id;
@@ -190,10 +190,10 @@ task automatic starve_case(string what, longint unsigned va, longint unsigned pa
   restarts = starts.size() - 1;
   guard_first = guard_seen_from(reqs[id].accept_cycle);
   $display(
-      "[%0d] review_e: %s: %s after %0d fences, %0d walks of the miss, guard first seen at %0d (miss accepted at %0d)",
+      "[%0d] starve_guard: %s: %s after %0d fences, %0d walks of the miss, guard first seen at %0d (miss accepted at %0d)",
       cycle, what, reqs[id].answered ? $sformatf("answered in %0d cycles", latency(id)) :
       "unanswered", fences_sent, starts.size(), guard_first, reqs[id].accept_cycle);
-  foreach (starts[i]) $display("[%0d] review_e: walk %0d began at %0d", cycle, i + 1, starts[i]);
+  foreach (starts[i]) $display("[%0d] starve_guard: walk %0d began at %0d", cycle, i + 1, starts[i]);
 
   // Restarts are counted, not fences: the guard rises after the eighth restart and holds fences
   // off until the miss is answered
@@ -212,7 +212,7 @@ task automatic starve_case(string what, longint unsigned va, longint unsigned pa
   wait_idle(200000);
 endtask
 
-task automatic test_review_e();
+task automatic test_starve_guard();
   slow_memory(150);
   axi_log_on = 1'b1;
   starve_case("a fence every 375 cycles", 64'h0000_0000_4700_0000, 64'h5_e000_0000, 375);

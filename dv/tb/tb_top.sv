@@ -394,6 +394,7 @@ module tb_top
   `include "dz_tests_fence_drain.svh"
   `include "dz_tests_corner.svh"
   `include "dz_tests_model.svh"
+  `include "dz_tests_precision.svh"
 
   // Test selection
   string test_name;
@@ -444,11 +445,11 @@ module tb_top
   `DZ_TEST(reset)
   `DZ_TEST(fences)
   `DZ_TEST(fence_race)
-  `DZ_TEST(review_a)
-  `DZ_TEST(review_b)
-  `DZ_TEST(review_c)
-  `DZ_TEST(review_d)
-  `DZ_TEST(review_e)
+  `DZ_TEST(asid_reuse_inflight)
+  `DZ_TEST(asid_domains)
+  `DZ_TEST(vsatp_bare_to_paged)
+  `DZ_TEST(fence_waits_ad_update)
+  `DZ_TEST(starve_guard)
   `DZ_TEST(random)
   `DZ_TEST(perf_l1)
   `DZ_TEST(perf_hit_under_miss)
@@ -473,6 +474,11 @@ module tb_top
   `DZ_TEST(model_released_ctx)
   `DZ_TEST(model_sweep_race)
   `DZ_TEST(model_starve)
+  `DZ_TEST(fence_gvma_leaf_inflight)
+  `DZ_TEST(fence_gvma_superpage)
+  `DZ_TEST(fence_slot_superpage)
+  `DZ_TEST(fence_unrelated_fill)
+  `DZ_TEST(fence_nested_no_restart)
 
   // Watchdog
   always @(posedge clk) begin
