@@ -181,7 +181,8 @@ memory model's log gives every PTE read with its address and cycles.
        leaves) under HFENCE.VVMA. A calibration walk gives the cycle of the walk's last R beat, and
        the fence is accepted from 150 cycles before it to 8 after it. A fence of another 4 KiB page
        inside the 2 MiB page, after that page was remapped, must give the new mapping to a response
-       after done, which needs a second read of the leaf PTE. A fence of a page in the next 2 MiB
+       after done, and when the walk's leaf read began before the remap, that response needs a
+       second read of the leaf PTE. A fence of a page in the next 2 MiB
        page must leave the answer (one read of the leaf PTE), and a fetch of the page afterwards
        must hit the L2, within 8 cycles and with no PTE read.
      - ``top_fence_slot_superpage``

@@ -79,6 +79,18 @@ function automatic int precise_reads(longint unsigned first, longint unsigned la
   return count;
 endfunction
 
+// Start of the first read of a PTE word at or after a cycle, or 0
+function automatic longint unsigned precise_first_read(longint unsigned addr,
+                                                       longint unsigned from);
+  longint unsigned first = 0;
+  for (int s = 0; s < NUM_SLICES; s++)
+  foreach (axi_log[s][i])
+  if (!axi_log[s][i].atomic && axi_log[s][i].addr == addr && axi_log[s][i].start_cycle >= from &&
+        (first == 0 || axi_log[s][i].start_cycle < first))
+    first = axi_log[s][i].start_cycle;
+  return first;
+endfunction
+
 // R beat of the last read started in [first, last], or 0
 function automatic longint unsigned precise_last_beat(longint unsigned first,
                                                       longint unsigned last);
@@ -163,28 +175,35 @@ task automatic gvma_inflight_case(guest_t g, bit table_page, int n, int offset, 
   int id;
   int fid;
   int late;
-  string what = $sformatf(
-      "G-stage leaf of the %s page, fence %0d cycles after its read address",
-      table_page ? "VS leaf table" : "data",
-      offset
-  );
+  string what;
+  if (table_page) what = "G-stage leaf of the VS leaf table page";
+  else what = "G-stage leaf of the data page";
+  what = $sformatf("%s, fence %0d cycles after its read address", what, offset);
   $display("[%0d] fence_gvma_leaf_inflight: %s", cycle, what);
 
   // A neighbour in the same slice warms the walk caches, sharing the data page's G leaf table, or
   // for the table case only the VS tables above the leaf table
   neighbour = page_in_slice(table_page ? region + 64'h5000 : va + 64'h1000, slice_of(va));
-  void'(guest_map(g, neighbour, gregion + (neighbour - region), 0, PTE_LEAF_URWX,
-                  pa_base + (neighbour - region), 0, PTE_GSTAGE));
+  void'(guest_map(
+      g,
+      neighbour,
+      gregion + (neighbour - region),
+      0,
+      PTE_LEAF_URWX,
+      pa_base + (neighbour - region),
+      0,
+      PTE_GSTAGE
+  ));
   void'(guest_map(g, va, gpa, 0, PTE_LEAF_URWX, pa_old, 0, PTE_GSTAGE));
   if (table_page) begin
-    table_gpa = vs_pte_gpa(g, va, 0) & ~64'hfff;
+    table_gpa  = vs_pte_gpa(g, va, 0) & ~64'hfff;
     table_copy = pt_alloc(64'h1000, 64'h1000);
     void'(pt_map(g.gmode, g.groot, gpa + 64'h1000, pa_new, 0, PTE_GSTAGE, cycle));
-    mem_write(table_copy + 8 * pt_index(g.vsmode, va, 0),
-              pt_make_pte(gpa + 64'h1000, PTE_LEAF_URWX), cycle);
+    mem_write(table_copy + 8 * pt_index(g.vsmode, va, 0), pt_make_pte(gpa + 64'h1000, PTE_LEAF_URWX
+              ), cycle);
   end
   fenced = table_page ? table_gpa : gpa;
-  watch = pt_find(g.gmode, g.groot, fenced, 0);
+  watch  = pt_find(g.gmode, g.groot, fenced, 0);
   check(watch != 0, {what, ": the fenced page has a 4 KiB G-stage leaf"});
   translate(0, SIDE_D, neighbour, ACC_LOAD, PRIV_U, 1, id);
   precise_expect(id, reqs[id].accept_cycle, {what, ": neighbour"});
@@ -221,8 +240,15 @@ task automatic gvma_inflight_case(guest_t g, bit table_page, int n, int offset, 
   // After done only the new mapping; before it either one
   if (reqs[id].rsp_cycle > fences[fid].done_cycle)
     check(precise_equal(id, new_answer), $sformatf(
-          "%s: answer after done is the new mapping %s, seen %s", what,
-          rsp_string_ref(new_answer), rsp_string(id)));
+          "%s: answer after done is the new mapping %s, seen %s",
+          what,
+          rsp_string_ref(
+              new_answer
+          ),
+          rsp_string(
+              id
+          )
+          ));
   else
     check(precise_equal(id, new_answer) || precise_equal(id, old_answer), $sformatf(
           "%s: answer before done is one of the mappings, seen %s", what, rsp_string(id)));
@@ -254,10 +280,10 @@ task automatic test_fence_gvma_leaf_inflight();
   if (NUM_CORES > 1) set_ctx(1, guest_ctx(g));
   precise_memory(latency, 1'b1);
   for (int table_page = 0; table_page < 2; table_page++)
-  foreach (offsets[i]) begin
-    gvma_inflight_case(g, table_page[0], n, offsets[i], latency);
-    n++;
-  end
+    foreach (offsets[i]) begin
+      gvma_inflight_case(g, table_page[0], n, offsets[i], latency);
+      n++;
+    end
   bfm_defaults();
 endtask
 
@@ -288,8 +314,9 @@ task automatic test_fence_gvma_superpage();
   // The guest block at the G stage, the VS leaf table of va_table inside it, and two copies of
   // that table in the two host blocks, naming different data pages of the block
   void'(pt_map(g.gmode, g.groot, gbase, host[0], 1, PTE_GSTAGE, cycle));
-  void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va_table, gbase + 64'h5000, 0,
-                     PTE_LEAF_URWX, cycle));
+  void'(pt_map_guest(
+      g.vsmode, g.vsroot, g.gmode, g.groot, va_table, gbase + 64'h5000, 0, PTE_LEAF_URWX, cycle
+  ));
   pt_guest_write(g.gmode, g.groot, vs_pte_gpa(g, va_table, 1), pt_make_pte(table_gpa, PTE_V),
                  cycle);
   leaf_offset = (table_gpa & 64'h1f_ffff) + 8 * pt_index(g.vsmode, va_table, 0);
@@ -299,16 +326,17 @@ task automatic test_fence_gvma_superpage();
         "superpage: the VS leaf table of the first page is inside the guest block");
 
   // The second page has its VS tables elsewhere and its data inside the block
-  void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va_data, gbase + 64'h7000, 0,
-                     PTE_LEAF_URWX, cycle));
+  void'(pt_map_guest(
+      g.vsmode, g.vsroot, g.gmode, g.groot, va_data, gbase + 64'h7000, 0, PTE_LEAF_URWX, cycle
+  ));
   for (int c = 0; c < NUM_CORES; c++) set_ctx(c, guest_ctx(g));
   precise_log_start();
   for (int c = 0; c < NUM_CORES; c++)
-  foreach (va[p]) begin
-    translate(c, SIDE_D, va[p], ACC_LOAD, PRIV_U, 1, id);
-    precise_expect(id, reqs[id].accept_cycle, $sformatf(
-                   "superpage: core %0d page %0d before the remap", c, p));
-  end
+    foreach (va[p]) begin
+      translate(c, SIDE_D, va[p], ACC_LOAD, PRIV_U, 1, id);
+      precise_expect(id, reqs[id].accept_cycle, $sformatf(
+                     "superpage: core %0d page %0d before the remap", c, p));
+    end
   check(precise_reads_of(host[0] + leaf_offset, 0, cycle) > 0,
         "superpage: the walk read the VS leaf table through the guest block");
 
@@ -318,7 +346,10 @@ task automatic test_fence_gvma_superpage();
     longint unsigned remap_cycle;
     int stale = 0;
     string what = $sformatf(
-        "round %0d, block moved from %h to %h, HFENCE.GVMA of %h", round, old_host, new_host,
+        "round %0d, block moved from %h to %h, HFENCE.GVMA of %h",
+        round,
+        old_host,
+        new_host,
         fence_gpa[round]
     );
     $display("[%0d] fence_gvma_superpage: %s", cycle, what);
@@ -335,8 +366,8 @@ task automatic test_fence_gvma_superpage();
                 id);
       precise_expect(id, reqs[id].accept_cycle, $sformatf(
                      "superpage %s: core %0d side %0d page %0d after done", what, c, side, p));
-      check(!rsp_equal(precise_model(id, remap_cycle - 1), precise_model(id, reqs[id].accept_cycle)),
-            $sformatf("superpage %s: page %0d moved with the block", what, p));
+      check(!rsp_equal(precise_model(id, remap_cycle - 1), precise_model(id, reqs[id].accept_cycle)
+            ), $sformatf("superpage %s: page %0d moved with the block", what, p));
     end
 
     // No read after done goes through the old host block, and the leaf table is read in the new
@@ -350,8 +381,8 @@ task automatic test_fence_gvma_superpage();
     end
     check(stale == 0, $sformatf(
           "superpage %s: %0d reads through the old host block after done", what, stale));
-    check(precise_reads_of(new_host + leaf_offset, fences[fid].done_cycle + 1, cycle) > 0,
-          {"superpage ", what, ": the VS leaf table is read through the new host block"});
+    check(precise_reads_of(new_host + leaf_offset, fences[fid].done_cycle + 1, cycle) > 0, {
+          "superpage ", what, ": the VS leaf table is read through the new host block"});
   end
   axi_log_on = 1'b0;
 endtask
@@ -376,7 +407,9 @@ task automatic slot_superpage(bit virt);
   int answered_before = 0;
   int kept = 0;
   int id;
-  string name = virt ? "V=1 HFENCE.VVMA" : "V=0 SFENCE.VMA";
+  string name;
+  if (virt) name = "V=1 HFENCE.VVMA";
+  else name = "V=0 SFENCE.VMA";
   offsets = '{-150, -60, -30, -6, -2, 0, 2, 4, 8};
   if (virt) begin
     g = guest_new(PT_SV48, PT_SV48X4, 63, 64);
@@ -391,18 +424,20 @@ task automatic slot_superpage(bit virt);
 
   // Every 2 MiB page with its old and new mapping, and its neighbour outside it, over 20 pages
   for (int page = 0; page < 2 + 2 * $size(offsets); page++)
-  for (int which = 0; which < 2; which++) begin
-    longint unsigned va2m = base + 64'h40_0000 * page + 64'h20_0000 * which;
-    longint unsigned out = pa_base + 64'h100_0000 * page + 64'h40_0000 * which;
-    if (virt) begin
-      longint unsigned gpa = gbase + 64'h100_0000 * page + 64'h40_0000 * which;
-      void'(pt_map(g.gmode, g.groot, gpa, out, 1, PTE_GSTAGE, cycle));
-      void'(pt_map(g.gmode, g.groot, gpa + 64'h20_0000, out + 64'h20_0000, 1, PTE_GSTAGE, cycle));
-      void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va2m, gpa, 1, PTE_LEAF_URWX, cycle));
-    end else begin
-      void'(pt_map(PT_SV48, root, va2m, out, 1, PTE_LEAF_RWX, cycle));
+    for (int which = 0; which < 2; which++) begin
+      longint unsigned va2m = base + 64'h40_0000 * page + 64'h20_0000 * which;
+      longint unsigned out = pa_base + 64'h100_0000 * page + 64'h40_0000 * which;
+      if (virt) begin
+        longint unsigned gpa = gbase + 64'h100_0000 * page + 64'h40_0000 * which;
+        void'(pt_map(g.gmode, g.groot, gpa, out, 1, PTE_GSTAGE, cycle));
+        void'(pt_map(g.gmode, g.groot, gpa + 64'h20_0000, out + 64'h20_0000, 1, PTE_GSTAGE, cycle));
+        void'(pt_map_guest(
+            g.vsmode, g.vsroot, g.gmode, g.groot, va2m, gpa, 1, PTE_LEAF_URWX, cycle
+        ));
+      end else begin
+        void'(pt_map(PT_SV48, root, va2m, out, 1, PTE_LEAF_RWX, cycle));
+      end
     end
-  end
 
   // Warm the walk caches, then measure a walk's last R beat from acceptance
   translate(0, SIDE_D, page_in_slice(base + 64'h3000, target_slice) + 64'h10, ACC_LOAD, priv, virt,
@@ -420,98 +455,137 @@ task automatic slot_superpage(bit virt);
   k = 2;
 
   foreach (offsets[o])
-  for (int in_page = 1; in_page >= 0; in_page--) begin
-    longint unsigned page = base + 64'h40_0000 * k;
-    longint unsigned va = page_in_slice(page + 64'h3000, target_slice) + 64'h10;
-    longint unsigned fence_addr = in_page ? page + 64'h1a_5000 : page + 64'h20_5000;
-    longint unsigned moved = in_page ? page : page + 64'h20_0000;
-    longint unsigned leaf;
-    longint target;
-    ref_rsp_t old_answer;
-    ref_rsp_t new_answer;
-    int fid;
-    int late;
-    int leaf_reads;
-    int actual;
-    string what = $sformatf(
-        "%s %s the 2 MiB page, fence at offset %0d of the last R beat",
-        name,
-        in_page ? "inside" : "outside",
-        offsets[o]
-    );
-    $display("[%0d] fence_slot_superpage: %s", cycle, what);
-    leaf = virt ? pt_gpa_to_pa(g.gmode, g.groot, vs_pte_gpa(g, page, 1)) :
-        pt_find(PT_SV48, root, page, 1);
-    precise_log_start();
-    issue(0, SIDE_D, va, ACC_LOAD, priv, virt, id);
-    while (!reqs[id].accepted) tick();
+    for (int in_page = 1; in_page >= 0; in_page--) begin
+      longint unsigned page = base + 64'h40_0000 * k;
+      longint unsigned va = page_in_slice(page + 64'h3000, target_slice) + 64'h10;
+      longint unsigned fence_addr = in_page ? page + 64'h1a_5000 : page + 64'h20_5000;
+      longint unsigned moved = in_page ? page : page + 64'h20_0000;
+      longint unsigned leaf;
+      longint target;
+      ref_rsp_t old_answer;
+      ref_rsp_t new_answer;
+      int fid;
+      int late;
+      int leaf_reads;
+      int actual;
+      longint unsigned remap_cycle;
+      longint unsigned first_read;
+      string what;
+      if (in_page) what = "inside";
+      else what = "outside";
+      what = $sformatf("%s %s the 2 MiB page, fence at offset %0d of the last R beat", name, what,
+                       offsets[o]);
+      $display("[%0d] fence_slot_superpage: %s", cycle, what);
+      leaf = virt ? pt_gpa_to_pa(g.gmode, g.groot, vs_pte_gpa(g, page, 1)) :
+          pt_find(PT_SV48, root, page, 1);
+      precise_log_start();
+      issue(0, SIDE_D, va, ACC_LOAD, priv, virt, id);
+      while (!reqs[id].accepted) tick();
 
-    // Move the page the fence names, then present the fence to be accepted at the target cycle
-    target = longint'(reqs[id].accept_cycle) + longint'(cal) + longint'(offsets[o]);
-    while (longint'(cycle) + 1 < target) tick();
-    if (virt) begin
-      longint unsigned gpa_now = pt_pte_pa(pt_guest_read(g.gmode, g.groot, vs_pte_gpa(g, moved, 1)));
-      void'(pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, moved, gpa_now + 64'h20_0000, 1,
-                         PTE_LEAF_URWX, cycle));
-      fid = fence_push(fencer, fence_make(`DZ_FENCE_HVVMA, fence_addr, 0, 1, g.asid, 0, g.vmid, 0));
-    end else begin
-      longint unsigned pte = mem_read(pt_find(PT_SV48, root, moved, 1));
-      void'(pt_map(PT_SV48, root, moved, pt_pte_pa(pte) + 64'h20_0000, 1, PTE_LEAF_RWX, cycle));
-      fid = fence_push(fencer, fence_make(`DZ_FENCE_SFENCE, fence_addr, 0, 1, asid, 0, 0, 0));
-    end
-    wait_req(id);
-    wait_fence(fid);
-    if (!reqs[id].answered || !fences[fid].done) begin
-      k++;
-      continue;
-    end
-    leaf_reads = precise_reads_of(leaf, reqs[id].accept_cycle, reqs[id].rsp_cycle);
-    actual = int'(fences[fid].accept_cycle) - int'(reqs[id].accept_cycle) - cal;
-    old_answer = precise_model(id, reqs[id].accept_cycle);
-    new_answer = precise_model(id, fences[fid].accept_cycle);
-    $display(
-        "[%0d] fence_slot_superpage: fence accepted at offset %0d, done %0d, response %0d, %0d reads of the leaf PTE",
-        cycle, actual, fences[fid].done_cycle, reqs[id].rsp_cycle, leaf_reads);
-
-    if (in_page) begin
-      check(!rsp_equal(old_answer, new_answer), {what, ": the remap changes the answer"});
-      if (reqs[id].rsp_cycle > fences[fid].done_cycle) begin
-        restarted++;
-        check(precise_equal(id, new_answer), $sformatf(
-              "%s: answer after done is the new mapping %s, seen %s", what,
-              rsp_string_ref(new_answer), rsp_string(id)));
-        check(leaf_reads >= 2, $sformatf(
-              "%s: the miss was sent again and walked again (%0d reads of the leaf PTE)", what,
-              leaf_reads));
+      // Move the page the fence names, then present the fence to be accepted at the target cycle
+      target = longint'(reqs[id].accept_cycle) + longint'(cal) + longint'(offsets[o]);
+      while (longint'(cycle) + 1 < target) tick();
+      remap_cycle = cycle;
+      if (virt) begin
+        longint unsigned gpa_now = pt_pte_pa(
+            pt_guest_read(g.gmode, g.groot, vs_pte_gpa(g, moved, 1))
+        );
+        void'(pt_map_guest(
+            g.vsmode,
+            g.vsroot,
+            g.gmode,
+            g.groot,
+            moved,
+            gpa_now + 64'h20_0000,
+            1,
+            PTE_LEAF_URWX,
+            cycle
+        ));
+        fid =
+            fence_push(fencer, fence_make(`DZ_FENCE_HVVMA, fence_addr, 0, 1, g.asid, 0, g.vmid, 0));
       end else begin
-        answered_before++;
-        check(precise_equal(id, new_answer) || precise_equal(id, old_answer), $sformatf(
-              "%s: answer before done is one of the mappings, seen %s", what, rsp_string(id)));
+        longint unsigned pte = mem_read(pt_find(PT_SV48, root, moved, 1));
+        void'(pt_map(PT_SV48, root, moved, pt_pte_pa(pte) + 64'h20_0000, 1, PTE_LEAF_RWX, cycle));
+        fid = fence_push(fencer, fence_make(`DZ_FENCE_SFENCE, fence_addr, 0, 1, asid, 0, 0, 0));
       end
-      translate(0, SIDE_I, va + 64'h8, ACC_FETCH, priv, virt, late);
-      precise_expect(late, reqs[late].accept_cycle, {what, ": I side after done"});
-    end else begin
-      kept++;
-      check(precise_equal(id, old_answer), $sformatf(
-            "%s: answer kept, model %s, seen %s", what, rsp_string_ref(old_answer), rsp_string(id)
-            ));
-      check(leaf_reads == 1, $sformatf(
-            "%s: answer kept without a second walk (%0d reads of the leaf PTE)", what, leaf_reads));
+      wait_req(id);
+      wait_fence(fid);
+      if (!reqs[id].answered || !fences[fid].done) begin
+        k++;
+        continue;
+      end
+      leaf_reads = precise_reads_of(leaf, reqs[id].accept_cycle, reqs[id].rsp_cycle);
+      first_read = precise_first_read(leaf, reqs[id].accept_cycle);
+      actual = int'(fences[fid].accept_cycle) - int'(reqs[id].accept_cycle) - cal;
+      old_answer = precise_model(id, reqs[id].accept_cycle);
+      new_answer = precise_model(id, fences[fid].accept_cycle);
+      $display(
+          "[%0d] fence_slot_superpage: fence accepted at offset %0d, done %0d, response %0d, %0d reads of the leaf PTE",
+          cycle, actual, fences[fid].done_cycle, reqs[id].rsp_cycle, leaf_reads);
 
-      // The kept answer filled the L2: another L1 hits it without reading memory
-      translate(0, SIDE_I, va + 64'h8, ACC_FETCH, priv, virt, late);
-      precise_expect(late, reqs[late].accept_cycle, {what, ": I side afterwards"});
-      check(latency(late) <= 8 && precise_reads(reqs[late].accept_cycle, reqs[late].rsp_cycle) == 0,
-            $sformatf("%s: I side hits the L2 (latency %0d, %0d reads)", what, latency(late),
-                      precise_reads(reqs[late].accept_cycle, reqs[late].rsp_cycle)));
-      translate(0, SIDE_D, moved + 64'h5008, ACC_LOAD, priv, virt, late);
-      precise_expect(late, reqs[late].accept_cycle, {what, ": the fenced page after done"});
+      if (in_page) begin
+        check(!rsp_equal(old_answer, new_answer), {what, ": the remap changes the answer"});
+        if (reqs[id].rsp_cycle > fences[fid].done_cycle) begin
+          restarted++;
+          check(precise_equal(id, new_answer), $sformatf(
+                "%s: answer after done is the new mapping %s, seen %s",
+                what,
+                rsp_string_ref(
+                    new_answer
+                ),
+                rsp_string(
+                    id
+                )
+                ));
+
+          // A leaf read that began before the remap returned the old leaf, so the miss must walk again
+          if (first_read != 0 && first_read < remap_cycle)
+            check(leaf_reads >= 2, $sformatf(
+                  "%s: the miss was sent again and walked again (%0d reads of the leaf PTE)",
+                  what,
+                  leaf_reads
+                  ));
+        end else begin
+          answered_before++;
+          check(precise_equal(id, new_answer) || precise_equal(id, old_answer), $sformatf(
+                "%s: answer before done is one of the mappings, seen %s", what, rsp_string(id)));
+        end
+        translate(0, SIDE_I, va + 64'h8, ACC_FETCH, priv, virt, late);
+        precise_expect(late, reqs[late].accept_cycle, {what, ": I side after done"});
+      end else begin
+        kept++;
+        check(precise_equal(id, old_answer), $sformatf(
+              "%s: answer kept, model %s, seen %s", what, rsp_string_ref(old_answer), rsp_string(id)
+              ));
+        check(leaf_reads == 1, $sformatf(
+              "%s: answer kept without a second walk (%0d reads of the leaf PTE)", what, leaf_reads
+              ));
+
+        // The kept answer filled the L2: another L1 hits it without reading memory
+        translate(0, SIDE_I, va + 64'h8, ACC_FETCH, priv, virt, late);
+        precise_expect(late, reqs[late].accept_cycle, {what, ": I side afterwards"});
+        check(latency(late) <= 8 && precise_reads(reqs[late].accept_cycle, reqs[late].rsp_cycle
+              ) == 0, $sformatf(
+              "%s: I side hits the L2 (latency %0d, %0d reads)",
+              what,
+              latency(
+                  late
+              ),
+              precise_reads(
+                  reqs[late].accept_cycle, reqs[late].rsp_cycle
+              )
+              ));
+        translate(0, SIDE_D, moved + 64'h5008, ACC_LOAD, priv, virt, late);
+        precise_expect(late, reqs[late].accept_cycle, {what, ": the fenced page after done"});
+      end
+      k++;
     end
-    k++;
-  end
   check(restarted > 0, $sformatf(
-        "%s: some fence inside the page was done before the answer (%0d of %0d)", name, restarted,
-        restarted + answered_before));
+        "%s: some fence inside the page was done before the answer (%0d of %0d)",
+        name,
+        restarted,
+        restarted + answered_before
+        ));
   $display("[%0d] fence_slot_superpage: %s: %0d answers after done, %0d before, %0d kept", cycle,
            name, restarted, answered_before, kept);
   axi_log_on = 1'b0;
@@ -558,8 +632,12 @@ task automatic unrelated_fill_case(string what, bit virt, longint unsigned va, f
       fences[fid].accept_cycle > reqs[id].accept_cycle &&
           fences[fid].done_cycle < reqs[id].rsp_cycle,
       $sformatf(
-      "%s: the walk spans the fence (request %0d to %0d, fence %0d to %0d)", what,
-      reqs[id].accept_cycle, reqs[id].rsp_cycle, fences[fid].accept_cycle, fences[fid].done_cycle
+      "%s: the walk spans the fence (request %0d to %0d, fence %0d to %0d)",
+      what,
+      reqs[id].accept_cycle,
+      reqs[id].rsp_cycle,
+      fences[fid].accept_cycle,
+      fences[fid].done_cycle
       ));
   precise_expect(id, reqs[id].accept_cycle, {what, ": the walk's answer"});
 
@@ -574,9 +652,18 @@ task automatic unrelated_fill_case(string what, bit virt, longint unsigned va, f
     precise_expect(late, reqs[late].accept_cycle, $sformatf(
                    "%s: core %0d side %0d afterwards", what, core, side));
     check(latency(late) <= 8 && precise_reads(reqs[late].accept_cycle, reqs[late].rsp_cycle) == 0,
-          $sformatf("%s: core %0d side %0d hits the L2 (latency %0d, %0d PTE reads)", what, core,
-                    side, latency(late),
-                    precise_reads(reqs[late].accept_cycle, reqs[late].rsp_cycle)));
+          $sformatf(
+          "%s: core %0d side %0d hits the L2 (latency %0d, %0d PTE reads)",
+          what,
+          core,
+          side,
+          latency(
+              late
+          ),
+          precise_reads(
+              reqs[late].accept_cycle, reqs[late].rsp_cycle
+          )
+          ));
   end
   axi_log_on = 1'b0;
 endtask
@@ -613,11 +700,19 @@ task automatic test_fence_unrelated_fill();
     longint unsigned leaf_gpa[3];
     for (int c = 0; c < (NUM_CORES > 1 ? 2 : 1); c++) set_ctx(c, guest_ctx(g));
     for (int k = 0; k < 3; k++)
-      leaf_gpa[k] = guest_map(g, gva + 64'h10_0000 * k, gpa + 64'h10_0000 * k, 0, PTE_LEAF_URWX,
-                              pa + 64'h80_0000 + 64'h1000 * k, 0, PTE_GSTAGE);
+    leaf_gpa[k] = guest_map(
+        g,
+        gva + 64'h10_0000 * k,
+        gpa + 64'h10_0000 * k,
+        0,
+        PTE_LEAF_URWX,
+        pa + 64'h80_0000 + 64'h1000 * k,
+        0,
+        PTE_GSTAGE
+    );
     unrelated_fill_case("V=1 walk across an HFENCE.VVMA of another page at its VS leaf read", 1,
-                        gva, fence_make(`DZ_FENCE_HVVMA, gva + 64'h5000, 0, 1, g.asid, 0, g.vmid, 0),
-                        pt_gpa_to_pa(g.gmode, g.groot, leaf_gpa[0]));
+                        gva, fence_make(`DZ_FENCE_HVVMA, gva + 64'h5000, 0, 1, g.asid, 0, g.vmid, 0
+                        ), pt_gpa_to_pa(g.gmode, g.groot, leaf_gpa[0]));
     unrelated_fill_case("V=1 walk across an HFENCE.VVMA of another ASID", 1, gva + 64'h10_0000,
                         fence_make(`DZ_FENCE_HVVMA, 0, 1, 0, g.asid + 1, 0, g.vmid, 0), 0);
     unrelated_fill_case("V=1 walk across an HFENCE.GVMA of another VMID", 1, gva + 64'h20_0000,
@@ -649,8 +744,11 @@ task automatic nested_walk(guest_t g, longint unsigned va, bit fenced, output in
   for (int waited = 0; waited < 40000 && !reqs[id].answered; waited++) begin
     if (fenced && cycle >= next_fence && (fid < 0 || fences[fid].done)) begin
       sent++;
-      fid = fence_push(fencer, fence_make(`DZ_FENCE_HVVMA, va + 64'h1000 * (sent % 7 + 1), 0, 1,
-                                          g.asid, 0, g.vmid, 0));
+      fid = fence_push(
+          fencer,
+          fence_make(
+              `DZ_FENCE_HVVMA, va + 64'h1000 * (sent % 7 + 1), 0, 1, g.asid, 0, g.vmid, 0)
+      );
       next_fence = cycle + 150;
     end
     tick();
@@ -660,9 +758,9 @@ task automatic nested_walk(guest_t g, longint unsigned va, bit fenced, output in
   precise_watch = 1'b0;
   reads = precise_reads(reqs[id].accept_cycle, reqs[id].rsp_cycle);
   foreach (fences[f])
-  if (fences[f].accepted && fences[f].accept_cycle > reqs[id].accept_cycle &&
+    if (fences[f].accepted && fences[f].accept_cycle > reqs[id].accept_cycle &&
         fences[f].done && fences[f].done_cycle < reqs[id].rsp_cycle)
-    fences_during++;
+      fences_during++;
   axi_log_on = 1'b0;
 endtask
 
@@ -686,12 +784,28 @@ task automatic test_fence_nested_no_restart();
   // Two guests with the same table layout, each in a guest-physical gigabyte of its own
   pt_alloc_init(pt_next_pa, 64'h0000_0002_0000_0000);
   twin = guest_new(PT_SV48, PT_SV48X4, 81, 82);
-  void'(guest_map(twin, va, 64'h0000_0002_0000_0000 + gpa_offset, 0, PTE_LEAF_URWX,
-                  64'h0000_000f_0000_0000, 0, PTE_GSTAGE));
+  void'(guest_map(
+      twin,
+      va,
+      64'h0000_0002_0000_0000 + gpa_offset,
+      0,
+      PTE_LEAF_URWX,
+      64'h0000_000f_0000_0000,
+      0,
+      PTE_GSTAGE
+  ));
   pt_alloc_init(pt_next_pa, 64'h0000_0002_4000_0000);
   g = guest_new(PT_SV48, PT_SV48X4, 83, 84);
-  void'(guest_map(g, va, 64'h0000_0002_4000_0000 + gpa_offset, 0, PTE_LEAF_URWX,
-                  64'h0000_000f_0010_0000, 0, PTE_GSTAGE));
+  void'(guest_map(
+      g,
+      va,
+      64'h0000_0002_4000_0000 + gpa_offset,
+      0,
+      PTE_LEAF_URWX,
+      64'h0000_000f_0010_0000,
+      0,
+      PTE_GSTAGE
+  ));
   for (int level = 0; level < 4; level++)
     vs_pte[level] = pt_gpa_to_pa(g.gmode, g.groot, vs_pte_gpa(g, va, level));
   precise_memory(100, 1'b0);
@@ -723,17 +837,21 @@ task automatic test_fence_nested_no_restart();
           axi_log[s][i].start_cycle >= reqs[id].accept_cycle &&
           axi_log[s][i].start_cycle <= reqs[id].rsp_cycle)
       count++;
-    check(count == 1, $sformatf("nested: VS-stage PTE of level %0d read %0d times, once expected",
-                                level, count));
+    check(count == 1, $sformatf(
+          "nested: VS-stage PTE of level %0d read %0d times, once expected", level, count));
   end
   check(precise_ready_low == 0, $sformatf(
         "nested: s_fence_ready stays high for cores with no fence in the block (low %0d cycles, first %0d)",
-        precise_ready_low, precise_ready_low_first));
+        precise_ready_low,
+        precise_ready_low_first
+        ));
   check(guard_seen_from(reqs[id].accept_cycle) == 0, "nested: the starvation guard is not seen");
   foreach (fences[f])
-  if (fences[f].accepted && fences[f].accept_cycle > reqs[id].accept_cycle)
-    check(fences[f].accept_cycle <= fences[f].present_cycle + 1, $sformatf(
-          "nested: fence %0d accepted %0d cycles after it was presented", f,
-          fences[f].accept_cycle - fences[f].present_cycle));
+    if (fences[f].accepted && fences[f].accept_cycle > reqs[id].accept_cycle)
+      check(fences[f].accept_cycle <= fences[f].present_cycle + 1, $sformatf(
+            "nested: fence %0d accepted %0d cycles after it was presented",
+            f,
+            fences[f].accept_cycle - fences[f].present_cycle
+            ));
   bfm_defaults();
 endtask
