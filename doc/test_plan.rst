@@ -284,10 +284,56 @@ scoreboard checks every response in the same run.
 The same runs report the L2-hit latency. A response counts as an L1 hit when it returns in the cycle
 after acceptance, and as a walk when a read of its leaf PTE was in flight at some point between its
 acceptance and its response, which includes a request that waited on another core's walk. Every other
-response is an L2 hit. The checked figure is the 99th percentile of the L2 hits among the requests
-issued while both working sets were held in the L2, which is the stated load. The figure over every
+response is an L2 hit. The figure is the 99th percentile of the L2 hits among the requests issued
+while both working sets were held in the L2, which is the stated load. The figure over every
 request, including those issued during the walk storms after wide fences, is printed beside it. The
 run also checks that most requests of the stated load hit the L2 and that at most 5% hit their L1.
+
+The stated load is also split by the kind of the last group of fences presented before each request
+was accepted, and each part is printed as ``stated load after KIND``. The 14-cycle target is checked
+for the load before the first fence (``no_fence_yet``) and after single-address SFENCE.VMA and
+HFENCE.VVMA, since such a fence costs the load about one page. After an HFENCE.GVMA or an ASID-wide
+or VMID-wide fence the working set has to be walked again, so that figure is printed with the target
+``none`` beside the refill time that explains it.
+
+The refill time says how long the working set takes to return to the L2 after a group of fences
+(one fence, or the fences that a burst or a back-to-back round issues together). It is measured on
+the working-set requests of each address space that the group makes cold, taken in acceptance
+order, with the L2 hit counted as above.
+
+- The level before the group is the share of L2 hits among the last 50 such requests accepted
+  before the group's first fence was presented.
+- After the group's last done pulse, windows of 50 consecutive such requests are taken in order.
+  The first window whose share of L2 hits is at most 5 points below the level before ends the
+  refill, and the refill time is its first request's acceptance cycle minus that done cycle.
+- Only a window whose first request is accepted before the next group is presented, or before the
+  load stops, counts. A window may run on past that point. When no window counts, the refill is
+  not back, and the log gives the time from done to the next group as a lower bound.
+
+After the last group the load runs on until both working sets are held in the L2 again and then for
+1,000 cycles more, so that the last group's refill can be measured too.
+
+Each run lists every group with its refill time (``refill_group``) and prints the count, the median
+and the maximum for each kind (``refill``). The refill time is a report, not a check.
+
+Every live run also reports how often the starvation guard engaged, as seen at the fence ports.
+The interface specification keeps ``s_fence_ready`` low only while the core's own fence is pending
+or while the guard holds fences off. A testbench observer therefore counts a cycle as guarded when
+a core that has no fence of its own in the block, and is past the cycle after its last done pulse,
+sees ``s_fence_ready`` low, whether or not it presents a fence. It watches every core in every
+cycle, so it sees the guard whenever at least one core has no fence pending, which is most of the
+time in the serial runs. The log lists each episode (a run of guarded cycles) and the episode
+count, the total and the longest episode in cycles, with the number of cycles in which some core
+could show the guard. This figure is also a report.
+
+Every live run checks the longest response time of any request against the interface
+specification's bound on a request's response time under fences (section Starvation guard). The
+bound is computed in one testbench function, ``response_bound``, as (R + 1) * Q * W cycles with
+R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1, STARVE_LIMIT = 8, Q = 9 and W = 28 * (L + 4), where L is
+the largest read latency given to the memory models in the run (70 cycles in these runs). That is
+5,389,272 cycles at eight cores and 2,256,408 at two. The log names the slowest request's port,
+address space and page, and a request still open at the end fails the check. A request left
+unanswered for 20,000 cycles is still reported by the scoreboard as a hang, long before this bound.
 
 .. list-table::
    :header-rows: 1
@@ -300,7 +346,8 @@ run also checks that most requests of the stated load hit the L2 and that at mos
        HFENCE.VVMA of a guest page), HFENCE.GVMA of one guest-physical page, ASID-wide SFENCE.VMA of
        ASID 1, HFENCE.GVMA of VMID 5 and HFENCE.GVMA of every VMID.
      - 32 cycles beyond drain for single-address fences and 300 for the others, at the maximum and
-       the 99th percentile, and 14 cycles for the L2 hit at the 99th percentile
+       the 99th percentile, 14 cycles for the L2 hit at the 99th percentile before the first fence
+       and after single-address fences, and the response bound
    * - ``perf_fence_serial``
      - One at a time from each core in turn, 100 of each of the same kinds.
      - As above
@@ -308,27 +355,59 @@ run also checks that most requests of the stated load hit the L2 and that at mos
      - Four ASID-wide fences queued on every core at once (25 on the one core of ``c1s1``), each
        presented as soon as the previous one is accepted, so that the sweep filters fill and their
        full-filter path runs under load. A figure starts when the previous fence of the core is done.
-     - 300 cycles beyond drain, and 14 cycles for the L2 hit
+     - 300 cycles beyond drain, 14 cycles for the L2 hit before the first fence, and the response
+       bound
 
 At ``c1s1`` and on a build without two-stage translation only the host address space runs, and the
 fence kinds are the single-address and ASID-wide SFENCE.VMA. ``+live_kind=NAME`` restricts
-``perf_fence_burst`` and ``perf_fence_serial`` to one kind, named as in the log. At the default
-build ``dv/tb/perf_live.txt`` runs each kind as its own line (``perf_fence_burst_asid`` and so on), so
-that the long runs go in parallel. You run that list with ``make perf-live``, outside CI, because each
-of its runs takes a few hundred thousand to a few million cycles of the eight-core, four-slice build.
-The same list holds ``perf_fence_b2b`` and ``fence_drain`` at the default build. CI runs their
-one-core, one-slice lines. The wide guest fences are the slowest, because after each one the nested
-walks of the whole guest working set must refill the L2 before the next is issued.
+``perf_fence_burst`` and ``perf_fence_serial`` to one kind, named as in the log, and
+``+live_fences=N`` sets the number of fences of each kind (100 by default, rounded up to whole
+rounds in the burst and back-to-back runs). The run checks that at least that many were measured.
+At the default build ``dv/tb/perf_live.txt`` runs each kind as its own line
+(``perf_fence_burst_asid`` and so on), so that the long runs go in parallel. You run that list with
+``make perf-live``, outside CI, because each of its runs takes a few hundred thousand to a few
+million cycles of the eight-core, four-slice build. The same list holds ``perf_fence_b2b`` and
+``fence_drain`` at the default build. CI runs their one-core, one-slice lines. The wide guest fences
+are the slowest, because after each one the nested walks of the whole guest working set must refill
+the L2 before the next is issued.
+
+CI also runs a shortened serial run of every fence kind at two cores and two slices (configuration
+``c2s2``), so that a fence that leaves a request waiting fails CI. Core 0 runs the host address
+space and core 1 the guest, each port at the stated rate. Each run has 30 fences of its kind, one
+at a time, with the same scoreboard, fence targets, L2-hit targets and response bound as the
+eight-core runs. Each takes well under five minutes of one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fences, 30 of each
+   * - ``live_serial_single_c2s2``
+     - SFENCE.VMA of a host page and HFENCE.VVMA of a guest page, in turn
+   * - ``live_serial_gpa_c2s2``
+     - HFENCE.GVMA of one guest-physical page
+   * - ``live_serial_asid_c2s2``
+     - ASID-wide SFENCE.VMA of ASID 1
+   * - ``live_serial_vmid_c2s2``
+     - HFENCE.GVMA of VMID 5
+   * - ``live_serial_gvma_c2s2``
+     - HFENCE.GVMA of every VMID
 
 Each run lists every measured fence with its issue, acceptance and done cycles and the drain time
 it subtracts. ``scripts/fence_figures.py`` reads those logs (by default the logs of ``make
 perf-live`` in ``build/perf_live``, or the logs you name, such as
 ``build/results/top_perf_fence_serial_c1s1.log``). For each fence kind of each run it computes the
 count, the maximum and the 99th percentile of done minus issue minus the slowest drain again from
-the fence lines, compares them with the summary line of the run, and prints them with the run's
-L2-hit 99th percentile and the targets. It fails when a log, a summary line, the fence lines of a
-kind or the L2-hit line is missing or cannot be parsed, when its figures differ from the summary,
-and when fewer than 100 fences of a kind were measured.
+the fence lines, compares them with the summary line of the run, and prints them with the L2-hit
+99th percentile of the load after that kind, the refill times and the targets. For each run it adds
+up the guard episodes and compares them with the guard line, and it computes the response bound
+again from the restart limit, core count and memory latency that the log gives and compares the
+longest response with it. It reads the ``fence_drain`` log for its guard and response lines only.
+It fails when a log, a summary line, the fence lines of a kind, an L2-hit line, a refill summary,
+the guard line or the response line is missing, when a line with one of its markers cannot be
+parsed, when its figures differ from the log's own totals, and when fewer fences of a kind were
+measured than ``--min-fences`` (100 by default). Use ``--min-fences 30`` for the logs of the
+``c2s2`` runs in ``build/results``. It names every missed target but does not fail on one.
 
 Stress
 ------
@@ -350,7 +429,9 @@ fences are open every 1,000 cycles. If the bound passes, it lists the open reque
 with the oldest one, the open fences and the cycle of the last response, and says deadlock when no
 response came for 3,000 cycles. The scoreboard checks every response with its usual 20,000-cycle
 time-out, and the remapped pages are read again at the end. The fence latencies of this run are
-printed without a target, because the load is not the one the requirements state.
+printed without a target, because the load is not the one the requirements state. The run reports
+the starvation guard's episodes and checks the longest response against the response bound, as the
+measurement runs do.
 
 With ``+live_probe=N`` the probes of ``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and
 walk that stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles

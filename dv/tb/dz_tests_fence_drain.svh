@@ -182,6 +182,8 @@ task automatic test_fence_drain();
              int'(cycle - stop_cycle), bound);
   end else begin
     drain_report_open(stop_cycle);
+    live_guard_report();
+    live_response_report();
     $display("[%0d] fence_drain: %s", cycle, cycle - live_last_answer > DRAIN_QUIET ?
              "no response for more than the quiet limit: deadlock" :
              "responses still arrive: slower than the bound");
@@ -208,5 +210,7 @@ task automatic test_fence_drain();
   // Read the remapped pages again, then count
   live_probe();
   wait_idle(20000);
+  live_guard_report();
+  live_response_report();
   live_counters();
 endtask

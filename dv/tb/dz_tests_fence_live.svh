@@ -11,6 +11,7 @@ localparam int LIVE_PERIOD = 20;
 localparam int LIVE_WARM_PCT = 90;
 localparam int LIVE_WARM_LIMIT = 40000;
 localparam int LIVE_PLAIN_CYCLES = 4000;
+localparam int LIVE_TAIL_CYCLES = 1000;
 localparam int LIVE_LATENCY_MIN = 50;
 localparam int LIVE_LATENCY_MAX = 70;
 
@@ -52,6 +53,9 @@ longint unsigned live_cold_leaf[2][LIVE_COLD_PAGES];
 int live_cold_next[2];
 int live_pages = LIVE_PAGES_MAX;
 int live_drain_max = 0;
+
+// Fences of each kind a run measures (+live_fences=N)
+int live_fence_count = 100;
 
 // Load state
 int live_running = 0;
@@ -258,6 +262,8 @@ task automatic live_setup(bit cold_only);
   live_rewarm_cycles.delete();
   live_reads.delete();
   live_log_reads = 1'b1;
+  live_report_start();
+  if (!$value$plusargs("live_fences=%d", live_fence_count)) live_fence_count = 100;
   $display(
       "[%0d] fence_live: %0d host pages on ASID %0d and %0d guest pages on VMID %0d in one ASID domain, %0d cold pages each, memory latency %0d to %0d, slowest drain %0d",
       cycle, live_pages, LIVE_ASID, live_has_guest() ? live_pages : 0, LIVE_VMID, LIVE_COLD_PAGES,
@@ -426,8 +432,14 @@ task automatic live_start();
 endtask
 
 task automatic live_stop();
-  live_running   = 0;
+  // Let the working set return to the L2 once more, so the last fence's refill can be measured
+  if (!live_cold_only) begin
+    live_wait_warm();
+    tick(LIVE_TAIL_CYCLES);
+  end
+  live_running = 0;
   live_measuring = 1'b0;
+  live_stop_cycle = cycle;
   wait fork;
   wait_idle();
   $display("[%0d] fence_live: load of %0d requests and %0d probes of remapped pages answered",
@@ -544,6 +556,7 @@ endfunction
 // Fences from every core at once
 task automatic live_burst(int kind);
   int ids[MAX_CORES];
+  int group[$];
   int reads;
   live_wait_warm();
   reads = live_reads_out;
@@ -552,6 +565,8 @@ task automatic live_burst(int kind);
   for (int c = 0; c < NUM_CORES; c++) begin
     live_record(kind, ids[c], fences[ids[c]].present_cycle, reads);
   end
+  for (int c = 0; c < NUM_CORES; c++) group.push_back(ids[c]);
+  live_group_record(kind, group);
   live_probe();
 endtask
 
@@ -564,12 +579,14 @@ task automatic live_single(int kind, int core);
   id = live_push(kind, core);
   wait_fence(id);
   live_record(kind, id, fences[id].present_cycle, reads);
+  live_group_record(kind, '{id});
   live_probe();
 endtask
 
 // Several fences queued on every core; each is issued once its predecessor is done
 task automatic live_back_to_back(int depth);
   int ids[MAX_CORES][$];
+  int group[$];
   int reads;
   live_wait_warm();
   reads = live_reads_out;
@@ -585,6 +602,8 @@ task automatic live_back_to_back(int depth);
       previous_done = fences[ids[c][n]].done_cycle;
     end
   end
+  for (int c = 0; c < NUM_CORES; c++) group = {group, ids[c]};
+  live_group_record(LK_ASID_B2B, group);
   live_probe();
 endtask
 
@@ -609,7 +628,8 @@ function automatic void live_report(int kind, string mode);
       cycle, name, count, percentile(live_figure[kind], 50), percentile(live_figure[kind], 99),
       percentile(live_figure[kind], 100), percentile(live_accept_wait[kind], 100),
       percentile(live_after_accept[kind], 100), walking);
-  check(count >= 100, $sformatf("%s: %0d fences measured, at least 100", name, count));
+  check(count >= live_fence_count, $sformatf(
+        "%s: %0d fences measured, at least %0d", name, count, live_fence_count));
   check(walking > 0, $sformatf("%s: walks were in flight at some fence issue", name));
   measure({name, "_beyond_drain_p99"}, percentile(live_figure[kind], 99), live_kind_target(kind),
           "cycles");
@@ -670,7 +690,7 @@ function automatic void live_load_report();
         total[1]));
   check(l1_hits[1] * 20 <= total[1], $sformatf(
         "fence_live: at most 5%% of the stated load hits its L1 (%0d of %0d)", l1_hits[1], total[1]));
-  measure("l2_hit_latency_p99", percentile(l2_latency[1], 99), 14, "cycles");
+  live_l2_by_kind();
 endfunction
 
 function automatic int live_rewarm_max();
@@ -707,9 +727,10 @@ endfunction
 // Every core fences at once, round after round
 task automatic test_perf_fence_burst();
   int kinds[$];
-  int rounds = (100 + NUM_CORES - 1) / NUM_CORES;
+  int rounds;
   live_kinds(kinds);
   live_setup(1'b0);
+  rounds = (live_fence_count + NUM_CORES - 1) / NUM_CORES;
   live_start();
   for (int round = 0; round < rounds; round++) begin
     foreach (kinds[i]) begin
@@ -721,6 +742,9 @@ task automatic test_perf_fence_burst();
   live_stop();
   foreach (kinds[i]) live_report(kinds[i], "_all_cores");
   live_load_report();
+  foreach (kinds[i]) live_refill_report(kinds[i], "_all_cores");
+  live_guard_report();
+  live_response_report();
   live_counters();
 endtask
 
@@ -731,25 +755,31 @@ task automatic test_perf_fence_serial();
   live_kinds(kinds);
   live_setup(1'b0);
   live_start();
-  for (int n = 0; n < 100; n++) begin
+  for (int n = 0; n < live_fence_count; n++) begin
     foreach (kinds[i]) begin
       live_single(kinds[i], issued % NUM_CORES);
       issued++;
       tick($urandom_range(60, 20));
     end
-    if (n % 10 == 9) $display("[%0d] perf_fence_serial: %0d fences done", cycle, issued);
+    if (n % 10 == 9)
+      $display("[%0d] perf_fence_serial: %0d of %0d fences done", cycle, issued,
+               live_fence_count * kinds.size());
   end
   live_stop();
   foreach (kinds[i]) live_report(kinds[i], "_one_core");
   live_load_report();
+  foreach (kinds[i]) live_refill_report(kinds[i], "_one_core");
+  live_guard_report();
+  live_response_report();
   live_counters();
 endtask
 
 // Back-to-back ASID-wide fences from every core fill the sweep filters
 task automatic test_perf_fence_b2b();
   int depth = NUM_CORES == 1 ? 25 : 4;
-  int rounds = (100 + depth * NUM_CORES - 1) / (depth * NUM_CORES);
+  int rounds;
   live_setup(1'b0);
+  rounds = (live_fence_count + depth * NUM_CORES - 1) / (depth * NUM_CORES);
   live_start();
   for (int round = 0; round < rounds; round++) begin
     live_back_to_back(depth);
@@ -759,5 +789,8 @@ task automatic test_perf_fence_b2b();
   live_stop();
   live_report(LK_ASID_B2B, "");
   live_load_report();
+  live_refill_report(LK_ASID_B2B, "");
+  live_guard_report();
+  live_response_report();
   live_counters();
 endtask

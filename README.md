@@ -84,8 +84,9 @@ scripts use ccache when it is installed.
 | `make gate` | gate-level runs of the synthesized reduced build: a reset from unknown state in Icarus and the `basic` test in Verilator on the netlist with each cell replaced by its Liberty function (not part of CI) |
 
 `make test FILTER=regex` runs the matching tests only. Top-level tests run at eight cores and four
-slices (`default`), at one core and one slice (`c1s1`), and with each build option removed at two
-cores and two slices, as dv/tb/configs.txt lists.
+slices (`default`), at one core and one slice (`c1s1`), at two cores and two slices (`c2s2`, the
+shortened live fence runs), and with each build option removed at two cores and two slices, as
+dv/tb/configs.txt lists.
 
 `bash .ci/run` runs what CI runs. It starts the tests on coverage builds (`make coverage`) and the
 proofs (`make formal`) at normal priority, and lint, elab and isa beside them at a lower priority, then
