@@ -324,7 +324,9 @@ sees ``s_fence_ready`` low, whether or not it presents a fence. It watches every
 cycle, so it sees the guard whenever at least one core has no fence pending, which is most of the
 time in the serial runs. The log lists each episode (a run of guarded cycles) and the episode
 count, the total and the longest episode in cycles, with the number of cycles in which some core
-could show the guard. This figure is also a report.
+could show the guard. It also gives the guarded cycles in which a core presented a fence, which the
+fence tests count on their own, and the run checks that all of them lie inside the episodes. The
+guard figures are a report, not a target.
 
 Every live run checks the longest response time of any request against the interface
 specification's bound on a request's response time under fences (section Starvation guard). The

@@ -35,8 +35,9 @@ L2_KIND_LINE = re.compile(
 )
 GUARD_EPISODE = re.compile(r"^\[\d+\] guard_episode: first (\d+) last (\d+) cycles (\d+)$")
 GUARD_LINE = re.compile(
-    r"^\[\d+\] fence_guard: (\d+) episodes, (\d+) cycles in total, longest (\d+), seen at the "
-    r"fence ports of cores with no fence pending in (\d+) of (\d+) cycles$"
+    r"^\[\d+\] fence_guard: (\d+) episodes, (\d+) cycles in total, longest (\d+), (\d+) cycles "
+    r"with a fence presented, seen at the fence ports of cores with no fence pending in (\d+) of "
+    r"(\d+) cycles$"
 )
 RESPONSE_LINE = re.compile(
     r"^\[\d+\] response_time: longest (\d+) cycles( and still open)?, request (\d+) core (\d+) "
@@ -156,7 +157,9 @@ def read_line(where, line, run):
         match = parse(where, GUARD_LINE, line, "guard")
         if run.guard is not None:
             raise FigureError(f"{where}: second guard line")
-        run.guard = [int(match.group(i)) for i in range(1, 6)]
+        run.guard = [int(match.group(i)) for i in range(1, 7)]
+        if run.guard[3] > run.guard[1]:
+            raise FigureError(f"{where}: more cycles with a fence presented than guarded cycles")
     elif "response_time:" in line:
         match = parse(where, RESPONSE_LINE, line, "response time")
         if run.response is not None:

@@ -78,6 +78,7 @@ end
 
 // Start the guard watch and the group log of a run
 function automatic void live_report_start();
+  guard_spans.delete();
   live_guard_spans.delete();
   live_guard_cycles = 0;
   live_guard_watched = 0;
@@ -86,10 +87,13 @@ function automatic void live_report_start();
   live_stop_cycle = 0;
 endfunction
 
-// List every guard episode, then the totals
+// List every guard episode, then the totals. The guard spans of the fence tests, which count only
+// cycles in which a core presents a fence, must lie inside the episodes.
 function automatic void live_guard_report();
   longint unsigned total = 0;
   longint unsigned longest = 0;
+  longint unsigned presented = 0;
+  int outside = 0;
   foreach (live_guard_spans[i]) begin
     longint unsigned length = live_guard_spans[i].last - live_guard_spans[i].first + 1;
     total += length;
@@ -97,9 +101,23 @@ function automatic void live_guard_report();
     $display("[%0d] guard_episode: first %0d last %0d cycles %0d", cycle,
              live_guard_spans[i].first, live_guard_spans[i].last, length);
   end
+  foreach (guard_spans[i]) begin
+    bit covered = 1'b0;
+    presented += guard_spans[i].last - guard_spans[i].first + 1;
+    foreach (live_guard_spans[j])
+    if (live_guard_spans[j].first <= guard_spans[i].first &&
+          live_guard_spans[j].last >= guard_spans[i].last)
+      covered = 1'b1;
+    if (!covered) outside++;
+  end
   $display(
-      "[%0d] fence_guard: %0d episodes, %0d cycles in total, longest %0d, seen at the fence ports of cores with no fence pending in %0d of %0d cycles",
-      cycle, live_guard_spans.size(), total, longest, live_guard_watched, live_guard_cycles);
+      "[%0d] fence_guard: %0d episodes, %0d cycles in total, longest %0d, %0d cycles with a fence presented, seen at the fence ports of cores with no fence pending in %0d of %0d cycles",
+      cycle, live_guard_spans.size(), total, longest, presented, live_guard_watched,
+      live_guard_cycles);
+  check(outside == 0, $sformatf(
+        "fence_live: every cycle in which a presented fence was held lies in a guard episode (%0d spans outside)",
+        outside
+        ));
 endfunction
 
 // Bound on a request's response time under fences: (R + 1) * Q * W cycles, with
