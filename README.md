@@ -181,6 +181,7 @@ output delay was -20 ps instead of -25 ps.
 | under single-page HFENCE.GVMA bursts from all cores (`top_perf_fence_burst_gpa`) seven requests, among them V=0 requests that no HFENCE.GVMA covers, wait more than the scoreboard's 20,000 cycles; every response passes its check and every fence meets its target | not analyzed. An HFENCE.GVMA marks every walk of its VMID whatever its address, because any guest-physical address a nested walk reads may be the one fenced, so the guest's walks restart and hold MSHRs and ingress entries that V=0 requests also need |
 | `top_perf_fence_burst_asid`, `_vmid` and `_gvma` and the five `top_perf_fence_serial_*` runs were not rerun after the answer-epoch change; the serial runs had not completed before it | the development machine's time went to the runs above |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
+| the shortened live runs at two cores and two slices fail for single-address fences (`top_live_serial_single_c2s2`, 557 cycles beyond drain against 32 and an L2-hit 99th percentile of 1,517 cycles after the fences) and for single-page HFENCE.GVMA (`top_live_serial_gpa_c2s2`, 2,010 cycles beyond drain, longest response 16,319 cycles) (`make test FILTER=c2s2`) | the starvation guard engages under the ordinary load and holds the next fence off; the runs of the three wide kinds pass |
 | `top_fence_drain` at eight cores and four slices (rounds of fence bursts on the cold-page load, then a drain bounded by the walks each open request is still owed) has not run to its end | its one run there stopped at a false alarm of the L1 checker, since corrected, and it was not rerun; it passes at one core and one slice |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
