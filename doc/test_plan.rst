@@ -313,7 +313,8 @@ order, with the L2 hit counted as above.
 After the last group the load runs on until both working sets are held in the L2 again and then for
 1,000 cycles more, so that the last group's refill can be measured too. In a run that interleaves
 kinds, a window after a single-address fence can reach into the wide fence that follows it, and
-that refill is then reported as not back. The runs of one kind each do not have this overlap.
+that refill is then reported as not back. In the runs of one kind each, a window can only reach into
+fences of the same kind.
 
 Each run lists every group with its refill time (``refill_group``) and prints the count, the median
 and the maximum for each kind (``refill``). The refill time is a report, not a check.
