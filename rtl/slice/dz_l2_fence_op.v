@@ -140,9 +140,8 @@ module dz_l2_fence_op #(
   assign m_mark_vmid = step_vmid;
   assign m_mark_vmid_all = step_vmid_all;
 
-  // Limit the marks of address SFENCE.VMA and HFENCE.VVMA to walks that can reach the range
-  assign m_mark_address = !step_addr_all &&
-      ((step_type == `DZ_FENCE_SFENCE) || (step_type == `DZ_FENCE_HVVMA));
+  // Limit the marks of address fences to walks whose leaf or guest-physical pages meet the range
+  assign m_mark_address = !step_addr_all;
   assign m_mark_first = step_block_first;
   assign m_mark_last = step_block_last;
 

@@ -73,6 +73,7 @@ module dz_walk_context #(
     input wire                   step_fill,
     input wire                   step_nofill,
     input wire                   step_g_paged,
+    input wire                   step_s1_leaf,
 
     // Walk cache results
     input wire [            1:0] start_level,
@@ -123,6 +124,7 @@ module dz_walk_context #(
     input  wire [       `DZ_VPN_W-1:4] s_mark_last,
     input  wire [       ORDINAL_W-1:0] mark_count,
     input  wire [       ORDINAL_W-1:0] settle_count,
+    input  wire [                 3:0] gpa_hit,
     output reg  [                 3:0] mark_hit,
     output wire [                 3:0] marked,
     output reg                         settle_blocked,
@@ -184,8 +186,14 @@ module dz_walk_context #(
   reg marked_next[0:CONTEXTS-1];
   reg [ORDINAL_W-1:0] ordinal_reg[0:CONTEXTS-1];
   reg [ORDINAL_W-1:0] ordinal_next[0:CONTEXTS-1];
-  reg s1_started_reg[0:CONTEXTS-1];
-  reg s1_started_next[0:CONTEXTS-1];
+  reg s1_wait_reg[0:CONTEXTS-1];
+  reg s1_wait_next[0:CONTEXTS-1];
+  reg leaf_known_reg[0:CONTEXTS-1];
+  reg leaf_known_next[0:CONTEXTS-1];
+  reg leaf_hit_reg[0:CONTEXTS-1];
+  reg leaf_hit_next[0:CONTEXTS-1];
+  reg [ORDINAL_W-1:0] leaf_ordinal_reg[0:CONTEXTS-1];
+  reg [ORDINAL_W-1:0] leaf_ordinal_next[0:CONTEXTS-1];
 
   // Walk request
   reg [MSHR_W-1:0] mshr_reg[0:CONTEXTS-1];
@@ -294,8 +302,7 @@ module dz_walk_context #(
   assign atomic_compare = compare_reg[atomic_index];
   assign atomic_swap = swap_reg[atomic_index];
 
-  // Find the span of VPN bits within the largest page a walk can still return
-  // A walk before its first stage-1 read, or a completed fault, is taken to reach every address.
+  // Find the span of VPN bits of a page at a stage-1 level or of a given size
   function automatic [`DZ_VPN_W-1:0] level_span;
     input [1:0] level;
     begin
@@ -320,41 +327,74 @@ module dz_walk_context #(
     end
   endfunction
 
-  // Compare each walk's reach with the fence's two 16-page blocks
+  // Compare each walk's page with the fence's two 16-page blocks
+  // The page is the one the outstanding stage-1 read returns if it is a leaf, the leaf once it is
+  // known, or the completed page.
   wire [`DZ_VPN_W-1:0] mark_first_vpn = {s_mark_first, 4'd0};
   wire [`DZ_VPN_W-1:0] mark_last_vpn = {s_mark_last, 4'd0};
-  reg [`DZ_VPN_W-1:0] reach_span;
-  reg reach_known;
-  reg [CONTEXTS-1:0] reach_hit;
+  reg  [`DZ_VPN_W-1:0] page_span;
+  reg  [ CONTEXTS-1:0] page_hit;
   always @* begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
-      reach_known = s1_started_reg[i];
-      reach_span  = level_span(s1_level_reg[i]);
-      if (phase_reg[i] == PHASE_DONE) begin
-        reach_known = fault_reg[i] == `DZ_FAULT_NONE;
-        reach_span  = size_span(virt_reg[i] ? s1_size_reg[i] : size_reg[i]);
-      end
-      reach_hit[i] = !reach_known || (((vpn_reg[i] ^ mark_first_vpn) & ~reach_span) == 0) ||
-          (((vpn_reg[i] ^ mark_last_vpn) & ~reach_span) == 0);
+      page_span = level_span(s1_level_reg[i]);
+      if (phase_reg[i] == PHASE_DONE)
+        page_span = size_span(virt_reg[i] ? s1_size_reg[i] : size_reg[i]);
+      page_hit[i] = (((vpn_reg[i] ^ mark_first_vpn) & ~page_span) == 0) ||
+          (((vpn_reg[i] ^ mark_last_vpn) & ~page_span) == 0);
     end
   end
 
   // Match fence marks per context
+  // An address SFENCE.VMA or HFENCE.VVMA orders leaf PTEs only, so it marks a walk by the stage-1
+  // leaf it has read, and one that enters during a stage-1 read is held until the PTE is checked.
+  // An address HFENCE.GVMA marks a walk by the guest-physical pages it has translated.
   reg [`DZ_ASID_W-1:0] context_asid;
   reg [`DZ_VMID_W-1:0] context_vmid;
+  reg [`DZ_MODE_W-1:0] context_s1_mode;
+  reg [`DZ_MODE_W-1:0] context_g_mode;
+  reg context_s1_paged;
+  reg context_g_paged;
+  reg [CONTEXTS-1:0] space_hit;
+  reg [CONTEXTS-1:0] leaf_rule;
+  reg [CONTEXTS-1:0] fence_hit;
+  reg [CONTEXTS-1:0] leaf_record;
+  reg [CONTEXTS-1:0] leaf_return;
+  wire mark_gvma = (s_mark_type == `DZ_FENCE_HGVMA);
+  wire step_final = step_s1_leaf || (step_fault != `DZ_FAULT_NONE);
   always @* begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       context_asid = snapshot_reg[i][`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO];
       context_vmid = snapshot_reg[i][`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO];
+      context_s1_mode = snapshot_reg[i][`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO];
+      context_g_mode = snapshot_reg[i][`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO];
+      context_s1_paged = (context_s1_mode == `DZ_MODE_SV39) || (context_s1_mode == `DZ_MODE_SV48);
+      context_g_paged = virt_reg[i] &&
+          ((context_g_mode == `DZ_MODE_SV39) || (context_g_mode == `DZ_MODE_SV48));
       case (s_mark_type)
         `DZ_FENCE_SFENCE:
-        mark_hit[i] = !virt_reg[i] && (s_mark_asid_all || (s_mark_asid == context_asid));
-        `DZ_FENCE_HVVMA: mark_hit[i] = virt_reg[i] && (s_mark_vmid == context_vmid);
+        space_hit[i] = !virt_reg[i] && (s_mark_asid_all || (s_mark_asid == context_asid));
+        `DZ_FENCE_HVVMA: space_hit[i] = virt_reg[i] && (s_mark_vmid == context_vmid);
         `DZ_FENCE_HGVMA:
-        mark_hit[i] = virt_reg[i] && (s_mark_vmid_all || (s_mark_vmid == context_vmid));
-        default: mark_hit[i] = 1'b0;
+        space_hit[i] = virt_reg[i] && (s_mark_vmid_all || (s_mark_vmid == context_vmid));
+        default: space_hit[i] = 1'b0;
       endcase
-      mark_hit[i] = mark_hit[i] && s_mark_valid && !idle[i] && (!s_mark_address || reach_hit[i]);
+      space_hit[i] = space_hit[i] && s_mark_valid && !idle[i];
+
+      // Mark a completed fault, or a walk with no stage-1 walk, by address space
+      if (phase_reg[i] == PHASE_DONE) begin
+        leaf_rule[i] = (fault_reg[i] != `DZ_FAULT_NONE) || page_hit[i];
+      end else begin
+        leaf_rule[i] = !context_s1_paged || (leaf_known_reg[i] && page_hit[i]);
+      end
+      fence_hit[i] = space_hit[i] &&
+          (!s_mark_address || (mark_gvma ? (!context_g_paged || gpa_hit[i]) : leaf_rule[i]));
+
+      // Hold an address fence that enters during a stage-1 read until the PTE is checked
+      leaf_record[i] = space_hit[i] && s_mark_address && !mark_gvma && s1_wait_reg[i] &&
+          page_hit[i];
+      leaf_return[i] = step_valid && (step_ctx == i[1:0]) && s1_wait_reg[i] &&
+          (leaf_hit_reg[i] || leaf_record[i]) && step_final;
+      mark_hit[i] = fence_hit[i] || leaf_return[i];
     end
   end
 
@@ -389,6 +429,15 @@ module dz_walk_context #(
     end
   end
 
+  // Start a stage-1 PTE read, which holds the address fences that enter until it is checked
+  task automatic stage1_read;
+    input [1:0] index;
+    begin
+      s1_wait_next[index] = 1'b1;
+      leaf_known_next[index] = 1'b0;
+    end
+  endtask
+
   // Record a completion in its context
   task automatic finish;
     input [1:0] index;
@@ -420,7 +469,10 @@ module dz_walk_context #(
       event_next[i] = event_reg[i];
       marked_next[i] = marked_reg[i];
       ordinal_next[i] = ordinal_reg[i];
-      s1_started_next[i] = s1_started_reg[i];
+      s1_wait_next[i] = s1_wait_reg[i];
+      leaf_known_next[i] = leaf_known_reg[i];
+      leaf_hit_next[i] = leaf_hit_reg[i];
+      leaf_ordinal_next[i] = leaf_ordinal_reg[i];
       mshr_next[i] = mshr_reg[i];
       vpn_next[i] = vpn_reg[i];
       access_next[i] = access_reg[i];
@@ -458,7 +510,9 @@ module dz_walk_context #(
         phase_next[i] = PHASE_QUEUED;
         event_next[i] = EVENT_START;
         marked_next[i] = 1'b0;
-        s1_started_next[i] = 1'b0;
+        s1_wait_next[i] = 1'b0;
+        leaf_known_next[i] = 1'b0;
+        leaf_hit_next[i] = 1'b0;
         mshr_next[i] = start_mshr;
         vpn_next[i] = start_vpn;
         access_next[i] = start_access;
@@ -479,6 +533,9 @@ module dz_walk_context #(
         s1_addr_next[i] = step_s1_addr;
         s1_global_next[i] = step_s1_global;
         g_level_next[i] = step_g_level;
+        s1_wait_next[i] = 1'b0;
+        leaf_hit_next[i] = 1'b0;
+        if (step_s1_leaf) leaf_known_next[i] = 1'b1;
         if (step_marked) begin
           finish(i[1:0], step_fault, 1'b0);
         end else begin
@@ -487,6 +544,7 @@ module dz_walk_context #(
               phase_next[i]  = PHASE_READ;
               gstage_next[i] = step_gstage;
               addr_next[i]   = step_addr;
+              if (!step_gstage) stage1_read(i[1:0]);
             end
             ACTION_ATOMIC: begin
               phase_next[i] = PHASE_ATOMIC;
@@ -496,9 +554,8 @@ module dz_walk_context #(
               swap_next[i] = step_swap;
             end
             ACTION_S1_START: begin
-              s1_started_next[i] = 1'b1;
-              s1_level_next[i] = start_level;
-              s1_addr_next[i] = start_addr;
+              s1_level_next[i]  = start_level;
+              s1_addr_next[i]   = start_addr;
               s1_global_next[i] = start_global;
               if (step_g_paged) begin
                 phase_next[i] = PHASE_QUEUED;
@@ -509,6 +566,7 @@ module dz_walk_context #(
                 phase_next[i]  = PHASE_READ;
                 gstage_next[i] = 1'b0;
                 addr_next[i]   = start_addr;
+                stage1_read(i[1:0]);
               end
             end
             ACTION_TRANSLATE: begin
@@ -519,6 +577,7 @@ module dz_walk_context #(
                 addr_next[i]   = ntlb_addr;
                 if (step_purpose == PURPOSE_PTE) begin
                   phase_next[i] = PHASE_READ;
+                  stage1_read(i[1:0]);
                 end else if (step_purpose == PURPOSE_UPDATE) begin
                   phase_next[i] = PHASE_ATOMIC;
                   compare_next[i] = step_compare;
@@ -558,10 +617,16 @@ module dz_walk_context #(
         err_next[i]   = s_amorsp_err;
       end
 
+      // Hold the first address fence that enters during a stage-1 read
+      if (leaf_record[i] && !leaf_hit_reg[i] && !(step_valid && (step_ctx == i[1:0]))) begin
+        leaf_hit_next[i] = 1'b1;
+        leaf_ordinal_next[i] = mark_count;
+      end
+
       // Record the first fence that marks the walk
       if (mark_hit[i] && !marked_reg[i]) begin
         marked_next[i]  = 1'b1;
-        ordinal_next[i] = mark_count;
+        ordinal_next[i] = (leaf_return[i] && leaf_hit_reg[i]) ? leaf_ordinal_reg[i] : mark_count;
       end
 
       // Release completion
@@ -578,18 +643,23 @@ module dz_walk_context #(
       for (i = 0; i < CONTEXTS; i = i + 1) begin
         phase_reg[i] <= PHASE_IDLE;
         marked_reg[i] <= 1'b0;
-        s1_started_reg[i] <= 1'b0;
+        s1_wait_reg[i] <= 1'b0;
+        leaf_known_reg[i] <= 1'b0;
+        leaf_hit_reg[i] <= 1'b0;
       end
     end else begin
       for (i = 0; i < CONTEXTS; i = i + 1) begin
         phase_reg[i] <= phase_next[i];
         marked_reg[i] <= marked_next[i];
-        s1_started_reg[i] <= s1_started_next[i];
+        s1_wait_reg[i] <= s1_wait_next[i];
+        leaf_known_reg[i] <= leaf_known_next[i];
+        leaf_hit_reg[i] <= leaf_hit_next[i];
       end
     end
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       event_reg[i] <= event_next[i];
       ordinal_reg[i] <= ordinal_next[i];
+      leaf_ordinal_reg[i] <= leaf_ordinal_next[i];
       mshr_reg[i] <= mshr_next[i];
       vpn_reg[i] <= vpn_next[i];
       access_reg[i] <= access_next[i];

@@ -84,7 +84,10 @@ module dz_walk_step #(
     output reg                   m_g_paged,
     output reg [  `DZ_ACC_W-1:0] m_access,
     output reg                   m_mxr,
-    output reg                   m_nofill
+    output reg                   m_nofill,
+    output reg                   m_s1_leaf,
+    output reg                   m_g_table,
+    output reg                   m_g_leaf
 );
 
   // Events, actions and G-stage purposes, shared with the walker
@@ -195,6 +198,9 @@ module dz_walk_step #(
       .granule    (check_granule),
       .size       (check_size)
   );
+
+  // Tell fence marking which PTE kind this step read
+  wire pte_usable = !s_err && !check_malformed;
 
   // Stage-1 leaf seen by this step
   wire [`DZ_XLEN-1:0] s1_leaf = s1_event ? s_pte : s_s1_pte;
@@ -457,6 +463,9 @@ module dz_walk_step #(
       m_access <= s_access;
       m_mxr <= mxr;
       m_nofill <= s_nofill;
+      m_s1_leaf <= s1_event && pte_usable && check_leaf;
+      m_g_table <= g_event && pte_usable && !check_leaf;
+      m_g_leaf <= g_event && pte_usable && check_leaf;
     end
   end
 

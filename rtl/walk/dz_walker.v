@@ -254,6 +254,9 @@ module dz_walker #(
   wire [  `DZ_ACC_W-1:0] step_access;
   wire                   step_mxr;
   wire                   step_nofill;
+  wire                   step_s1_leaf;
+  wire                   step_g_table;
+  wire                   step_g_leaf;
 
   dz_walk_step #(
       .HYP_EN    (HYP_EN),
@@ -330,7 +333,10 @@ module dz_walker #(
       .m_g_paged       (step_g_paged),
       .m_access        (step_access),
       .m_mxr           (step_mxr),
-      .m_nofill        (step_nofill)
+      .m_nofill        (step_nofill),
+      .m_s1_leaf       (step_s1_leaf),
+      .m_g_table       (step_g_table),
+      .m_g_leaf        (step_g_leaf)
   );
 
   // Stop fills from a walk that a fence has marked, now or earlier
@@ -419,6 +425,35 @@ module dz_walker #(
       .m_final_s1_size (final_s1_size)
   );
 
+  // Guest-physical pages each walk has translated
+  wire [CONTEXTS-1:0] gpa_hit;
+
+  dz_walk_gpa_record u_gpa_record (
+      .clk          (clk),
+      .rst          (rst),
+      .start_fire   (start_fire),
+      .start_index  (start_index),
+      .step_valid   (step_valid),
+      .step_ctx     (step_ctx),
+      .step_action  (step_action),
+      .step_purpose (step_purpose),
+      .step_gpa     (step_gpa),
+      .step_s1_level(step_s1_level),
+      .step_g_sv48  (step_g_sv48),
+      .step_g_paged (step_g_paged),
+      .step_g_table (step_g_table),
+      .step_g_leaf  (step_g_leaf),
+      .step_g_level (step_g_level),
+      .step_g_size  (step_g_size),
+      .start_level  (start_level),
+      .start_addr   (start_addr),
+      .ntlb_use     (ntlb_use),
+      .g_walk_level (g_walk_level),
+      .s_mark_first (s_mark_first),
+      .s_mark_last  (s_mark_last),
+      .gpa_hit      (gpa_hit)
+  );
+
   // Walk contexts
   dz_walk_context #(
       .MSHR_W   (MSHR_W),
@@ -483,6 +518,7 @@ module dz_walker #(
       .step_fill      (step_fill),
       .step_nofill    (step_nofill),
       .step_g_paged   (step_g_paged),
+      .step_s1_leaf   (step_s1_leaf),
       .start_level    (start_level),
       .start_addr     (start_addr),
       .start_global   (start_global),
@@ -525,6 +561,7 @@ module dz_walker #(
       .s_mark_last    (s_mark_last),
       .mark_count     (mark_count_reg),
       .settle_count   (settle_count_reg),
+      .gpa_hit        (gpa_hit),
       .mark_hit       (mark_hit),
       .marked         (marked),
       .settle_blocked (settle_blocked),
