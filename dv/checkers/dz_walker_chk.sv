@@ -3,7 +3,8 @@
 `include "dz_defs.vh"
 
 module dz_walker_chk #(
-    parameter integer MSHR_W = 4
+    parameter integer MSHR_W = 4,
+    parameter integer IDS = 4
 ) (
     input wire clk,
     input wire rst,
@@ -43,10 +44,42 @@ module dz_walker_chk #(
     input wire [`DZ_AXI_ID_W-1:0] s_amorsp_id,
 
     input wire event_walk,
-    input wire event_pte_read
+    input wire event_pte_read,
+
+    // Walk starts, step results and fence marks inside the walker
+    input wire [`DZ_VPN_W-1:0] s_start_vpn,
+    input wire s_start_virt,
+    input wire [`DZ_SNAP_W-1:0] s_start_ctx,
+    input wire start_fire,
+    input wire [1:0] start_index,
+    input wire step_valid,
+    input wire [1:0] step_ctx,
+    input wire step_marked,
+    input wire [2:0] step_action,
+    input wire step_gstage,
+    input wire [1:0] step_purpose,
+    input wire [1:0] step_s1_level,
+    input wire step_s1_leaf,
+    input wire step_g_table,
+    input wire [`DZ_FAULT_W-1:0] step_fault,
+    input wire step_g_paged,
+    input wire [`DZ_PA_W-1:0] step_gpa,
+    input wire ntlb_use,
+    input wire [1:0] start_level,
+    input wire [`DZ_FENCE_TYPE_W-1:0] s_mark_type,
+    input wire [`DZ_ASID_W-1:0] s_mark_asid,
+    input wire s_mark_asid_all,
+    input wire [`DZ_VMID_W-1:0] s_mark_vmid,
+    input wire s_mark_vmid_all,
+    input wire s_mark_address,
+    input wire [`DZ_VPN_W-1:4] s_mark_first,
+    input wire [`DZ_VPN_W-1:4] s_mark_last,
+    input wire [IDS-1:0] idle,
+    input wire [IDS-1:0] finished,
+    input wire [IDS-1:0] mark_hit,
+    input wire [IDS-1:0] marked
 );
 
-  localparam integer IDS = 4;
 
   // Track transactions per ID, walks in flight and unsettled fences
   logic [IDS-1:0] outstanding;
@@ -175,6 +208,153 @@ module dz_walker_chk #(
   ))
   else $error("walker: unknown control output");
 
+  // Fence marking rule, checked against a shadow of each walk's stage-1 and G-stage progress
+  localparam logic [2:0] ACTION_READ = 3'd0;
+  localparam logic [2:0] ACTION_TRANSLATE = 3'd3;
+  localparam logic [2:0] ACTION_S1_START = 3'd4;
+  localparam logic [1:0] PURPOSE_PTE = 2'd0;
+
+  logic [`DZ_VPN_W-1:0] shadow_vpn[IDS];
+  logic [1:0] shadow_level[IDS];
+  logic shadow_virt[IDS];
+  logic shadow_s1_paged[IDS];
+  logic shadow_g_paged[IDS];
+  logic [`DZ_ASID_W-1:0] shadow_asid[IDS];
+  logic [`DZ_VMID_W-1:0] shadow_vmid[IDS];
+  logic [IDS-1:0] shadow_s1_wait;
+  logic [IDS-1:0] shadow_leaf;
+  logic [IDS-1:0] shadow_held;
+  logic [IDS-1:0] shadow_g_started;
+  logic [IDS-1:0] shadow_g_walk;
+  logic [`DZ_VPN_W-1:4] shadow_g_block[IDS];
+
+  wire [`DZ_MODE_W-1:0] start_s1_mode =
+      s_start_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO];
+  wire [`DZ_MODE_W-1:0] start_g_mode = s_start_ctx[`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO];
+  wire address_leaf_fence = s_mark_valid && s_mark_address && (s_mark_type != `DZ_FENCE_HGVMA);
+  wire address_gpa_fence = s_mark_valid && s_mark_address && (s_mark_type == `DZ_FENCE_HGVMA);
+
+  // Return 1 when a fence block lies in the page at a stage-1 level around a VPN
+  function automatic logic page_meets(logic [`DZ_VPN_W-1:0] vpn, logic [1:0] level);
+    logic [`DZ_VPN_W-1:0] span;
+    span = (level == 2'd0) ? `DZ_VPN_W'('hF) : (level == 2'd1) ? `DZ_VPN_W'('h1FF) :
+        (level == 2'd2) ? `DZ_VPN_W'('h3_FFFF) : `DZ_VPN_W'('h7FF_FFFF);
+    return (((vpn ^ {s_mark_first, 4'd0}) & ~span) == '0) ||
+        (((vpn ^ {s_mark_last, 4'd0}) & ~span) == '0);
+  endfunction
+
+  function automatic logic space_meets(int id);
+    case (s_mark_type)
+      `DZ_FENCE_SFENCE:
+      return !shadow_virt[id] && (s_mark_asid_all || (s_mark_asid == shadow_asid[id]));
+      `DZ_FENCE_HVVMA: return shadow_virt[id] && (s_mark_vmid == shadow_vmid[id]);
+      default: return shadow_virt[id] && (s_mark_vmid_all || (s_mark_vmid == shadow_vmid[id]));
+    endcase
+  endfunction
+
+  // Step result for a context
+  function automatic logic step_for(int id);
+    return step_valid && (step_ctx == id[1:0]);
+  endfunction
+
+  function automatic logic starts_stage1_read();
+    return !step_marked && (((step_action == ACTION_READ) && !step_gstage) ||
+                            ((step_action == ACTION_S1_START) && !step_g_paged) ||
+                            ((step_action == ACTION_TRANSLATE) && ntlb_use &&
+                             (step_purpose == PURPOSE_PTE)));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      shadow_s1_wait <= '0;
+      shadow_leaf <= '0;
+      shadow_held <= '0;
+      shadow_g_started <= '0;
+      shadow_g_walk <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (start_fire && (start_index == id[1:0])) begin
+          shadow_vpn[id] <= s_start_vpn;
+          shadow_virt[id] <= s_start_virt;
+          shadow_asid[id] <=
+              s_start_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO];
+          shadow_vmid[id] <= s_start_ctx[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO];
+          shadow_s1_paged[id] <= (start_s1_mode == `DZ_MODE_SV39) ||
+              (start_s1_mode == `DZ_MODE_SV48);
+          shadow_g_paged[id] <= s_start_virt &&
+              ((start_g_mode == `DZ_MODE_SV39) || (start_g_mode == `DZ_MODE_SV48));
+          shadow_s1_wait[id] <= 1'b0;
+          shadow_leaf[id] <= 1'b0;
+          shadow_held[id] <= 1'b0;
+          shadow_g_started[id] <= 1'b0;
+          shadow_g_walk[id] <= 1'b0;
+        end else if (step_for(id)) begin
+          shadow_level[id] <= (step_action == ACTION_S1_START) ? start_level : step_s1_level;
+          shadow_s1_wait[id] <= starts_stage1_read();
+          shadow_held[id] <= 1'b0;
+          if (starts_stage1_read()) shadow_leaf[id] <= 1'b0;
+          else if (step_s1_leaf) shadow_leaf[id] <= 1'b1;
+          if ((step_action == ACTION_TRANSLATE) ||
+              ((step_action == ACTION_S1_START) && step_g_paged))
+            shadow_g_started[id] <= 1'b1;
+          if ((step_action == ACTION_TRANSLATE) && !ntlb_use) begin
+            shadow_g_walk[id]  <= 1'b1;
+            shadow_g_block[id] <= step_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W+4];
+          end else if (!step_g_table) begin
+            shadow_g_walk[id] <= 1'b0;
+          end
+        end else if (address_leaf_fence && space_meets(
+                id
+            ) && shadow_s1_wait[id] && page_meets(
+                shadow_vpn[id], shadow_level[id]
+            )) begin
+          shadow_held[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar id = 0; id < IDS; id++) begin : gen_mark_rule
+    // An address SFENCE.VMA or HFENCE.VVMA marks no walk that has no stage-1 read out and no leaf
+    assert property (@(posedge clk) disable iff (rst)
+                     address_leaf_fence && !idle[id] && !finished[id] && shadow_s1_paged[id] &&
+                     !shadow_s1_wait[id] && !shadow_leaf[id] |-> !mark_hit[id])
+    else $error("walker: address fence marked context %0d before its stage-1 leaf", id);
+
+    // A fence held during a stage-1 read marks the walk when the read returns a leaf
+    assert property (@(posedge clk) disable iff (rst) step_for(
+        id
+    ) && shadow_s1_wait[id] && step_s1_leaf &&
+        (shadow_held[id] || (address_leaf_fence && space_meets(
+        id
+    ) && page_meets(
+        shadow_vpn[id], shadow_level[id]
+    ))) |-> mark_hit[id])
+    else $error("walker: held fence did not mark context %0d at its leaf", id);
+
+    // A stage-1 read that returns a table drops the fences held during it
+    assert property (@(posedge clk) disable iff (rst) step_for(
+        id
+    ) && shadow_s1_wait[id] && !step_s1_leaf && (step_fault == `DZ_FAULT_NONE) &&
+        !s_mark_valid |-> !mark_hit[id])
+    else $error("walker: context %0d marked at a table PTE", id);
+
+    // An address HFENCE.GVMA marks no nested walk that has started no G-stage translation
+    assert property (@(posedge clk) disable iff (rst)
+                     address_gpa_fence && shadow_g_paged[id] && !shadow_g_started[id] &&
+                     !step_for(
+        id
+    ) |-> !mark_hit[id])
+    else $error("walker: HFENCE.GVMA marked context %0d before any G-stage translation", id);
+
+    // An address HFENCE.GVMA marks a walk whose G-stage walk for a page in its blocks is in flight
+    assert property (@(posedge clk) disable iff (rst) address_gpa_fence && !idle[id] && space_meets(
+        id
+    ) && shadow_g_walk[id] && ((shadow_g_block[id] == s_mark_first) ||
+                               (shadow_g_block[id] == s_mark_last)) |-> mark_hit[id] || marked[id])
+    else $error("walker: HFENCE.GVMA left context %0d unmarked during its G-stage walk", id);
+  end
+
 endmodule
 
 bind dz_walker dz_walker_chk #(
@@ -212,5 +392,36 @@ bind dz_walker dz_walker_chk #(
     .s_amorsp_valid (s_amorsp_valid),
     .s_amorsp_id    (s_amorsp_id),
     .event_walk     (event_walk),
-    .event_pte_read (event_pte_read)
+    .event_pte_read (event_pte_read),
+    .s_start_vpn    (s_start_vpn),
+    .s_start_virt   (s_start_virt),
+    .s_start_ctx    (s_start_ctx),
+    .start_fire     (start_fire),
+    .start_index    (start_index),
+    .step_valid     (step_valid),
+    .step_ctx       (step_ctx),
+    .step_marked    (step_marked),
+    .step_action    (step_action),
+    .step_gstage    (step_gstage),
+    .step_purpose   (step_purpose),
+    .step_s1_level  (step_s1_level),
+    .step_s1_leaf   (step_s1_leaf),
+    .step_g_table   (step_g_table),
+    .step_fault     (step_fault),
+    .step_g_paged   (step_g_paged),
+    .step_gpa       (step_gpa),
+    .ntlb_use       (ntlb_use),
+    .start_level    (start_level),
+    .s_mark_type    (s_mark_type),
+    .s_mark_asid    (s_mark_asid),
+    .s_mark_asid_all(s_mark_asid_all),
+    .s_mark_vmid    (s_mark_vmid),
+    .s_mark_vmid_all(s_mark_vmid_all),
+    .s_mark_address (s_mark_address),
+    .s_mark_first   (s_mark_first),
+    .s_mark_last    (s_mark_last),
+    .idle           (idle),
+    .finished       (finished),
+    .mark_hit       (mark_hit),
+    .marked         (marked)
 );

@@ -51,6 +51,9 @@ module tb_walker;
   logic s_mark_asid_all = 1'b0;
   logic [`DZ_VMID_W-1:0] s_mark_vmid = '0;
   logic s_mark_vmid_all = 1'b0;
+  logic s_mark_address = 1'b0;
+  logic [`DZ_VPN_W-1:4] s_mark_first = '0;
+  logic [`DZ_VPN_W-1:4] s_mark_last = '0;
   wire s_mark_settle;
   wire m_rd_valid;
   logic m_rd_ready = 1'b0;
@@ -112,6 +115,9 @@ module tb_walker;
       .s_mark_asid_all(s_mark_asid_all),
       .s_mark_vmid    (s_mark_vmid),
       .s_mark_vmid_all(s_mark_vmid_all),
+      .s_mark_address (s_mark_address),
+      .s_mark_first   (s_mark_first),
+      .s_mark_last    (s_mark_last),
       .s_mark_settle  (s_mark_settle),
       .m_rd_valid     (m_rd_valid),
       .m_rd_ready     (m_rd_ready),

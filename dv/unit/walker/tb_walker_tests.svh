@@ -1153,7 +1153,293 @@ task automatic run_tests(string test);
   if (HYP_EN == 0 && (all || test == "nested")) test_no_hyp();
   if (all || test == "caches") test_walk_caches();
   if (all || test == "marks") test_marks();
+  if (all || test == "fence_marks") test_fence_marks();
   if (all || test == "concurrent") test_concurrent();
   if (all || test == "random") test_random(600);
   if (all || test == "reset") test_reset();
+endtask
+
+// Fence marks by stage-1 leaf and by guest-physical page
+
+// Watch one PTE word: the cycle its read is accepted and the cycle its data reaches the walker
+longint unsigned watch_addr = ~64'h0;
+longint unsigned watch_issue = 0;
+longint unsigned watch_return = 0;
+bit watch_seen = 0;
+bit watch_busy = 0;
+logic [`DZ_AXI_ID_W-1:0] watch_id = '0;
+
+always @(posedge clk) begin
+  if (!rst && watch_busy && s_rdrsp_valid && (s_rdrsp_id == watch_id)) begin
+    watch_busy   <= 1'b0;
+    watch_return <= cycle;
+  end
+  if (!rst && m_rd_valid && m_rd_ready && (64'(m_rd_addr) == watch_addr) && !watch_seen) begin
+    watch_seen  <= 1'b1;
+    watch_busy  <= 1'b1;
+    watch_issue <= cycle;
+    watch_id    <= m_rd_id;
+  end
+end
+
+// Present an address fence of a range for one cycle and return the cycle it entered
+task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr, int pages,
+                           output longint unsigned entered);
+  longint unsigned first_page = (addr >> 12) & 64'h3f_ffff_ffff;
+  longint unsigned last_page = first_page + longint'((pages > 1) ? pages - 1 : 0);
+  @(negedge clk);
+  entered = cycle;
+  s_mark_valid = 1'b1;
+  s_mark_type = 2'(ftype);
+  s_mark_asid = 16'(asid);
+  s_mark_asid_all = 1'b0;
+  s_mark_vmid = 14'(vmid);
+  s_mark_vmid_all = 1'b0;
+  s_mark_address = 1'b1;
+  s_mark_first = first_page[37:4];
+  s_mark_last = last_page[37:4];
+  marks_sent++;
+  @(negedge clk);
+  s_mark_valid   = 1'b0;
+  s_mark_address = 1'b0;
+endtask
+
+// Return 1 when a fence's two aligned 16-page blocks meet the page [base, base + span)
+function automatic bit fence_meets(longint unsigned base, longint unsigned span,
+                                   longint unsigned addr, int pages);
+  longint unsigned page_first = (base & 64'h3_ffff_ffff_ffff) >> 16;
+  longint unsigned page_last = ((base & 64'h3_ffff_ffff_ffff) + span - 1) >> 16;
+  longint unsigned fence_first = (addr & 64'h3_ffff_ffff_ffff) >> 16;
+  longint unsigned fence_last = (((addr & 64'h3_ffff_ffff_ffff) >> 12) +
+                                 longint'((pages > 1) ? pages - 1 : 0)) >> 4;
+  return (fence_first >= page_first && fence_first <= page_last) ||
+      (fence_last >= page_first && fence_last <= page_last);
+endfunction
+
+// G-stage leaf page that maps a guest-physical address, and the address of its PTE
+function automatic void g_leaf_page(pt_mode_e gmode, longint unsigned groot, longint unsigned gpa,
+                                    output longint unsigned base, output longint unsigned span,
+                                    output longint unsigned pte_addr);
+  longint unsigned table_base = groot;
+  base = 0;
+  span = 0;
+  pte_addr = ~64'h0;
+  for (int level = pt_levels(gmode) - 1; level >= 0; level--) begin
+    longint unsigned pte;
+    pte_addr = table_base + 8 * pt_index(gmode, gpa, level);
+    pte = mem_read(pte_addr);
+    if ((pte & PTE_V) == 0) return;
+    if ((pte & PTE_RWX) != 0) begin
+      span = 64'h1 << (12 + 9 * level);
+      if ((pte & PTE_N) != 0 && level == 0) span = 64'h10000;
+      base = gpa & ~(span - 1);
+      return;
+    end
+    table_base = pt_pte_pa(pte);
+  end
+endfunction
+
+// Guest-physical addresses of the VS-stage PTEs a walk reads
+function automatic void vs_pte_gpas(pt_mode_e vsmode, longint unsigned vsroot, pt_mode_e gmode,
+                                    longint unsigned groot, longint unsigned va,
+                                    ref longint unsigned gpas[$]);
+  longint unsigned table_base = vsroot;
+  gpas.delete();
+  for (int level = pt_levels(vsmode) - 1; level >= 0; level--) begin
+    longint unsigned entry = table_base + 8 * pt_index(vsmode, va, level);
+    longint unsigned pte = pt_guest_read(gmode, groot, entry);
+    gpas.push_back(entry);
+    if ((pte & PTE_V) == 0 || (pte & PTE_RWX) != 0) return;
+    table_base = pt_pte_pa(pte);
+  end
+endfunction
+
+// Run a walk from cold walk caches with an address fence in the read of one PTE word
+task automatic fenced_walk(string name, walk_t w, longint unsigned watch, int ftype, int asid,
+                           int vmid, longint unsigned fence_addrs[$], int expect_marked);
+  int m = take_mshr();
+  longint unsigned entered = 0;
+  fence_all();
+  w.name = name;
+  w.exp_marked = expect_marked;
+  w.exp_fill = expect_marked ? -1 : 1;
+  watch_addr = watch;
+  watch_seen = 0;
+  start_walk(m, w);
+  while (!watch_seen) @(negedge clk);
+  foreach (fence_addrs[index]) begin
+    fence_range(ftype, asid, vmid, fence_addrs[index], 1, entered);
+    check(watch_busy, $sformatf("%s: fence %0d entered during the watched read", name, index));
+  end
+  wait_walk(m);
+  watch_addr = ~64'h0;
+endtask
+
+task automatic test_fence_marks();
+  longint unsigned root = pt_new_root(PT_SV39);
+  int asid = 93;
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV39, root, asid), 0, 0);
+  longint unsigned v = 64'h0000_0000_3a40_5000;
+  longint unsigned leaf_pte;
+  longint unsigned root_pte;
+  longint unsigned fences[$];
+  ref_trace trace = new();
+  ref_rsp_t rsp;
+  walk_t w;
+  $display("tb_walker: fence marks by stage-1 leaf and by guest-physical page");
+  latency_min = 40;
+  latency_max = 40;
+
+  // Address SFENCE.VMA against a V=0 walk: marked only through the leaf read
+  leaf_pte = pt_map(PT_SV39, root, v, 64'h0000_000d_0000_0000, 0, LEAF_RW, cycle);
+  root_pte = root + 8 * pt_index(PT_SV39, v, 2);
+  w = make_walk("", v + 64'h10, ACC_LOAD, PRIV_S, 0, c);
+  rsp = ref_translate(w.req, w.ctx, build, REF_NOW, trace);
+  check(trace.s1_known && trace.s1_span == 64'h1000, "model gives a 4 KiB leaf for the V=0 page");
+  fences = '{v};
+  fenced_walk("SFENCE.VMA of the page during a non-leaf read", w, root_pte, FENCE_SFENCE, asid, 0,
+              fences, 0);
+  fenced_walk("SFENCE.VMA of the page during the leaf read", w, leaf_pte, FENCE_SFENCE, asid, 0,
+              fences, fence_meets(trace.s1_base, trace.s1_span, v, 1));
+  fences = '{v + 64'h2_0000};
+  fenced_walk("SFENCE.VMA of another page during the leaf read", w, leaf_pte, FENCE_SFENCE, asid,
+              0, fences, fence_meets(trace.s1_base, trace.s1_span, fences[0], 1));
+  fences = '{v + 64'h2_0000, v + 64'h3000};
+  fenced_walk("two SFENCE.VMA during the leaf read, the second on the page", w, leaf_pte,
+              FENCE_SFENCE, asid, 0, fences,
+              fence_meets(trace.s1_base, trace.s1_span, fences[0], 1) ||
+                  fence_meets(trace.s1_base, trace.s1_span, fences[1], 1));
+
+  if (HYP_EN != 0) begin
+    // HFENCE.VVMA against the VS leaf read of a 2 MiB VS page
+    longint unsigned groot = pt_new_root(PT_SV39X4);
+    longint unsigned vsroot = pt_new_guest_root(PT_SV39X4, groot, cycle);
+    int vmid = 333;
+    ref_ctx_t g = make_ctx(0, pt_atp(PT_SV39, vsroot, asid), pt_atp(PT_SV39X4, groot, vmid));
+    longint unsigned gv = 64'h0000_0000_5260_0000;
+    longint unsigned ggpa = 64'h0000_0000_6a20_0000;
+    longint unsigned vs_leaf_gpa;
+    longint unsigned gpas[$];
+    longint unsigned base;
+    longint unsigned span;
+    longint unsigned g_pte;
+    bit final_meets;
+    vs_leaf_gpa = pt_map_guest(PT_SV39, vsroot, PT_SV39X4, groot, gv, ggpa, 1, LEAF_URWX, cycle);
+    void'(pt_map(PT_SV39X4, groot, ggpa, 64'h0000_0003_0420_0000, 0, PTE_GSTAGE, cycle));
+    w = make_walk("", gv + 64'h468, ACC_LOAD, PRIV_U, 1, g);
+    rsp = ref_translate(w.req, w.ctx, build, REF_NOW, trace);
+    check(trace.s1_known && trace.s1_span == 64'h20_0000, "model gives a 2 MiB VS leaf");
+    fences = '{gv + 64'h12_3000};
+    fenced_walk("HFENCE.VVMA of another 4 KiB page of the 2 MiB VS leaf, during its read", w,
+                pt_gpa_to_pa(PT_SV39X4, groot, vs_leaf_gpa), FENCE_HVVMA, asid, vmid, fences,
+                fence_meets(trace.s1_base, trace.s1_span, fences[0], 1));
+    fences = '{gv + 64'h20_0000};
+    fenced_walk("HFENCE.VVMA of the next 2 MiB page, during the VS leaf read", w, pt_gpa_to_pa(
+                PT_SV39X4, groot, vs_leaf_gpa), FENCE_HVVMA, asid, vmid, fences,
+                fence_meets(trace.s1_base, trace.s1_span, fences[0], 1));
+
+    // HFENCE.GVMA while the G-stage leaf read of the final page is in flight
+    vs_pte_gpas(PT_SV39, vsroot, PT_SV39X4, groot, w.req.va, gpas);
+    g_leaf_page(PT_SV39X4, groot, ggpa, base, span, g_pte);
+    check(trace.gpa_known && trace.gpa_base == base && trace.gpa_span == span,
+          "bench and model agree on the final G-stage leaf");
+    fences = '{ggpa + 64'h468};
+    final_meets = fence_meets(trace.gpa_base, trace.gpa_span, fences[0], 1);
+    fenced_walk("HFENCE.GVMA of the final page during its G-stage leaf read", w, g_pte,
+                FENCE_HGVMA, 0, vmid, fences, final_meets);
+
+    // A 2 MiB G-stage leaf that holds every VS-stage table of a walk
+    begin
+      longint unsigned groot2 = pt_new_root(PT_SV39X4);
+      longint unsigned table_region = pt_alloc_guest(0, 64'h20_0000);
+      longint unsigned vsroot2;
+      longint unsigned data_gpa = 64'h0000_0000_7c00_3000;
+      ref_ctx_t g2;
+      longint unsigned final_pte;
+      bit meets;
+      void'(pt_map(PT_SV39X4, groot2, table_region, pt_alloc(64'h20_0000, 64'h20_0000), 1,
+                   PTE_GSTAGE, cycle));
+      vsroot2 = pt_new_guest_root(PT_SV39X4, groot2, cycle);
+      g2 = make_ctx(0, pt_atp(PT_SV39, vsroot2, asid), pt_atp(PT_SV39X4, groot2, vmid + 1));
+      void'(pt_map_guest(PT_SV39, vsroot2, PT_SV39X4, groot2, gv, data_gpa, 0, LEAF_URWX, cycle));
+      void'(pt_map(PT_SV39X4, groot2, data_gpa, 64'h0000_0003_0800_0000, 0, PTE_GSTAGE, cycle));
+      w = make_walk("", gv + 64'h468, ACC_LOAD, PRIV_U, 1, g2);
+      rsp = ref_translate(w.req, w.ctx, build, REF_NOW, trace);
+      vs_pte_gpas(PT_SV39, vsroot2, PT_SV39X4, groot2, w.req.va, gpas);
+      g_leaf_page(PT_SV39X4, groot2, data_gpa, base, span, final_pte);
+      foreach (gpas[index]) begin
+        longint unsigned table_base;
+        longint unsigned table_span;
+        longint unsigned table_pte;
+        g_leaf_page(PT_SV39X4, groot2, gpas[index], table_base, table_span, table_pte);
+        check(table_span == 64'h20_0000, $sformatf("VS table %0d lies in the 2 MiB G leaf", index));
+      end
+
+      // Expect a mark when a fence meets the G-stage leaf of any page the walk has translated
+      for (int variant = 0; variant < 2; variant++) begin
+        longint unsigned target = (variant == 0) ? table_region + 64'h15_5000 :
+            table_region + 64'h60_0000;
+        meets = fence_meets(trace.gpa_base, trace.gpa_span, target, 1);
+        foreach (gpas[index]) begin
+          longint unsigned table_base;
+          longint unsigned table_span;
+          longint unsigned table_pte;
+          g_leaf_page(PT_SV39X4, groot2, gpas[index], table_base, table_span, table_pte);
+          meets |= fence_meets(table_base, table_span, target, 1);
+        end
+        check(meets == (variant == 0), $sformatf("bench rule for variant %0d", variant));
+        fences = '{target};
+        fenced_walk((variant == 0) ?
+                        "HFENCE.GVMA of another address in the 2 MiB G leaf of the VS tables" :
+                        "HFENCE.GVMA of an unrelated guest page", w, final_pte, FENCE_HGVMA, 0,
+                    vmid + 1, fences, meets);
+      end
+    end
+
+    // Nested walk in its upper levels under HFENCE.VVMA of other pages every 150 cycles
+    begin
+      longint unsigned groot3 = pt_new_root(PT_SV48X4);
+      longint unsigned vsroot3 = pt_new_guest_root(PT_SV48X4, groot3, cycle);
+      longint unsigned nv = sext48(64'h0000_4321_0abc_d000);
+      longint unsigned ngpa = 64'h0000_0000_4d00_1000;
+      ref_ctx_t g3 = make_ctx(0, pt_atp(PT_SV48, vsroot3, asid), pt_atp(PT_SV48X4, groot3, vmid + 2));
+      int m = take_mshr();
+      int sent = 0;
+      bit any_meets = 0;
+      longint unsigned start_cycle;
+      void'(pt_map_guest(PT_SV48, vsroot3, PT_SV48X4, groot3, nv, ngpa, 0, LEAF_URWX, cycle));
+      void'(pt_map(PT_SV48X4, groot3, ngpa, 64'h0000_0003_0c00_1000, 0, PTE_GSTAGE, cycle));
+      w = make_walk("nested walk under HFENCE.VVMA of other pages every 150 cycles", nv + 64'h468,
+                    ACC_LOAD, PRIV_U, 1, g3);
+      rsp = ref_translate(w.req, w.ctx, build, REF_NOW, trace);
+      fence_all();
+      w.exp_fill = 1;
+      w.exp_fault = FAULT_NONE;
+      latency_min = 70;
+      latency_max = 70;
+      start_cycle = cycle;
+      start_walk(m, w);
+      fork
+        wait_walk(m);
+        while (walks[m].active) begin
+          longint unsigned entered;
+          longint unsigned target = nv + 64'h100_0000 * (sent + 1);
+          repeat (150) @(negedge clk);
+          if (walks[m].active) begin
+            any_meets |= fence_meets(trace.s1_base, trace.s1_span, target, 1);
+            fence_range(FENCE_HVVMA, asid, vmid + 2, target, 1, entered);
+            sent++;
+          end
+        end
+      join
+      check(!any_meets, "no fence of the stream meets the walk's leaf page");
+      check(sent >= 5, $sformatf("%0d fences during the nested walk of %0d cycles", sent,
+                                 cycle - start_cycle));
+      check(!results[m].marked, "nested walk completes unmarked under fences of other pages");
+      $display("tb_walker: nested walk of %0d cycles under %0d HFENCE.VVMA, marked %0d",
+               cycle - start_cycle, sent, results[m].marked);
+    end
+  end
+  latency_min = 4;
+  latency_max = 4;
 endtask
