@@ -326,17 +326,34 @@ Each fence passes three phases.
    acknowledged it, and every slice has reported that no A/D update of a walk marked by the fence is
    still outstanding, the issuer gets its done pulse.
 
-An address-specific SFENCE.VMA or HFENCE.VVMA marks a walk only if one of the two aligned 16-page
-blocks that hold its range overlaps the largest page the walk can still return. That page is 512 GiB
-while an Sv48 walk reads its root (1 GiB for Sv39), 1 GiB once the root entry was a pointer, 2 MiB
-after the next one and a 16-page block at the last level, so that 64 KiB NAPOT pages are included.
-At V=1 the levels are those of the VS-stage walk. A walk that has not yet started its stage-1 walk
-(a G-stage-only walk, or one still in its first step) is marked by address space, as is every walk
-for HFENCE.GVMA and for a fence of all addresses. A walk completion waiting to enter is marked when
-the fence's blocks overlap its leaf page (its VS-stage leaf at V=1), and a completion that carries a
-fault is marked by address space. A walk that the fence leaves unmarked completes normally, and its
-answer carries an epoch that counts the fence, which is safe because the fence covers none of the
-pages the walk can return. Whether it fills still follows the epoch rule below.
+An address-specific SFENCE.VMA or HFENCE.VVMA orders only leaf PTEs, so it marks a walk only
+through the stage-1 leaf that the walk reads (the VS-stage leaf at V=1). When such a fence enters
+while a walk has a stage-1 PTE read outstanding, the walk compares the fence's two aligned 16-page
+blocks with the page that read returns if the PTE is a leaf, and keeps the result in one bit. That
+page is known before the data returns, so one bit holds any number of fences exactly. When the PTE is
+checked, the walk is marked if the bit is set and the PTE is a leaf or ends the walk with a fault, and
+the bit is dropped otherwise. Once the walk holds its stage-1 leaf (G-stage reads of the final
+address, A/D updates), the fence marks it if its blocks overlap the leaf page. A fence that enters
+while no stage-1 read is outstanding and before the leaf is known does not mark the walk, because the
+walk reads its next PTE after the fence. A G-stage-only walk (vsatp Bare) is marked by address space.
+
+An address-specific HFENCE.GVMA marks a walk only if the walk has started the G-stage translation of
+a guest-physical page that the fence's blocks meet. A walk records each guest-physical address when
+its translation starts (a nested-TLB lookup, a G-stage walk, or a stage-1 walk-cache hit that yields a
+table's guest-physical address), in one of five slots, one for each VS-stage table level and one for
+the final address, and keeps them until it completes. A slot is compared at the size of its G-stage
+leaf once that leaf is read, and before then at the largest page the G stage can still return. A
+nested-TLB hit is compared at the largest leaf of the G-stage mode, because the nested TLB does not
+report its leaf size. A translation that starts in the cycle the fence enters is compared at once.
+A walk whose G stage is Bare is marked by VMID. A fence of all addresses marks every walk of the
+address spaces it covers.
+
+A walk completion waiting to enter is marked by an address SFENCE.VMA or HFENCE.VVMA when the fence's
+blocks overlap its leaf page (its VS-stage leaf at V=1), and by an address HFENCE.GVMA when they meet
+one of its recorded pages. A completion that carries a fault is marked by address space for
+SFENCE.VMA and HFENCE.VVMA. A walk that the fence leaves unmarked completes normally, and its answer
+carries an epoch that counts the fence, which is safe because the fence covers none of the pages the
+walk has read through. Whether it fills still follows the epoch rule below.
 
 A marked walk fills neither the L2, the L1 nor the walk caches and issues no new A/D update. It
 answers nobody. Its primary request replays its lookup as a nofill request, walks privately from the

@@ -11,24 +11,24 @@ module dz_walk_gpa_record (
     input wire [1:0] start_index,
 
     // Step result
-    input wire                  step_valid,
-    input wire [           1:0] step_ctx,
-    input wire [           2:0] step_action,
-    input wire [           1:0] step_purpose,
-    input wire [  `DZ_PA_W-1:0] step_gpa,
-    input wire [           1:0] step_s1_level,
-    input wire                  step_g_sv48,
-    input wire                  step_g_paged,
-    input wire                  step_g_table,
-    input wire                  step_g_leaf,
-    input wire [           1:0] step_g_level,
-    input wire [`DZ_SIZE_W-1:0] step_g_size,
+    input wire                              step_valid,
+    input wire [                       1:0] step_ctx,
+    input wire [                       2:0] step_action,
+    input wire [                       1:0] step_purpose,
+    input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] step_block,
+    input wire [                       1:0] step_s1_level,
+    input wire                              step_g_sv48,
+    input wire                              step_g_paged,
+    input wire                              step_g_table,
+    input wire                              step_g_leaf,
+    input wire [                       1:0] step_g_level,
+    input wire [            `DZ_SIZE_W-1:0] step_g_size,
 
     // Walk cache results
-    input wire [         1:0] start_level,
-    input wire [`DZ_PA_W-1:0] start_addr,
-    input wire                ntlb_use,
-    input wire [         1:0] g_walk_level,
+    input wire [                       1:0] start_level,
+    input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] start_block,
+    input wire                              ntlb_use,
+    input wire [                       1:0] g_walk_level,
 
     // Fence blocks of the entering fence
     input  wire [`DZ_VPN_W-1:4] s_mark_first,
@@ -57,17 +57,17 @@ module dz_walk_gpa_record (
   integer i;
   integer s;
 
-  // Slot state, indexed by context times SLOTS plus slot
-  reg slot_valid_reg[0:CONTEXTS*SLOTS-1];
-  reg slot_valid_next[0:CONTEXTS*SLOTS-1];
-  reg slot_done_reg[0:CONTEXTS*SLOTS-1];
-  reg slot_done_next[0:CONTEXTS*SLOTS-1];
-  reg [BLOCK_W-1:0] slot_block_reg[0:CONTEXTS*SLOTS-1];
-  reg [BLOCK_W-1:0] slot_block_next[0:CONTEXTS*SLOTS-1];
-  reg [1:0] slot_span_reg[0:CONTEXTS*SLOTS-1];
-  reg [1:0] slot_span_next[0:CONTEXTS*SLOTS-1];
-  reg [1:0] slot_floor_reg[0:CONTEXTS*SLOTS-1];
-  reg [1:0] slot_floor_next[0:CONTEXTS*SLOTS-1];
+  // Slot state by context and slot
+  reg slot_valid_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_valid_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_done_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_done_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg [BLOCK_W-1:0] slot_block_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg [BLOCK_W-1:0] slot_block_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg [1:0] slot_span_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg [1:0] slot_span_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg [1:0] slot_floor_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg [1:0] slot_floor_next[0:CONTEXTS-1][0:SLOTS-1];
   reg [2:0] current_reg[0:CONTEXTS-1];
   reg [2:0] current_next[0:CONTEXTS-1];
 
@@ -117,9 +117,8 @@ module dz_walk_gpa_record (
 
   // Largest G-stage leaf of the walk's mode
   wire [1:0] mode_span = step_g_sv48 ? SPAN_512G : SPAN_1G;
-  wire [BLOCK_W-1:0] step_block = step_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W+4];
-  wire [BLOCK_W-1:0] start_block = start_addr[`DZ_GPA_W-1:`DZ_OFFSET_W+4];
   wire translate_step = step_valid && (step_action == ACTION_TRANSLATE);
+  wire [2:0] start_slot = {1'b0, start_level};
   wire [2:0] translate_slot = (step_purpose == PURPOSE_FINAL) ? SLOT_FINAL : {1'b0, step_s1_level};
 
   // Compare the fence with every recorded page
@@ -129,9 +128,7 @@ module dz_walk_gpa_record (
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       gpa_hit[i] = translate_step && (step_ctx == i[1:0]) && overlaps(step_block, mode_span);
       for (s = 0; s < SLOTS; s = s + 1) begin
-        if (slot_valid_reg[i*SLOTS+s] && overlaps(
-                slot_block_reg[i*SLOTS+s], slot_span_reg[i*SLOTS+s]
-            ))
+        if (slot_valid_reg[i][s] && overlaps(slot_block_reg[i][s], slot_span_reg[i][s]))
           gpa_hit[i] = 1'b1;
       end
     end
@@ -139,59 +136,56 @@ module dz_walk_gpa_record (
 
   // Next slot state
   reg [1:0] floor;
-  integer index;
   always @* begin
     floor = SPAN_BLOCK;
-    index = 0;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       current_next[i] = current_reg[i];
       for (s = 0; s < SLOTS; s = s + 1) begin
-        slot_valid_next[i*SLOTS+s] = slot_valid_reg[i*SLOTS+s];
-        slot_done_next[i*SLOTS+s]  = slot_done_reg[i*SLOTS+s];
-        slot_block_next[i*SLOTS+s] = slot_block_reg[i*SLOTS+s];
-        slot_span_next[i*SLOTS+s]  = slot_span_reg[i*SLOTS+s];
-        slot_floor_next[i*SLOTS+s] = slot_floor_reg[i*SLOTS+s];
+        slot_valid_next[i][s] = slot_valid_reg[i][s];
+        slot_done_next[i][s]  = slot_done_reg[i][s];
+        slot_block_next[i][s] = slot_block_reg[i][s];
+        slot_span_next[i][s]  = slot_span_reg[i][s];
+        slot_floor_next[i][s] = slot_floor_reg[i][s];
       end
 
       // Forget the pages of the previous walk
       if (start_fire && (start_index == i[1:0])) begin
-        for (s = 0; s < SLOTS; s = s + 1) slot_valid_next[i*SLOTS+s] = 1'b0;
+        for (s = 0; s < SLOTS; s = s + 1) slot_valid_next[i][s] = 1'b0;
       end
 
       if (step_valid && (step_ctx == i[1:0])) begin
         // Record a VS-stage table taken from the stage-1 walk cache or the root
         if ((step_action == ACTION_S1_START) && step_g_paged) begin
-          index = i * SLOTS + start_level;
-          slot_valid_next[index] = 1'b1;
-          slot_done_next[index] = 1'b0;
-          slot_block_next[index] = start_block;
-          slot_span_next[index] = mode_span;
-          slot_floor_next[index] = SPAN_BLOCK;
+          slot_valid_next[i][start_slot] = 1'b1;
+          slot_done_next[i][start_slot]  = 1'b0;
+          slot_block_next[i][start_slot] = start_block;
+          slot_span_next[i][start_slot]  = mode_span;
+          slot_floor_next[i][start_slot] = SPAN_BLOCK;
         end
 
         // Record a page when its G-stage translation starts
         // A slot translated again for an A/D update keeps its earlier leaf size as a floor,
         // because the walk has used both translations.
         if (step_action == ACTION_TRANSLATE) begin
-          index = i * SLOTS + translate_slot;
-          floor = (slot_valid_reg[index] && slot_done_reg[index]) ?
-              wider(slot_floor_reg[index], slot_span_reg[index]) : SPAN_BLOCK;
+          floor = (slot_valid_reg[i][translate_slot] && slot_done_reg[i][translate_slot]) ? wider(
+              slot_floor_reg[i][translate_slot], slot_span_reg[i][translate_slot]) : SPAN_BLOCK;
           current_next[i] = translate_slot;
-          slot_valid_next[index] = 1'b1;
-          slot_done_next[index] = ntlb_use;
-          slot_block_next[index] = step_block;
-          slot_floor_next[index] = floor;
-          slot_span_next[index] = ntlb_use ? mode_span : wider(floor, g_walk_level);
+          slot_valid_next[i][translate_slot] = 1'b1;
+          slot_done_next[i][translate_slot] = ntlb_use;
+          slot_block_next[i][translate_slot] = step_block;
+          slot_floor_next[i][translate_slot] = floor;
+          slot_span_next[i][translate_slot] = ntlb_use ? mode_span : wider(floor, g_walk_level);
         end
 
         // Narrow the span as G-stage PTEs return
-        index = i * SLOTS + current_reg[i];
         if (step_g_table) begin
-          slot_span_next[index] = wider(slot_floor_reg[index], step_g_level);
+          slot_span_next[i][current_reg[i]] =
+              wider(slot_floor_reg[i][current_reg[i]], step_g_level);
         end
         if (step_g_leaf) begin
-          slot_span_next[index] = wider(slot_floor_reg[index], size_span(step_g_size));
-          slot_done_next[index] = 1'b1;
+          slot_span_next[i][current_reg[i]] =
+              wider(slot_floor_reg[i][current_reg[i]], size_span(step_g_size));
+          slot_done_next[i][current_reg[i]] = 1'b1;
         end
       end
     end
@@ -199,18 +193,17 @@ module dz_walk_gpa_record (
 
   // Registers
   always @(posedge clk) begin
-    if (rst) begin
-      for (i = 0; i < CONTEXTS * SLOTS; i = i + 1) slot_valid_reg[i] <= 1'b0;
-    end else begin
-      for (i = 0; i < CONTEXTS * SLOTS; i = i + 1) slot_valid_reg[i] <= slot_valid_next[i];
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (rst) slot_valid_reg[i][s] <= 1'b0;
+        else slot_valid_reg[i][s] <= slot_valid_next[i][s];
+        slot_done_reg[i][s]  <= slot_done_next[i][s];
+        slot_block_reg[i][s] <= slot_block_next[i][s];
+        slot_span_reg[i][s]  <= slot_span_next[i][s];
+        slot_floor_reg[i][s] <= slot_floor_next[i][s];
+      end
+      current_reg[i] <= current_next[i];
     end
-    for (i = 0; i < CONTEXTS * SLOTS; i = i + 1) begin
-      slot_done_reg[i]  <= slot_done_next[i];
-      slot_block_reg[i] <= slot_block_next[i];
-      slot_span_reg[i]  <= slot_span_next[i];
-      slot_floor_reg[i] <= slot_floor_next[i];
-    end
-    for (i = 0; i < CONTEXTS; i = i + 1) current_reg[i] <= current_next[i];
   end
 
 endmodule
