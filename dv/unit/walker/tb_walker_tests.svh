@@ -1153,7 +1153,10 @@ task automatic run_tests(string test);
   if (HYP_EN == 0 && (all || test == "nested")) test_no_hyp();
   if (all || test == "caches") test_walk_caches();
   if (all || test == "marks") test_marks();
-  if (all || test == "fence_marks") test_fence_marks();
+  if (all || test == "fence_marks") begin
+    test_fence_marks();
+    test_fence_marks_random(400);
+  end
   if (all || test == "concurrent") test_concurrent();
   if (all || test == "random") test_random(600);
   if (all || test == "reset") test_reset();
@@ -1442,4 +1445,80 @@ task automatic test_fence_marks();
   end
   latency_min = 4;
   latency_max = 4;
+endtask
+
+// Concurrent walks with random address fences of every kind; unmarked walks are checked by the model
+task automatic test_fence_marks_random(int walks_total);
+  longint unsigned root = pt_new_root(PT_SV39);
+  ref_ctx_t contexts[3];
+  bit virt[3];
+  longint unsigned vas[3][$];
+  longint unsigned gpas[$];
+  int spaces = (HYP_EN != 0) ? 3 : 1;
+  int fences = 0;
+  $display("tb_walker: random address fences, %0d walks", walks_total);
+  latency_min = 1;
+  latency_max = 40;
+  read_ready_pct = 80;
+  done_ready_pct = 80;
+  fence_all();
+  contexts[0] = make_ctx(pt_atp(PT_SV39, root, 41), 0, 0);
+  virt[0] = 0;
+  if (HYP_EN != 0) begin
+    longint unsigned groot = pt_new_root(PT_SV39X4);
+    longint unsigned vsroot = pt_new_guest_root(PT_SV39X4, groot, cycle);
+    contexts[1] = make_ctx(0, pt_atp(PT_SV39, vsroot, 42), pt_atp(PT_SV39X4, groot, 43));
+    contexts[2] = make_ctx(0, 0, pt_atp(PT_SV39X4, groot, 43));
+    virt[1] = 1;
+    virt[2] = 1;
+    for (int m = 0; m < 16; m++) begin
+      longint unsigned va = 64'h0000_0000_4000_0000 + (longint'($urandom_range(255)) << 21);
+      longint unsigned gpa = 64'h0000_0000_6000_0000 + (longint'($urandom_range(255)) << 21);
+      int level = $urandom_range(1);
+      void'(pt_map_guest(PT_SV39, vsroot, PT_SV39X4, groot, va, gpa, level, LEAF_URWX, cycle));
+      void'(pt_map(PT_SV39X4, groot, gpa, 64'h0000_0004_0000_0000 + (longint'(m) << 21),
+                   $urandom_range(1), PTE_GSTAGE, cycle));
+      vas[1].push_back(va);
+      vas[2].push_back(gpa);
+      gpas.push_back(gpa);
+    end
+  end
+  for (int m = 0; m < 16; m++) begin
+    longint unsigned va = 64'h0000_0000_2000_0000 + (longint'($urandom_range(1023)) << 16);
+    void'(pt_map(PT_SV39, root, va, 64'h0000_0005_0000_0000 + (longint'(m) << 16),
+                 $urandom_range(3) == 0 ? 1 : 0, LEAF_RW, cycle));
+    vas[0].push_back(va & ~64'h1f_ffff);
+    vas[0].push_back(va);
+  end
+  for (int n = 0; n < walks_total; n++) begin
+    int s = $urandom_range(spaces - 1);
+    longint unsigned va = vas[s][$urandom_range(vas[s].size() - 1)] + (longint'($urandom_range(
+        15)) << 12) + 64'h18;
+    walk_t w = make_walk($sformatf("random fenced %0d space %0d", n, s), va, ACC_LOAD,
+                         virt[s] ? PRIV_U : PRIV_S, virt[s], contexts[s]);
+    w.exp_marked = -1;
+    start_walk(take_mshr(), w);
+
+    // Fence a page near a live one by address, at a random point in the walks
+    if ($urandom_range(2) == 0) begin
+      longint unsigned entered;
+      int kind = (HYP_EN != 0) ? $urandom_range(2) : 0;
+      int t = (kind == 0) ? 0 : (kind == 1) ? 1 : 2;
+      longint unsigned target = vas[t][$urandom_range(vas[t].size() - 1)] +
+          (longint'($urandom_range(600)) << 12);
+      repeat ($urandom_range(30)) @(negedge clk);
+      case (kind)
+        0: fence_range(FENCE_SFENCE, 41, 0, target, 1 + $urandom_range(15), entered);
+        1: fence_range(FENCE_HVVMA, 42, 43, target, 1 + $urandom_range(15), entered);
+        default: fence_range(FENCE_HGVMA, 0, 43, target, 1 + $urandom_range(3), entered);
+      endcase
+      fences++;
+    end
+  end
+  wait_all();
+  $display("tb_walker: %0d address fences among %0d walks", fences, walks_total);
+  latency_min = 4;
+  latency_max = 4;
+  read_ready_pct = 100;
+  done_ready_pct = 100;
 endtask
