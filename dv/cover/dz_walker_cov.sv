@@ -31,15 +31,15 @@ module dz_walker_cov (
     input logic       s_amorsp_err,
     input logic       event_ad_retry,
 
+    input logic [`DZ_FENCE_TYPE_W-1:0] s_mark_type,
     input logic                        s_mark_valid,
     input logic                        s_mark_address,
-    input logic [`DZ_FENCE_TYPE_W-1:0] s_mark_type,
+    input logic [                 1:0] step_ctx,
     input logic [                 3:0] space_hit,
     input logic [                 3:0] fence_hit,
     input logic [                 3:0] leaf_record,
     input logic [                 3:0] leaf_return,
-    input logic [                 3:0] held,
-    input logic [                 3:0] step_held_drop
+    input logic                        held          [4]
 );
 
   localparam logic [2:0] ACTION_DONE = 3'd2;
@@ -52,9 +52,7 @@ module dz_walker_cov (
   localparam logic [1:0] STAGE_G = 2'd2;
 
   // Leaf page size by stage by access
-  covergroup cg_walk_leaf with function sample (
-      logic [1:0] stage, logic [2:0] size, logic [1:0] access
-  );
+  covergroup cg_walk_leaf with function sample (logic [1:0] stage, logic [2:0] size, logic [1:0] access);
     cp_stage: coverpoint stage {bins s = {STAGE_S}; bins vs = {STAGE_VS}; bins g = {STAGE_G};}
     cp_size: coverpoint size {
       bins size_4k = {`DZ_SIZE_4K};
@@ -142,58 +140,48 @@ module dz_walker_cov (
     for (int id = 0; id < 4; id++) begin
       if (!rst && leaf_record[id]) fence_mark_cg.sample(3'd0);
       if (!rst && leaf_return[id] && held[id]) fence_mark_cg.sample(3'd1);
-      if (!rst && step_held_drop[id]) fence_mark_cg.sample(3'd2);
+      if (!rst && step_valid && (step_ctx == id[1:0]) && held[id] && !leaf_return[id])
+        fence_mark_cg.sample(3'd2);
       if (!rst && s_mark_valid && s_mark_address && (s_mark_type == `DZ_FENCE_HGVMA) &&
-          space_hit[id]) begin
+          space_hit[id])
         fence_mark_cg.sample(fence_hit[id] ? 3'd3 : 3'd4);
-      end
     end
   end
 
 endmodule
 
 bind dz_walker dz_walker_cov u_walker_cov (
-    .clk(clk),
-    .rst(rst),
-    .step_valid(step_valid),
-    .step_marked(step_marked),
-    .step_action(step_action),
-    .step_purpose(step_purpose),
-    .step_virt(u_context.virt_reg[step_ctx]),
-    .step_fault(step_fault),
+    .clk            (clk),
+    .rst            (rst),
+    .step_valid     (step_valid),
+    .step_marked    (step_marked),
+    .step_action    (step_action),
+    .step_purpose   (step_purpose),
+    .step_virt      (u_context.virt_reg[step_ctx]),
+    .step_fault     (step_fault),
     .step_s1_present(step_s1_present),
-    .step_s1_size(step_s1_size),
-    .step_g_present(step_g_present),
-    .step_g_size(step_g_size),
-    .step_access(step_access),
-    .s1wc_use(walk_lookup.s1wc_use),
-    .gwc_use(walk_lookup.gwc_use),
-    .ntlb_use(ntlb_use),
-    .s_rdrsp_valid(s_rdrsp_valid),
-    .s_rdrsp_err(s_rdrsp_err),
-    .rd_gstage(u_context.gstage_reg[s_rdrsp_id[1:0]]),
-    .rd_purpose(u_context.g_purpose_reg[s_rdrsp_id[1:0]]),
-    .rd_virt(u_context.virt_reg[s_rdrsp_id[1:0]]),
-    .s_amorsp_valid(s_amorsp_valid),
-    .s_amorsp_err(s_amorsp_err),
-    .event_ad_retry(event_ad_retry),
-    .s_mark_valid(s_mark_valid),
-    .s_mark_address(s_mark_address),
-    .s_mark_type(s_mark_type),
-    .space_hit(u_context.space_hit),
-    .fence_hit(u_context.fence_hit),
-    .leaf_record(u_context.leaf_record),
-    .leaf_return(u_context.leaf_return),
-    .held({
-      u_context.leaf_hit_reg[3],
-      u_context.leaf_hit_reg[2],
-      u_context.leaf_hit_reg[1],
-      u_context.leaf_hit_reg[0]
-    }),
-    .step_held_drop({
-      step_valid && (step_ctx == 2'd3) && u_context.leaf_hit_reg[3] && !u_context.leaf_return[3],
-      step_valid && (step_ctx == 2'd2) && u_context.leaf_hit_reg[2] && !u_context.leaf_return[2],
-      step_valid && (step_ctx == 2'd1) && u_context.leaf_hit_reg[1] && !u_context.leaf_return[1],
-      step_valid && (step_ctx == 2'd0) && u_context.leaf_hit_reg[0] && !u_context.leaf_return[0]
-    })
+    .step_s1_size   (step_s1_size),
+    .step_g_present (step_g_present),
+    .step_g_size    (step_g_size),
+    .step_access    (step_access),
+    .s1wc_use       (walk_lookup.s1wc_use),
+    .gwc_use        (walk_lookup.gwc_use),
+    .ntlb_use       (ntlb_use),
+    .s_rdrsp_valid  (s_rdrsp_valid),
+    .s_rdrsp_err    (s_rdrsp_err),
+    .rd_gstage      (u_context.gstage_reg[s_rdrsp_id[1:0]]),
+    .rd_purpose     (u_context.g_purpose_reg[s_rdrsp_id[1:0]]),
+    .rd_virt        (u_context.virt_reg[s_rdrsp_id[1:0]]),
+    .s_amorsp_valid (s_amorsp_valid),
+    .s_amorsp_err   (s_amorsp_err),
+    .event_ad_retry (event_ad_retry),
+    .s_mark_type    (s_mark_type),
+    .s_mark_valid   (s_mark_valid),
+    .s_mark_address (s_mark_address),
+    .step_ctx       (step_ctx),
+    .space_hit      (u_context.space_hit),
+    .fence_hit      (u_context.fence_hit),
+    .leaf_record    (u_context.leaf_record),
+    .leaf_return    (u_context.leaf_return),
+    .held           (u_context.leaf_hit_reg)
 );
