@@ -392,8 +392,20 @@ The fence covers these translations, in every ASID domain.
      - V=1 translations of the VMID (or of every VMID) whose guest-physical address is in the range
        (or at every address). The ASID is ignored.
 
-Every fence also removes the cached non-leaf and G-stage entries of the address spaces it names, at
-every address. The block may invalidate more than a fence covers, never less.
+A fence of all addresses also removes the cached non-leaf entries of the address spaces it names:
+the stage-1 non-leaf entries for SFENCE.VMA and HFENCE.VVMA, and for HFENCE.GVMA the G-stage
+non-leaf entries, the nested-TLB entries and the stage-1 non-leaf entries of the VMID. A fence of an
+address range orders only the leaf page-table entries of that range. The RISC-V Instruction Set
+Manual, Volume II: Privileged Architecture states this for SFENCE.VMA with rs1 other than x0, and
+asks software that changes a non-leaf entry to fence with rs1 = x0 (section Supervisor
+Memory-Management Fence Instruction). The block applies the same rule to HFENCE.VVMA and
+HFENCE.GVMA, whose function section Hypervisor Memory-Management Fence Instructions describes as
+similar for each stage. A fence of a range therefore leaves the cached non-leaf entries in place, and
+you must fence all addresses of an address space after you change one of its non-leaf entries. An
+HFENCE.GVMA of a range also removes the nested-TLB entries whose guest-physical page, taken at the
+size of its G-stage leaf, overlaps the range. Combined V=1 translations carry no guest-physical
+address, so every HFENCE.GVMA removes all of them of its VMID from the L1 TLBs and the L2. The block
+may invalidate more than a fence covers, never less.
 
 A core holds at most one fence in the block. ``s_fence_ready`` is low while that core's fence is
 pending and while the starvation guard (below) holds fences off. The issuer must make its page-table
@@ -418,7 +430,11 @@ Starvation guard
 ~~~~~~~~~~~~~~~~
 
 A fence covers a miss when its type, ASID and VMID match the miss's V, ASID and VMID, whatever the
-address and whatever the global bit of the translation that answers it. Every answer of a slice to
+global bit of the translation that answers it, and its range can reach the answer. An SFENCE.VMA or
+HFENCE.VVMA of at most 16 pages reaches an answer only if the aligned 16-page blocks that hold the
+first and last page of its range overlap the page of the answer (at V=1 the page of the VS-stage
+leaf). An HFENCE.GVMA, a fence of all addresses or of more than 16 pages, and any fence against an
+answer that is a fault reach every answer of the address space. Every answer of a slice to
 an L1 carries the number of fences that had entered the slice before the translation was taken. The
 L1 keeps the answer to a miss if that number includes every covering fence that the L1 has applied
 since it sent the miss. Otherwise it discards the answer and sends the miss again, which is a
@@ -433,15 +449,38 @@ the fence rate. A fence presented while the guard holds fences off waits for tha
 time to completion includes the walk that the restarted miss needs after the last fence.
 
 A slice also restarts a miss when a fence marks the walk the miss depends on, and answers it from a
-walk that starts after that fence. A fence marks the walks of the address spaces it covers, but an
-address-specific SFENCE.VMA or HFENCE.VVMA marks a walk only while it can still return a page that
-overlaps the fence's range. Each of the slice's MSHR entries counts these restarts for its miss,
+walk that starts after that fence. A fence of all addresses marks the walks of the address spaces it
+covers. An SFENCE.VMA or HFENCE.VVMA of a range marks a walk only through a leaf: when it enters
+while the walk's stage-1 PTE read is outstanding and that read returns a leaf whose page overlaps
+the range, or when the walk already holds such a leaf. An HFENCE.GVMA of a range marks a walk only
+if the walk has started the G-stage translation of a guest-physical address whose page, at the size
+of its G-stage leaf, overlaps the range. Each of the slice's MSHR entries counts these restarts for its miss,
 once per marked walk however many fences marked it, and counts a waiter on a marked walk the same as
 its primary. If one entry has been restarted ``STARVE_LIMIT`` times (eight), the block accepts no
 new fence from the third cycle after the slice decides that restart until the second cycle after the
 slice's answer for that miss. A fence restarts an entry at most once, because the walk that replaces
 a marked one starts after the fence. The entry is therefore restarted at most eight times plus once
 for each fence held when the guard takes hold, at most ``NUM_CORES``.
+
+Response time under fences
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fence restarts a request at most once, at its slice when it marks the walk that would answer it or
+at its L1 when the answer predates it, because the walk or send that replaces it starts after the
+fence. The guard limits the restarts of one miss to ``STARVE_LIMIT + NUM_CORES`` at the L1, and as
+many at the slice for each send of the miss, so a request is walked at most R + 1 times with
+R = (``STARVE_LIMIT`` + ``NUM_CORES`` + 1)\ :sup:`2` - 1. One walk takes at most W = 28 (L + 4)
+cycles, where L is the largest latency of the memory's read and write responses: up to 24 PTE reads
+and four AtomicCompares, each with at most four cycles of the walker's own. Before its walk starts, a
+miss waits for at most Q = 9 walks of its slice, for an MSHR and then for a walker. The block
+therefore answers every request within
+
+   T = (R + 1) Q W cycles
+
+of its acceptance, provided memory answers within L cycles and no other agent makes an A/D update
+lose. At eight cores and a memory latency of at most 70 cycles, T is 5,389,272 cycles. The bound is
+far above what the live fence runs measure, which report their longest response and check it against
+T.
 
 Drain handshake
 ---------------
@@ -490,9 +529,13 @@ Where requests meet
    * - A request and a context update in the same cycle
      - The request uses the old context.
    * - A fence and a walk or fill in flight
-     - The walk's result is not cached. A request of a covered address space that was waiting on it
+     - When the fence covers the walk, its result is not cached, and a request that was waiting on it
        is walked again after the fence if its response had not yet reached the core. Otherwise its
-       response stands.
+       response stands. A walk that the fence does not cover completes and fills as usual.
+   * - A fence and a miss that waits in a slice without a walk
+     - The miss is answered. Its walk fills the TLBs only if no fence that entered the slice while it
+       waited covers it, so a translation of a recycled ASID or VMID is never refilled from its old
+       page tables.
    * - Fences from several cores
      - Applied in the order they were accepted. When two are accepted in one cycle the order between
        them is free. The window of a translation starts at the fence's acceptance.

@@ -28,6 +28,7 @@ module dz_walk_gpa_record (
     input wire [                       1:0] start_level,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] start_block,
     input wire                              ntlb_use,
+    input wire [            `DZ_SIZE_W-1:0] ntlb_size,
     input wire [                       1:0] g_walk_level,
 
     // Fence blocks of the entering fence
@@ -174,7 +175,8 @@ module dz_walk_gpa_record (
           slot_done_next[i][translate_slot] = ntlb_use;
           slot_block_next[i][translate_slot] = step_block;
           slot_floor_next[i][translate_slot] = floor;
-          slot_span_next[i][translate_slot] = ntlb_use ? mode_span : wider(floor, g_walk_level);
+          slot_span_next[i][translate_slot] = ntlb_use ? wider(floor, size_span(ntlb_size)) :
+              wider(floor, g_walk_level);
         end
 
         // Narrow the span as G-stage PTEs return

@@ -61,13 +61,14 @@ module dz_walk_lookup #(
     input wire [`DZ_GPERM_W-1:0] s_g_gperm,
 
     // Where the walk goes next
-    output wire [         1:0] m_start_level,
-    output wire [`DZ_PA_W-1:0] m_start_addr,
-    output wire                m_start_global,
-    output wire                m_ntlb_use,
-    output wire [`DZ_PA_W-1:0] m_ntlb_addr,
-    output wire [         1:0] m_g_walk_level,
-    output wire [`DZ_PA_W-1:0] m_g_walk_addr,
+    output wire [           1:0] m_start_level,
+    output wire [  `DZ_PA_W-1:0] m_start_addr,
+    output wire                  m_start_global,
+    output wire                  m_ntlb_use,
+    output wire [`DZ_SIZE_W-1:0] m_ntlb_size,
+    output wire [  `DZ_PA_W-1:0] m_ntlb_addr,
+    output wire [           1:0] m_g_walk_level,
+    output wire [  `DZ_PA_W-1:0] m_g_walk_addr,
 
     // Completion fields merged over both stages
     output wire [  `DZ_PPN_W-1:0] m_final_ppn,
@@ -342,6 +343,7 @@ module dz_walk_lookup #(
 
   assign m_ntlb_use  = ntlb_hit && ntlb_permitted;
   assign m_ntlb_addr = {ntlb_ppn, s_gpa[`DZ_OFFSET_W-1:0]};
+  assign m_ntlb_size = ntlb_size;
 
   // Start G stage below the deepest cached table
   wire gwc_use = gwc_hit;

@@ -349,6 +349,7 @@ module dz_walker #(
   wire [   `DZ_PA_W-1:0] start_addr;
   wire                   start_global;
   wire                   ntlb_use;
+  wire [ `DZ_SIZE_W-1:0] ntlb_size;
   wire [   `DZ_PA_W-1:0] ntlb_addr;
   wire [            1:0] g_walk_level;
   wire [   `DZ_PA_W-1:0] g_walk_addr;
@@ -417,6 +418,7 @@ module dz_walker #(
       .m_start_addr    (start_addr),
       .m_start_global  (start_global),
       .m_ntlb_use      (ntlb_use),
+      .m_ntlb_size     (ntlb_size),
       .m_ntlb_addr     (ntlb_addr),
       .m_g_walk_level  (g_walk_level),
       .m_g_walk_addr   (g_walk_addr),
@@ -452,6 +454,7 @@ module dz_walker #(
       .start_level  (start_level),
       .start_block  (start_addr[`DZ_GPA_W-1:`DZ_OFFSET_W+4]),
       .ntlb_use     (ntlb_use),
+      .ntlb_size    (ntlb_size),
       .g_walk_level (g_walk_level),
       .s_mark_first (s_mark_first),
       .s_mark_last  (s_mark_last),
