@@ -299,9 +299,23 @@ PTE is an implicit store at the G stage, so it needs G-stage write permission an
 which is itself updated first when G-stage updates are enabled.
 
 The stage-1 non-leaf cache (32 entries) maps V, VMID, ASID, domain, level and VPN prefix to the next
-table. The G-stage non-leaf cache (32 entries) maps VMID, domain, level and GPA prefix to the next
-G-stage table. The nested TLB (64 entries) maps a guest-physical page to its host-physical page with
-the G-stage permissions. All three are in flops, and nofill and marked walks neither use nor fill them.
+table, which is a guest-physical address at V=1. The G-stage non-leaf cache (32 entries) maps VMID,
+domain, level and GPA prefix to the next G-stage table. The nested TLB (64 entries) maps a
+guest-physical page to its host-physical page with the G-stage permissions and the size of its G-stage
+leaf. All three are in flops. Every key also holds the roots its entry was read under: the stage-1 root
+and the G-stage mode and root for the stage-1 cache, and the G-stage root (with the mode for the nested
+TLB) for the other two. A walk of an old snapshot under a recycled ASID or VMID therefore never hits an
+entry of the new page tables, so every walk, nofill and replayed walks included, uses the entries of its
+own roots. Only walks that may fill the L2 fill the walk caches, and marked walks fill nothing.
+
+A fence of all addresses clears the entries of the address spaces it covers: the stage-1 entries for
+SFENCE.VMA and HFENCE.VVMA, and all three caches for HFENCE.GVMA. A fence of a range orders only leaf
+PTEs, so SFENCE.VMA and HFENCE.VVMA of a range clear nothing here, and HFENCE.GVMA of a range clears
+only the nested-TLB entries of its VMID whose page, at the entry's own leaf size, meets one of the
+fence's two aligned 16-page blocks. The clear takes effect one cycle after the fence marks the walks,
+which keeps the range compare off the path from the fence queue. In that cycle each cache hides the
+entries it is clearing from lookups, and a walk that looked up an entry in the fence's own cycle is
+marked by that fence.
 A fill takes the entry that holds its key, else the lowest free entry, else the entry that a round-robin
 pointer names. The pointer moves on every fill that takes its entry, including a fill that a fence
 mark drops in the same cycle, which leaves that entry invalid.
@@ -325,13 +339,13 @@ Each fence passes three phases.
 
 1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills.
    When it enters, it marks every walk context and every walk completion still waiting to enter
-   whose address space the fence covers. An address fence marks only the walks that can still return
-   a page in its range, as described below. Its clears of valid bits take effect at the stage where
+   whose address space the fence covers. A fence of a range marks a walk only through the leaf it
+   reads or the guest-physical pages it translated, as described below. Its clears of valid bits take effect at the stage where
    fills set them, and younger lookups see them by bypass. It invalidates the superpage array and
-   the walk caches by match, installs a sweep filter entry where a sweep is needed, counts the fence
+   the walk caches by match (a fence of a range leaves the non-leaf caches in place), installs a sweep filter entry where a sweep is needed, counts the fence
    and acknowledges.
 2. L1s. Once every slice has acknowledged, every L1 invalidates by match, records the fence in its
-   unanswered miss slots of the covered address spaces and acknowledges.
+   unanswered miss slots whose page it can reach and acknowledges.
 3. Drain. Once every L1 has acknowledged, a drain request goes to every core. When every core has
    acknowledged it, and every slice has reported that no A/D update of a walk marked by the fence is
    still outstanding, the issuer gets its done pulse.
@@ -353,8 +367,7 @@ its translation starts (a nested-TLB lookup, a G-stage walk, or a stage-1 walk-c
 table's guest-physical address), in one of five slots, one for each VS-stage table level and one for
 the final address, and keeps them until it completes. A slot is compared at the size of its G-stage
 leaf once that leaf is read, and before then at the largest page the G stage can still return. A
-nested-TLB hit is compared at the largest leaf of the G-stage mode, because the nested TLB does not
-report its leaf size. A translation that starts in the cycle the fence enters is compared at once.
+nested-TLB hit is compared at the leaf size the entry holds. A translation that starts in the cycle the fence enters is compared at once.
 A walk whose G stage is Bare is marked by VMID. A fence of all addresses marks every walk of the
 address spaces it covers.
 
@@ -385,8 +398,8 @@ therefore judges the miss against exactly those fences.
      - Effect on the miss
    * - Any type at all addresses, whose address space covers the miss by V, ASID and VMID, with the
        global bit taken as clear
-     - Stale from that fence on. Its walk starts without fill and neither uses nor fills the walk
-       caches.
+     - Stale from that fence on. Its walk starts without fill and fills no walk cache, but uses the
+       entries of its own roots.
    * - Address SFENCE.VMA or HFENCE.VVMA of its address space
      - Stale if one of the two aligned 16-page blocks of the range overlaps the completion's leaf
        page, the VS-stage leaf at V=1. An ASID-specific fence does not cover a global leaf.
