@@ -452,9 +452,10 @@ A slice also restarts a miss when a fence marks the walk the miss depends on, an
 walk that starts after that fence. A fence of all addresses marks the walks of the address spaces it
 covers. An SFENCE.VMA or HFENCE.VVMA of a range marks a walk only through a leaf: when it enters
 while the walk's stage-1 PTE read is outstanding and that read returns a leaf whose page overlaps
-the range, or when the walk already holds such a leaf. An HFENCE.GVMA of a range marks a walk only
-if the walk has started the G-stage translation of a guest-physical address whose page, at the size
-of its G-stage leaf, overlaps the range. Each of the slice's MSHR entries counts these restarts for its miss,
+the range, or when the walk already holds such a leaf. It marks a walk that ends in a fault, and a
+V=1 walk with vsatp Bare, by address space. An HFENCE.GVMA of a range marks a walk only if the walk
+has started the G-stage translation of a guest-physical address whose page, at the size of its
+G-stage leaf, overlaps the range. Each of the slice's MSHR entries counts these restarts for its miss,
 once per marked walk however many fences marked it, and counts a waiter on a marked walk the same as
 its primary. If one entry has been restarted ``STARVE_LIMIT`` times (eight), the block accepts no
 new fence from the third cycle after the slice decides that restart until the second cycle after the
