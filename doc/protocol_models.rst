@@ -7,16 +7,67 @@ while a fence is in flight. Both models live in ``model/``, and ``make model`` r
 configuration listed below through ``model/run.sh``. The run is not part of CI.
 
 ``dz_fence_protocol.m`` is a message model. It holds the ordered fence stream with its three phases
-and counted acknowledgements, the L1 miss slots with marking, discard and resend, slice lookups and
-fills, MSHR merging and replay, walks with marking and completion, A/D updates by AtomicCompare with
-separate read data and write response, the settle pulse, the sweep filter, pipelined drains, a second
-agent that edits PTEs, and context switches with ASID reuse. Each rule is one atomic step of one unit.
-A message that reaches a state that does not expect it stops the run with an error.
+and counted acknowledgements, the L1 miss slots with their fence records, discard and resend, slice
+lookups and fills, MSHR merging and replay, walks with marking and completion, A/D updates by
+AtomicCompare with separate read data and write response, the settle pulse, the sweep filter,
+pipelined drains, a second agent that edits PTEs, and context switches with ASID reuse. Each rule is
+one atomic step of one unit. A message that reaches a state that does not expect it stops the run
+with an error.
+
+The page tables of the message model make the leaf and non-leaf distinction that the fence rules
+depend on. Two 4 KiB pages, P0 and P1, hash to slices 0 and 1 and lie in one 2 MiB region. The
+region's top-level PTE is either a pointer to a leaf table with one leaf per page, or a superpage
+leaf that maps both pages. A superpage can therefore be cached in both slices, and an address fence
+can name the page a translation covers or the other one. A walk reads the top-level PTE and then the
+leaf, or takes the pointer from its slice's stage-1 non-leaf cache. A PTE read takes its value from
+memory when it is issued, which is the earliest point the AXI read allows, so an edit and a fence
+can both fall between the issue of a read and its data. The two-stage configurations give each V=1
+walk a VS-stage leaf in a VS table on guest-physical page G0, which maps a data page on G1. The walk
+translates G0, reads the VS-stage leaf and translates G1, and each G-stage translation takes the
+nested TLB or one G-stage leaf read. The G-stage leaf is either one 4 KiB leaf per page or one
+superpage over both.
+
+Fences are address fences (SFENCE.VMA, or HFENCE.VVMA in the two-stage configurations), fences of
+all addresses of the address space, fences of another address space, which cover nothing the model
+holds but count as fences everywhere, and HFENCE.GVMA by address or for the whole VMID. The model
+carries these rules of the fence design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - In the model
+   * - A miss held in a slice without a walk is refused a fill only for the fences that entered
+       after its L1's epoch and cover it. An address HFENCE.GVMA never makes it stale. A miss older
+       than the slice's fence history is stale.
+     - Every such fence is recorded against the miss, when the miss is sent for fences already in
+       its slice, and when the fence enters for the rest. A fence of all addresses makes the miss
+       nofill at once. An address fence is kept and judged against the leaf page when the walk
+       completes. Every fence is counted, and a miss that has counted more fences than
+       ``HISTORY`` is nofill.
+   * - An address SFENCE.VMA or HFENCE.VVMA marks a walk by its leaf.
+     - A walk that holds its leaf (waiting for an A/D update, waiting to enter, or in a later
+       G-stage translation) is marked if the leaf overlaps the fence's page at the leaf size. A
+       fence that enters while a stage-1 read is outstanding is recorded, and the walk is marked if
+       that read returns an overlapping leaf. A fence that enters at any other time does not mark.
+   * - An address HFENCE.GVMA marks a walk that started the G-stage translation of a page in its
+       range, at the G-leaf size.
+     - The walk records each guest-physical page when its translation starts, at the nested TLB
+       lookup. A translation whose leaf has returned, or that hit the nested TLB, is compared at its
+       leaf size. One whose leaf read is outstanding is compared at the largest size (see the
+       findings below).
+   * - Address fences leave the non-leaf walk caches in place.
+     - Fences of all addresses clear the stage-1 non-leaf cache, address fences keep it. The nested
+       TLB is cleared by HFENCE.GVMA at the G-leaf size, or for the whole VMID.
+   * - L1 miss slots are restarted only by fences that cover the page they receive.
+     - A fence of all addresses and every HFENCE.GVMA (by VMID) restart the slot. An address fence
+       is recorded, and restarts the slot only if the answer's page, at its size, overlaps it.
 
 ``dz_slice_pipe.m`` is a cycle-by-cycle model of one slice pipeline. Each rule is one clock cycle in
 which one operation enters stage A. It holds the valid bits and tags of the set array, the three
 stage registers, one walk, the filter entry and both sweep pointers, and it has exactly the bypasses
-and the stall that the architecture states.
+and the stall that the architecture states. Its walk's leaf lies in the walk's set, so an address
+fence marks the walk only when it names that set, and a fence of all addresses marks it by ASID.
 
 Running the models
 ------------------
@@ -40,19 +91,24 @@ Properties
      - Property
      - How it is checked
    * - Data
-     - After a fence is done, no core is answered with a translation older than the page tables as
-       they stood when the fence was accepted.
-     - Each PTE carries a version. Done raises the required version of every PTE the fence covered
-       to its version at acceptance. Every answer, from an L1 hit or a miss, is compared with it.
+     - After a fence is done, no core is answered with a translation built from a PTE that the fence
+       orders, in a version older than the one in memory when the fence was accepted. An address
+       fence orders the leaf PTE of its page, which for a superpage is the top-level PTE. A fence of
+       all addresses orders every PTE of its address space, non-leaf PTEs included. An HFENCE.GVMA
+       orders the G-stage leaves of its range at their size, and with them every translation that
+       used one, including the translation of the VS table's page.
+     - Each PTE carries a version, and every translation records the versions it was built from.
+       Done raises the required version of every PTE the fence orders to its version at
+       acceptance. Every answer, from an L1 hit or a miss, is compared with it.
    * - Data
      - After an ASID is recycled and fenced, no core is answered from the old page tables.
      - Every translation records the page-table root it was walked from, and every answer must come
        from the root of its own request.
    * - Data
-     - No A/D write of a walk that was in flight when a fence was accepted completes after that
-       fence is done.
-     - Walks and AtomicCompares record the fences accepted while they were in flight. Done fails if
-       such a write response is still outstanding.
+     - No A/D write of a leaf that a walk read before a fence was accepted, and that the fence
+       covers, completes after that fence is done.
+     - Leaf reads and AtomicCompares record the fences accepted while they were in flight. Done
+       fails if such a write response is still outstanding.
    * - Data
      - A lookup younger than a fence never hits a way the fence covered (pipeline model).
      - Ways and in-flight fills covered by a fence record it, and lookups record the fences older
@@ -73,8 +129,9 @@ Properties
      - Two liveness properties: from every reachable state a state with no fence held, and one with
        every slot idle, is reachable.
    * - Progress
-     - The starvation guard bounds how often one slot is marked.
-     - A slot marked more than the starvation limit plus the number of cores is an error.
+     - The starvation guard bounds how often one slot is restarted.
+     - A slot that discards more answers than the starvation limit plus the number of cores is an
+       error.
 
 Decisions taken while writing the models
 -----------------------------------------
@@ -97,12 +154,29 @@ specification states it.
      - Nobody, whether or not it has a complete leaf. Its primary replays as a nofill request, like
        a waiter, and walks privately. The RTL takes this simpler rule, which the model's rule
        covers.
-   * - Which requests phase 1 marks
-     - Every walk and completion. Requests that the slice holds without a walk (in an ingress
-       entry, pending for a walker, merged, or waiting to replay) are covered by the fence epoch:
-       each miss carries the number of phase-2 fences its L1 had applied, and a completion whose
-       epoch is older than the slice's count of phase-1 operations fills nothing. This covers every
-       address space, which over-invalidates.
+   * - Which walks phase 1 marks
+     - Fences of all addresses and HFENCE.GVMA of the VMID mark every walk and completion of the
+       address space. Address fences mark by leaf as the rules above state.
+   * - Which held requests a fence makes stale
+     - Requests that the slice holds without a walk (in an ingress entry, pending for a walker,
+       merged, or waiting to replay) are judged by the fences that entered the slice after their
+       L1's epoch, as the rules above state. The model records only the fences that enter while the
+       request is held, together with those already in the slice when it is sent. The RTL judges
+       every fence since the epoch at completion, including those that enter during the walk, which
+       refuses more fills and is therefore covered.
+   * - When a PTE read takes its value
+     - When it is issued. A later value is never older, so this choice finds every stale read that a
+       later one would.
+   * - A G-stage translation whose leaf size is not yet known
+     - It is compared with an address HFENCE.GVMA at the largest G-leaf size, so such a fence marks
+       every walk of the VMID with a G-stage leaf read outstanding. Recording the fence and judging
+       it when the leaf returns (``G_JUDGE_AT_RETURN``) is also safe. A 4 KiB compare is not (see
+       the findings below).
+   * - Key of the stage-1 non-leaf cache
+     - The address space only, as in the RTL, so after an ASID is recycled a walk can take a table
+       of the old root. The model lets it, and the check on the root catches any answer that results.
+   * - Walks that are nofill or marked
+     - Neither use nor fill the stage-1 non-leaf cache or the nested TLB.
    * - Merging onto a nofill or marked walk
      - Allowed. The waiter replays when the walk ends and misses, because nothing was filled.
    * - Where a sweep read compares with the filter
@@ -175,23 +249,41 @@ counterexample within ten seconds.
 What the models leave out
 -------------------------
 
-* There is one page, which hashes to slice 0. Slice 1 holds no translation and only runs fence
-  operations, so phase 1 still completes at two slices at different times. Superpages cached in
-  several slices and address fences to a page of another slice are not modeled.
-* Each L1 has one miss slot, each slice one walk context. A walk is one leaf read, so nested walks,
-  walk caches, faults and AXI errors are absent. Every walk ends in a valid leaf.
-* Each PTE has two versions (one edit), runs accept one to four fences in all, and all translations
-  use one ASID with no global bit, no V=1 entries, no VMID and no ASID domains. Every fence therefore
-  covers every miss slot, as the L1 marks only the slots of the address spaces a fence covers.
+* There are two 4 KiB pages in one 2 MiB region, one per slice, in the configurations that name two
+  pages. The others hold one page, which hashes to slice 0, and slice 1 only runs fence operations.
+  Those runs are also made with one slice where the five-minute limit requires it, which leaves
+  out nothing, because a slice without translations only delays phase 2, and the model may delay
+  phase 2 anyway.
+* Each L1 has one miss slot and one entry, each slice one walk context. Stage-1 tables have at most
+  two levels, and the stage-1 non-leaf cache one entry per slice. V=1 walks have one VS-stage level,
+  so the stage-1 walk cache is not used at V=1, and one G-stage level, so G-stage non-leaf PTEs never
+  change and neither the G-stage non-leaf cache nor the clearing of stage-1 cache entries whose table
+  came through a fenced G-stage leaf is modeled. Faults and AXI errors are absent, and every walk
+  ends in a valid leaf.
+* Each PTE has two versions (one edit), and runs accept one or two fences in all (four for the
+  starvation guard). All translations use one ASID with no global bit, one VMID and no ASID
+  domains. Other address spaces appear only as fences that cover nothing the model holds. V=0 and
+  V=1 requests never meet in one configuration, and A/D updates are modeled at V=0 only.
+* The model records every fence against a held request, so it never loses one. ``HISTORY`` set to
+  one checks that the overflow rule is safe, and the ``history_forgets`` configuration shows what
+  forgetting an older fence does. The depth of the RTL's history is not a parameter of the model.
+* The answer epoch is not modeled. An L1 discards every answer that a covering fence finds, held or
+  still to come, and never keeps one that the slice took after the fence. This restarts more misses
+  than the RTL, so the models do not check that the epoch comparison keeps only safe answers.
+  Simulation asserts it.
+* The slices' restart counts and the slice starvation flag are not modeled. The starvation bound is
+  checked for the L1 slot's count only, which counts its discarded answers.
 * The drain is one step. The memory accesses that cores drain are not modeled.
 * Liveness in Rumur has no fairness. It shows that nothing is stuck, not that a slot is answered
   under an endless stream of fences, which is why the starvation guard has its own bound.
 * The pipeline model has two sets of two ways, one filter entry, one walk and one tag per set. It
   leaves out the superpage array (its fills follow the same bypass rule), parity, MSHR replays, the
-  permission stage and the one-in-four guarantee for sweep reads.
-* The fence broadcast tree is not modeled. In the message model a descriptor reaches each
-  destination in one atomic step, and the sequencer counts each slice's and each L1's
-  acknowledgements itself. The section below says why the results still hold for the RTL.
+  permission stage and the one-in-four guarantee for sweep reads. Its walk's leaf is its set, so the
+  leaf size and the outstanding-read record of the fence rules are checked in the message model only.
+* The fence broadcast tree is not modeled, nor is the one-cycle delay of the starvation flag through
+  its hubs. In the message model a descriptor reaches each destination in one atomic step, and the
+  sequencer counts each slice's and each L1's acknowledgements itself. The section below says why
+  the results still hold for the RTL.
 
 The broadcast tree and the models
 ---------------------------------
@@ -218,7 +310,9 @@ Findings
 
 Each finding below is a counterexample trace, retold as a stimulus that a directed top-level test
 can apply. The first three and the fourth change the protocol, and the fixes are part of the
-specification. The last two confirm rules the architecture already had.
+specification. The next two confirm rules the architecture already had. The last six come from the
+fence precision rules. One of them (a G-stage leaf of unknown size) shows a choice that the rules
+leave open and that must be made one way, and the other five confirm a rule by turning it off.
 
 Abandoned walk answers its core
   A walk is marked while it is still reading, then finds a leaf with A clear. It may no longer issue
@@ -240,7 +334,9 @@ Request held in the slice refills a recycled ASID
   fences it. Phase 1 marks walks only, so the walk that starts later is unmarked and fills the L2
   with a translation of the old page tables under the recycled ASID. After the fence is done, the
   new process hits it. Fix: every miss carries its L1's fence epoch, and a completion whose epoch is
-  older than the slice's count of phase-1 operations fills nothing.
+  older than the slice's count of phase-1 operations fills nothing. The precise rule that replaced
+  this one still catches the case, because the recycling fence covers all addresses of the ASID, and
+  ``held_request_fill`` still finds it when held requests are not judged at all.
 
   Stimulus: set the memory latency to 200 cycles and keep all 16 MSHRs of slice S busy with misses
   from cores 2 to 7 on other pages. Core 0 runs ASID 5 with root R0 and loads from page P, which
@@ -301,3 +397,79 @@ Slot marked without limit (starvation guard off)
   the miss is restarted at most eight times plus once per core. It sees the guard at the fence ports,
   as a core that presents a fence with none of its own in the block and is not ready, and checks
   that the guard rises once the miss has been restarted eight times and not before its eighth walk.
+
+G-stage translation of unknown size compared at 4 KiB
+  A V=1 walk starts the G-stage translation of G0, the guest-physical page that holds its VS table,
+  records G0 and issues the G-stage leaf read. The read returns the old leaf, a superpage over G0 and
+  G1. While it is outstanding, the hypervisor remaps that superpage and issues HFENCE.GVMA for G1,
+  another address inside it. The walk's leaf size is not yet known, so a 4 KiB compare of G0 with G1
+  leaves it unmarked. It reads its VS-stage leaf through the old host page, fills the L2 and the
+  nested TLB, and after done the other core hits the L2 with that translation. The rules say to
+  compare at the G-leaf size, which a walk cannot know until the leaf returns. Fix: compare a
+  G-stage translation whose leaf has not returned at the largest G-leaf size it can still find (the
+  model takes the largest size), or record the address HFENCE.GVMA fences that enter while its
+  G-stage leaf read is outstanding and judge them at the size of the leaf that returns, as stage-1
+  reads are judged. The model shows both safe (``gstage_super`` and ``gstage_return``). The RTL must
+  take one of them, and the specification must say which.
+
+  Stimulus: set hgatp to Sv48x4 with a 2 MiB G-stage leaf that maps guest-physical 0x8000_0000 to host
+  page H0 and holds the guest's VS-stage leaf table at 0x8000_0000. Make G-stage leaf reads take about
+  100 cycles. Core 1 (V=1) loads from a guest virtual page whose VS-stage leaf lies in that table.
+  While the G-stage leaf read of 0x8000_0000 is outstanding, core 0 copies the table to host page H1
+  with that VS-stage leaf pointing to another guest page, rewrites the 2 MiB G-stage leaf to H1 and
+  issues HFENCE.GVMA for guest-physical 0x8010_0000 with a page count of one. After done, core 0 (V=1,
+  same VMID and ASID) loads from the same guest virtual page. Its response, and core 1's if it comes
+  after done, must carry the translation through H1.
+
+Fence not recorded while a stage-1 read is outstanding
+  A walk issues its leaf read and takes the old leaf. The second agent remaps the page, and an
+  address SFENCE.VMA for it enters the slice while the read is outstanding. If the fence is not
+  recorded there, the walk holds no leaf yet and is not marked. It fills the L2 with the old
+  translation, and after done the other core hits it. This confirms the rule that a fence which
+  enters while a stage-1 read is outstanding marks the walk when the read returns an overlapping
+  leaf (``no_outstanding_mark``).
+
+  Stimulus: give the memory model a PTE read latency of about 100 cycles. Core 1 loads from 4 KiB page
+  P. Once its walk has issued the leaf read, core 0 rewrites P's leaf and issues SFENCE.VMA for P.
+  After done, core 0 loads from P. The response must carry the new translation.
+
+Superpage leaf compared at 4 KiB
+  A walk of page P0 reads the top-level PTE, which is a superpage leaf over P0 and P1. The second
+  agent remaps the superpage and an address fence for P1 enters slice 0 while the completion waits.
+  A compare at 4 KiB leaves the walk unmarked, and it fills the old superpage in slice 0. After done,
+  the other core hits it at P0. This confirms the rule that a walk is marked by its leaf at the
+  leaf's size (``leaf_size_4k``).
+
+  Stimulus: map a 2 MiB leaf at 0x4000_0000. Core 1 loads from 0x4000_0000. While its walk's
+  completion waits to enter (slow memory, then a busy pipeline), core 0 remaps the 2 MiB leaf and
+  issues SFENCE.VMA for 0x4010_0000, a page that hashes to another slice. After done, core 0 loads
+  from 0x4000_0000. The response must carry the new translation.
+
+Held miss judged by the newest fence only
+  A miss is held in its slice while the operating system recycles its ASID with a fence of all
+  addresses, and a fence of another address space follows. A slice whose history holds one fence and
+  that judged the miss by the fences it still holds would let the walk fill from the old root. This
+  confirms the rule that a miss older than the slice's fence history is stale
+  (``history_forgets``).
+
+  Stimulus: the held-refill stimulus above, with more SFENCE.VMA fences of another ASID than the
+  slice's fence history holds, issued after the recycling fence and before the held miss takes a
+  walker.
+
+G-stage page recorded when its leaf is consumed
+  A walk's G-stage leaf read of G0 is outstanding when the hypervisor remaps G0 and an HFENCE.GVMA for
+  G0 enters. A walk that records the guest-physical page only when it consumes the leaf is not
+  marked, and it answers from the old mapping after done. This is the case of the later design
+  review, and it confirms the rule that the page is recorded when its translation starts
+  (``gpa_at_leaf``).
+
+  Stimulus: the directed test of that review row, with the G-stage leaf read in flight at the fence.
+
+Nested TLB cleared at 4 KiB
+  A walk fills the nested TLB with a G-stage superpage over G0 and G1. The hypervisor remaps the
+  superpage and issues HFENCE.GVMA for G1. A 4 KiB compare with the page the entry was filled for
+  (G0) keeps it, and the next walk reads its VS table through the old host page. This is the second
+  case of that review and confirms the compare at the G-leaf size (``nested_tlb_4k``).
+
+  Stimulus: the directed test of that review row, with a G-stage superpage fenced at another offset.
+

@@ -264,7 +264,8 @@ begin
       stage_c.stale = 0 then
     stage_c.stale := fences;
   endif;
-  if walk.st != WK_IDLE & walk.asid = asid then
+  -- An address fence marks a walk by its leaf, which is the walk's set here
+  if walk.st != WK_IDLE & walk.asid = asid & (all | walk.set = set) then
     walk.marked := true;
   endif;
 end;

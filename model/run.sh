@@ -16,6 +16,10 @@ build_model() {
   shift 2
   cp "$root/model/$model.m" "$build/$name.m"
   for setting in "$@"; do
+    if ! grep -q "^  ${setting%%=*}: " "$build/$name.m"; then
+      echo "model: $name has no constant ${setting%%=*}"
+      return 1
+    fi
     sed -i "s/^  ${setting%%=*}: .*;/  ${setting%%=*}: ${setting#*=};/" "$build/$name.m"
   done
   rumur --threads "$threads" --deadlock-detection off --pack-state off \
@@ -62,6 +66,23 @@ run_model dz_fence_protocol asid_reuse pass EDITS=false AD_UPDATES=false REUSE=t
 run_model dz_fence_protocol starvation pass EDITS=false AD_UPDATES=false REUSE=false \
   STARVATION=true LIMIT=1 BUDGET=4
 
+# Message model, fence precision rules
+run_model dz_fence_protocol leaf_marking pass EDITS=true AD_UPDATES=false TWO_LEVEL=true
+run_model dz_fence_protocol split pass EDITS=true TOP_EDITS=true AD_UPDATES=false TWO_LEVEL=true
+run_model dz_fence_protocol two_pages pass NP=2 EDITS=true EDIT_ONE_PAGE=true AD_UPDATES=false \
+  TWO_LEVEL=true FENCE_ALL=false BUDGET=1
+run_model dz_fence_protocol superpage pass NP=2 INIT_SUPER=true EDITS=true AD_UPDATES=false \
+  TWO_LEVEL=true FENCE_ALL=false BUDGET=1
+run_model dz_fence_protocol held_precise pass EDITS=false AD_UPDATES=false REUSE=true \
+  TWO_LEVEL=true FENCE_OTHER=true HISTORY=1
+run_model dz_fence_protocol gstage_super pass NS=1 GSTAGE=true G_SUPER=true G_EDITS=true \
+  EDITS=true AD_UPDATES=false FENCE_ALL=false FENCE_GADDR=true FENCE_GALL=true BUDGET=1
+run_model dz_fence_protocol gstage_small pass NS=1 GSTAGE=true G_SUPER=false G_EDITS=true \
+  EDITS=true AD_UPDATES=false FENCE_ALL=false FENCE_GADDR=true FENCE_GALL=true BUDGET=1
+run_model dz_fence_protocol gstage_return pass NS=1 GSTAGE=true G_SUPER=true G_EDITS=true \
+  EDITS=true AD_UPDATES=false FENCE_ALL=false FENCE_GADDR=true FENCE_GALL=true BUDGET=1 \
+  G_JUDGE_AT_RETURN=true
+
 # Message model without each fix: each run must find its counterexample
 run_model dz_fence_protocol abandoned_answer "core answered with an abandoned walk" \
   EDITS=false AD_UPDATES=true REUSE=false BUDGET=1 FIX_ABANDON=false
@@ -70,7 +91,24 @@ run_model dz_fence_protocol held_request_fill "answer from another root" \
 run_model dz_fence_protocol released_context "A/D write from a walk older" \
   EDITS=false AD_UPDATES=true REUSE=false BUDGET=1 FIX_HOLD_CONTEXT=false
 run_model dz_fence_protocol no_starvation_guard "slot marked more often" \
-  EDITS=false AD_UPDATES=false REUSE=false STARVATION=true LIMIT=1 BUDGET=4 GUARD=false
+  NS=1 EDITS=false AD_UPDATES=false REUSE=false STARVATION=true LIMIT=1 BUDGET=4 GUARD=false
+run_model dz_fence_protocol no_outstanding_mark "answer that an acknowledged fence covered" \
+  EDITS=true AD_UPDATES=false FENCE_ALL=false FIX_MARK_OUTSTANDING=false
+run_model dz_fence_protocol leaf_size_4k "answer that an acknowledged fence covered" \
+  NP=2 INIT_SUPER=true EDITS=true AD_UPDATES=false TWO_LEVEL=true FENCE_ALL=false BUDGET=1 \
+  FIX_LEAF_SIZE=false
+run_model dz_fence_protocol history_forgets "answer from another root" \
+  EDITS=false AD_UPDATES=false REUSE=true FENCE_ADDR=false FENCE_OTHER=true HISTORY=1 \
+  FIX_HISTORY=false
+run_model dz_fence_protocol gpa_at_leaf "answer through a G-stage leaf" \
+  NS=1 GSTAGE=true G_SUPER=true G_EDITS=true EDITS=false AD_UPDATES=false FENCE_ADDR=false \
+  FENCE_ALL=false FENCE_GADDR=true BUDGET=1 FIX_G_START=false
+run_model dz_fence_protocol gpa_size_4k "answer through a G-stage leaf" \
+  NS=1 GSTAGE=true G_SUPER=true G_EDITS=true EDITS=false AD_UPDATES=false FENCE_ADDR=false \
+  FENCE_ALL=false FENCE_GADDR=true BUDGET=1 FIX_G_UNKNOWN_SIZE=false
+run_model dz_fence_protocol nested_tlb_4k "answer through a G-stage leaf" \
+  NS=1 GSTAGE=true G_SUPER=true G_EDITS=true EDITS=false AD_UPDATES=false FENCE_ADDR=false \
+  FENCE_ALL=false FENCE_GADDR=true BUDGET=1 FIX_NTLB_LEAF_SIZE=false
 
 # Pipeline model, fixed pipeline
 run_model dz_slice_pipe pipe_one_asid pass NASID=1
