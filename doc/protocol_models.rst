@@ -41,10 +41,11 @@ carries these rules of the fence design.
        after its L1's epoch and cover it. An address HFENCE.GVMA never makes it stale. A miss older
        than the slice's fence history is stale.
      - Every such fence is recorded against the miss, when the miss is sent for fences already in
-       its slice, and when the fence enters for the rest. A fence of all addresses makes the miss
-       nofill at once. An address fence is kept and judged against the leaf page when the walk
-       completes. Every fence is counted, and a miss that has counted more fences than
-       ``HISTORY`` is nofill.
+       its slice, and when the fence enters for the rest, also while the miss's own walk runs, as
+       the RTL judges every MSHR entry. A fence of all addresses makes the miss nofill at once. An
+       address fence is kept and judged against the leaf page when the walk completes. Every fence
+       is counted where the fence budget exceeds ``HISTORY``, and a miss that has counted more
+       fences than ``HISTORY`` is nofill.
    * - An address SFENCE.VMA or HFENCE.VVMA marks a walk by its leaf.
      - A walk that holds its leaf (waiting for an A/D update, waiting to enter, or in a later
        G-stage translation) is marked if the leaf overlaps the fence's page at the leaf size. A
@@ -77,9 +78,10 @@ with ``rumur --deadlock-detection off --pack-state off`` and compiles it with
 ``gcc -std=c11 -O2 -mcx16``. Deadlock is checked by the liveness properties instead of Rumur's
 stutter test, because the cores can always hit in their L1s. A configuration passes when Rumur
 reports no error within the time limit (``MODEL_TIME_LIMIT``, 300 s by default). The configurations
-that reproduce a counterexample pass only when Rumur reports that counterexample. ``MODEL_THREADS`` sets the checker threads (one by default) and
-``BUILD_DIR`` the output folder (``build/model`` by default). The script prints one line per
-configuration and closes with ``model: N passed, M failed``.
+that reproduce a counterexample pass only when Rumur reports that counterexample. A setting that
+names no constant of the model fails the configuration. ``MODEL_THREADS`` sets the checker threads
+(one by default) and ``BUILD_DIR`` the output folder (``build/model`` by default). The script prints
+one line per configuration and closes with ``model: N passed, M failed``.
 
 Properties
 ----------
@@ -151,19 +153,19 @@ specification states it.
      - Only after its fence operation has entered the pipeline, because marking happens there.
        Before that, no walk is marked by the fence.
    * - What a marked walk answers
-     - Nobody, whether or not it has a complete leaf. Its primary replays as a nofill request, like
-       a waiter, and walks privately. The RTL takes this simpler rule, which the model's rule
-       covers.
+     - Nobody in the RTL. The model also lets a marked walk that holds a complete result answer its
+       primary without filling, which covers the RTL's rule. A marked walk without a result answers
+       nobody, and its primary replays its lookup with the fence records of its request, like a
+       waiter. The model does not make the replay nofill, which covers an RTL that does.
    * - Which walks phase 1 marks
      - Fences of all addresses and HFENCE.GVMA of the VMID mark every walk and completion of the
        address space. Address fences mark by leaf as the rules above state.
    * - Which held requests a fence makes stale
-     - Requests that the slice holds without a walk (in an ingress entry, pending for a walker,
-       merged, or waiting to replay) are judged by the fences that entered the slice after their
-       L1's epoch, as the rules above state. The model records only the fences that enter while the
-       request is held, together with those already in the slice when it is sent. The RTL judges
-       every fence since the epoch at completion, including those that enter during the walk, which
-       refuses more fills and is therefore covered.
+     - Requests that the slice holds (in an ingress entry, pending for a walker, merged, waiting to
+       replay, or walking) are judged by every fence that entered the slice after their L1's epoch,
+       as the rules above state. A fence that enters while a request's walk runs is judged too, so
+       the primary of a marked walk replays with the record of the fence that marked it. Judging
+       only requests without a walk is not safe (``held_only_judged`` below).
    * - When a PTE read takes its value
      - When it is issued. A later value is never older, so this choice finds every stale read that a
        later one would.
@@ -191,69 +193,229 @@ specification states it.
 Configurations and results
 --------------------------
 
-The model with every feature enabled runs past five minutes (it was stopped after 26 million states
-with its queue still growing), so it runs in the configurations below. Each configuration fixes the
-two-core, two-slice size and enables one group of features. The counts and times are those of one
-``model/run.sh`` run with two checker threads (``MODEL_THREADS=2``) on a shared eight-core machine,
-and the times are wall-clock times that include the liveness proofs.
+The model with every feature enabled runs past five minutes, so it runs in the configurations
+below. Each configuration has two cores and enables one group of features. Configurations with one
+page run with one slice. The second slice would hold no translation and only delay phase 2, which
+the model may delay anyway, so it adds states but no behavior. Configurations with two pages run
+with two slices. A superpage with non-leaf edits and both fence kinds at two pages and two fences
+ran past five minutes (it was stopped at 7.9 million states with its queue still growing), so
+non-leaf edits run at one page, and two pages run with one fence. The counts and times are those of
+one ``make model`` run with two checker threads (``MODEL_THREADS=2``) on a shared eight-core
+machine, and the times are wall-clock times that include the liveness proofs.
 
 .. list-table::
    :header-rows: 1
 
    * - Configuration
-     - Features enabled
+     - Features
      - States
+     - Rules fired
      - Time
      - Result
    * - ``edits``
-     - PTE edits by a second agent, address and ASID-wide fences, two fences
-     - 1,280,963
-     - 51 s
+     - One page, PTE edits by a second agent, address fences and fences of all addresses, two
+       fences, one slice
+     - 560,046
+     - 2,369,520
+     - 24 s
      - no error
    * - ``ad_updates``
-     - A/D updates, one MSHR per slice (merging off, MSHR-full retry on), two fences
-     - 2,844,031
-     - 183 s
+     - A/D updates, one MSHR per slice (merging off, MSHR-full retry on), two fences, one slice
+     - 421,462
+     - 2,031,772
+     - 18 s
      - no error
    * - ``ad_retry``
-     - A/D updates that lose to a PTE edit and retry, one fence
-     - 412,955
-     - 34 s
+     - A/D updates that lose to a PTE edit and retry, one fence, one slice
+     - 104,248
+     - 428,224
+     - 3 s
      - no error
    * - ``asid_reuse``
-     - Context switches and an ASID recycled with its fence, two fences
-     - 1,463,939
-     - 122 s
+     - Context switches and an ASID recycled with its fence, two fences, one slice
+     - 697,288
+     - 3,190,882
+     - 27 s
      - no error
    * - ``starvation``
-     - Starvation guard with a limit of one mark, four fences
-     - 1,651,737
-     - 63 s
+     - Starvation guard with a limit of one restart, four address fences, one slice
+     - 155,960
+     - 545,295
+     - 5 s
+     - no error
+   * - ``leaf_marking``
+     - Two-level tables with the stage-1 non-leaf cache, leaf edits, two fences of either kind, one
+       slice
+     - 681,235
+     - 2,873,276
+     - 28 s
+     - no error
+   * - ``split``
+     - A superpage split into a leaf table or a leaf table merged into a superpage (a non-leaf
+       edit), leaf edits, the stage-1 non-leaf cache, one fence of either kind, one slice
+     - 79,259
+     - 283,546
+     - 3 s
+     - no error
+   * - ``two_pages``
+     - Two pages in two slices with 4 KiB leaves, edits of P0, one fence of either kind, naming
+       either page
+     - 758,796
+     - 3,663,422
+     - 39 s
+     - no error
+   * - ``superpage``
+     - A superpage cached in both slices and remapped, one address fence naming either page
+     - 58,405
+     - 200,800
+     - 2 s
+     - no error
+   * - ``ad_superpage``
+     - A/D updates of a superpage leaf in both slices, one address fence naming either page
+     - 280,679
+     - 1,316,088
+     - 14 s
+     - no error
+   * - ``held_precise``
+     - An ASID recycled while misses are held, fences of another address space, a fence history of
+       one, two fences, one slice
+     - 1,574,221
+     - 7,153,484
+     - 68 s
+     - no error
+   * - ``gstage_super``
+     - V=1 walks, a G-stage superpage over the VS table's page and the data page, remapped,
+       VS-stage leaf edits, one HFENCE.VVMA by address or HFENCE.GVMA by address or for the VMID,
+       one slice
+     - 312,204
+     - 1,182,127
+     - 11 s
+     - no error
+   * - ``gstage_small``
+     - The same with one 4 KiB G-stage leaf per page
+     - 2,019,435
+     - 8,109,998
+     - 85 s
+     - no error
+   * - ``gstage_return``
+     - ``gstage_super`` with address HFENCE.GVMA fences judged when the G-stage leaf returns
+     - 312,324
+     - 1,182,451
+     - 11 s
      - no error
    * - ``pipe_one_asid``
      - Pipeline, one ASID, two fences (filter full path)
-     - 205,821
+     - 195,885
+     - 880,411
      - 1 s
      - no error
    * - ``pipe_one_fence``
      - Pipeline, two ASIDs, one fence
-     - 2,456,457
-     - 20 s
+     - 2,426,457
+     - 12,745,639
+     - 23 s
      - no error
 
-The counterexample configurations (``abandoned_answer``, ``held_request_fill``,
-``released_context``, ``no_starvation_guard``, ``sweep_compare_at_b`` and ``fill_without_bypass``)
-turn one of these rules off, or turn the starvation guard off. Each reports its
-counterexample within ten seconds.
+Each counterexample configuration turns one rule off and passes only when Rumur reports the
+counterexample that the findings below describe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Features
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``abandoned_answer``
+     - A marked walk without a result answers its core
+     - 261
+     - 472
+     - 0 s
+     - counterexample found
+   * - ``held_request_fill``
+     - Held requests are not judged by fences
+     - 411,553
+     - 1,688,707
+     - 5 s
+     - counterexample found
+   * - ``released_context``
+     - The walk context is freed before the A/D write response
+     - 34,848
+     - 131,513
+     - 0 s
+     - counterexample found
+   * - ``no_starvation_guard``
+     - The starvation guard is off
+     - 140,174
+     - 489,098
+     - 2 s
+     - counterexample found
+   * - ``no_outstanding_mark``
+     - A fence that enters during a stage-1 read is not recorded (with A/D updates)
+     - 13,041
+     - 39,477
+     - 0 s
+     - counterexample found
+   * - ``leaf_size_4k``
+     - A walk's superpage leaf is compared at 4 KiB (with A/D updates)
+     - 68,198
+     - 253,268
+     - 1 s
+     - counterexample found
+   * - ``held_only_judged``
+     - Requests are judged only while they have no walk
+     - 571,836
+     - 2,162,210
+     - 6 s
+     - counterexample found
+   * - ``history_forgets``
+     - A held request is judged by the newest fence only, with a history of one
+     - 410,423
+     - 1,734,441
+     - 5 s
+     - counterexample found
+   * - ``gpa_at_leaf``
+     - A guest-physical page is recorded when its G-stage leaf is consumed
+     - 23,228
+     - 69,862
+     - 0 s
+     - counterexample found
+   * - ``gpa_size_4k``
+     - A G-stage translation of unknown leaf size is compared at 4 KiB
+     - 23,898
+     - 72,003
+     - 0 s
+     - counterexample found
+   * - ``nested_tlb_4k``
+     - The nested TLB is cleared at 4 KiB
+     - 24,003
+     - 71,372
+     - 1 s
+     - counterexample found
+   * - ``sweep_compare_at_b``
+     - Pipeline, a sweep read compares with the filter in stage B
+     - 95,278
+     - 403,323
+     - 1 s
+     - counterexample found
+   * - ``fill_without_bypass``
+     - Pipeline, a fill does not see the fill ahead of it
+     - 72,168
+     - 297,030
+     - 0 s
+     - counterexample found
+
+The run ended with ``model: 29 passed, 0 failed`` and took about 13 minutes, builds included.
 
 What the models leave out
 -------------------------
 
 * There are two 4 KiB pages in one 2 MiB region, one per slice, in the configurations that name two
-  pages. The others hold one page, which hashes to slice 0, and slice 1 only runs fence operations.
-  Those runs are also made with one slice where the five-minute limit requires it, which leaves
-  out nothing, because a slice without translations only delays phase 2, and the model may delay
-  phase 2 anyway.
+  pages. The others hold one page, which hashes to slice 0, and most of them run with one slice.
+  That leaves out nothing, because a second slice without translations only delays phase 2, and the
+  model may delay phase 2 anyway.
 * Each L1 has one miss slot and one entry, each slice one walk context. Stage-1 tables have at most
   two levels, and the stage-1 non-leaf cache one entry per slice. V=1 walks have one VS-stage level,
   so the stage-1 walk cache is not used at V=1, and one G-stage level, so G-stage non-leaf PTEs never
@@ -310,9 +472,9 @@ Findings
 
 Each finding below is a counterexample trace, retold as a stimulus that a directed top-level test
 can apply. The first three and the fourth change the protocol, and the fixes are part of the
-specification. The next two confirm rules the architecture already had. The last six come from the
-fence precision rules. One of them (a G-stage leaf of unknown size) shows a choice that the rules
-leave open and that must be made one way, and the other five confirm a rule by turning it off.
+specification. The next two confirm rules the architecture already had. The last seven come from
+the fence precision rules. One of them (a G-stage leaf of unknown size) shows a choice that the
+rules leave open and that must be made one way, and the other six confirm a rule by turning it off.
 
 Abandoned walk answers its core
   A walk is marked while it is still reading, then finds a leaf with A clear. It may no longer issue
@@ -406,11 +568,12 @@ G-stage translation of unknown size compared at 4 KiB
   leaves it unmarked. It reads its VS-stage leaf through the old host page, fills the L2 and the
   nested TLB, and after done the other core hits the L2 with that translation. The rules say to
   compare at the G-leaf size, which a walk cannot know until the leaf returns. Fix: compare a
-  G-stage translation whose leaf has not returned at the largest G-leaf size it can still find (the
-  model takes the largest size), or record the address HFENCE.GVMA fences that enter while its
-  G-stage leaf read is outstanding and judge them at the size of the leaf that returns, as stage-1
-  reads are judged. The model shows both safe (``gstage_super`` and ``gstage_return``). The RTL must
-  take one of them, and the specification must say which.
+  G-stage translation whose leaf has not returned at the largest G-leaf size it can still find,
+  which is the reach of the G-stage level it has reached (the model takes the largest size), or
+  record the address HFENCE.GVMA fences that enter while its G-stage read is outstanding and judge
+  them at the size of the leaf that returns, as stage-1 reads are judged. The model shows both safe
+  (``gstage_super`` and ``gstage_return``), and a 4 KiB compare unsafe (``gpa_size_4k``). The
+  specification must state the reach rule that the walker uses.
 
   Stimulus: set hgatp to Sv48x4 with a 2 MiB G-stage leaf that maps guest-physical 0x8000_0000 to host
   page H0 and holds the guest's VS-stage leaf table at 0x8000_0000. Make G-stage leaf reads take about
@@ -422,28 +585,45 @@ G-stage translation of unknown size compared at 4 KiB
   after done, must carry the translation through H1.
 
 Fence not recorded while a stage-1 read is outstanding
-  A walk issues its leaf read and takes the old leaf. The second agent remaps the page, and an
-  address SFENCE.VMA for it enters the slice while the read is outstanding. If the fence is not
-  recorded there, the walk holds no leaf yet and is not marked. It fills the L2 with the old
-  translation, and after done the other core hits it. This confirms the rule that a fence which
-  enters while a stage-1 read is outstanding marks the walk when the read returns an overlapping
-  leaf (``no_outstanding_mark``).
+  A walk issues its leaf read, and an address SFENCE.VMA for the page enters the slice while the read
+  is outstanding. If the fence is not recorded there, the walk holds no leaf yet and is not marked.
+  The fence record of the miss still refuses the fill, but the leaf has A clear, so the unmarked walk
+  issues its AtomicCompare. The settle report does not wait for an unmarked walk, and the fence is
+  done before the write response. This confirms the rule that a fence which enters while a stage-1
+  read is outstanding marks the walk when the read returns an overlapping leaf
+  (``no_outstanding_mark``). Without A/D updates the fence records alone keep the data correct.
 
-  Stimulus: give the memory model a PTE read latency of about 100 cycles. Core 1 loads from 4 KiB page
-  P. Once its walk has issued the leaf read, core 0 rewrites P's leaf and issues SFENCE.VMA for P.
-  After done, core 0 loads from P. The response must carry the new translation.
+  Stimulus: enable menvcfg.ADUE and make P's 4 KiB leaf have A clear. Give the memory model a PTE
+  read latency of about 100 cycles and an AtomicCompare write response 100 cycles after its read
+  data. Core 1 loads from P. Once its walk has issued the leaf read, core 0 issues SFENCE.VMA for P.
+  The fence's done must come after the write response, or the walk must issue no AtomicCompare and
+  core 1 must be answered by a walk that starts after the fence.
+
+Fences judged only while a miss has no walk
+  A miss from the old address space takes a walker before its ASID is recycled. The recycling fence
+  marks the walk, and its primary replays its lookup. If the slice judged only the requests that had
+  no walk when the fence entered, the replay carries no record of that fence, walks the old root and
+  fills the L2 under the recycled ASID, and after done the new process hits it. This confirms the
+  rule that every MSHR entry is judged against every fence since its request epoch, walking or not
+  (``held_only_judged``). Replaying the primary as a nofill request, as the architecture states for
+  a marked walk, also closes the case.
+
+  Stimulus: the held-refill stimulus above, with free MSHRs and slow memory, so that core 0's miss
+  has taken a walker and has its leaf read outstanding when the recycling fence enters.
 
 Superpage leaf compared at 4 KiB
-  A walk of page P0 reads the top-level PTE, which is a superpage leaf over P0 and P1. The second
-  agent remaps the superpage and an address fence for P1 enters slice 0 while the completion waits.
-  A compare at 4 KiB leaves the walk unmarked, and it fills the old superpage in slice 0. After done,
-  the other core hits it at P0. This confirms the rule that a walk is marked by its leaf at the
-  leaf's size (``leaf_size_4k``).
+  A walk of page P0 reads the top-level PTE, which is a superpage leaf over P0 and P1 with A clear,
+  and issues its AtomicCompare. An address fence for P1 is accepted and enters slice 0 while the
+  write is outstanding. A compare of P1 with the walk's own 4 KiB page leaves the walk and its
+  AtomicCompare unmarked, so the settle report does not wait, and the fence is done before the write
+  response. The fence records of the miss keep the superpage out of the L2, and the L1 compares its
+  answer at the answer's size, so without A/D updates the data stay correct. This confirms the rule
+  that a walk is marked by its leaf at the leaf's size (``leaf_size_4k``).
 
-  Stimulus: map a 2 MiB leaf at 0x4000_0000. Core 1 loads from 0x4000_0000. While its walk's
-  completion waits to enter (slow memory, then a busy pipeline), core 0 remaps the 2 MiB leaf and
-  issues SFENCE.VMA for 0x4010_0000, a page that hashes to another slice. After done, core 0 loads
-  from 0x4000_0000. The response must carry the new translation.
+  Stimulus: enable menvcfg.ADUE and map a 2 MiB leaf at 0x4000_0000 with A clear. Give the
+  AtomicCompare write response a delay of about 100 cycles. Core 1 loads from 0x4000_0000. Once the
+  walk has issued its AtomicCompare, core 0 issues SFENCE.VMA for 0x4010_0000, a page that hashes to
+  another slice. The fence's done must come after the write response.
 
 Held miss judged by the newest fence only
   A miss is held in its slice while the operating system recycles its ASID with a fence of all

@@ -34,6 +34,7 @@ const
   FIX_MARK_OUTSTANDING: true;
   FIX_LEAF_SIZE: true;
   FIX_HISTORY: true;
+  FIX_JUDGE_WALKING: true;
   FIX_G_START: true;
   FIX_G_UNKNOWN_SIZE: true;
   G_JUDGE_AT_RETURN: false;
@@ -99,7 +100,6 @@ type
   walk_t: record
     st: walk_state_t;
     nofill: boolean;
-    stale: array [page_t] of boolean;
     leaf: boolean;
     has: boolean;
     tr: trans_t;
@@ -208,9 +208,12 @@ begin
   return 1;
 end;
 
+-- Requests in a slice that a fence is judged against. FIX_JUDGE_WALKING
+-- includes primaries whose walk is running, as every MSHR entry is judged.
 function held(st: slot_state_t): boolean;
 begin
-  return st = SL_NET | st = SL_PEND | st = SL_WAITER | st = SL_REPLAY;
+  return st = SL_NET | st = SL_PEND | st = SL_WAITER | st = SL_REPLAY |
+         (FIX_JUDGE_WALKING & st = SL_PRIM);
 end;
 
 function mshr_used(s: page_t): count_t;
@@ -524,14 +527,15 @@ begin
   endif;
 end;
 
--- Fence covers a walk's own A/D update
-function covers_cas(f: core_t; s: page_t): boolean;
+-- Fence covers a walk's own A/D update. The slice compares as it marks
+-- walks (exact false), the ghost check at the leaf size.
+function covers_cas(f: core_t; s: page_t; exact: boolean): boolean;
 begin
   switch fence[f].kind
   case F_ALL:
     return true;
   case F_ADDR:
-    return overlaps(cas[s].super, s, fence[f].page);
+    return overlaps(cas[s].super & (FIX_LEAF_SIZE | exact), s, fence[f].page);
   else
     return false;
   endswitch;
@@ -577,7 +581,7 @@ begin
   s := slice;
 
   mark_walk(s, f);
-  if cas[s].out & cas[s].owned & !cas[s].marked & covers_cas(f, s) then
+  if cas[s].out & cas[s].owned & !cas[s].marked & covers_cas(f, s, false) then
     cas[s].marked := true;
     cas[s].mark := f;
   endif;
@@ -863,7 +867,6 @@ ruleset c: core_t do
     s := slot[c].page;
     slot[c].st := SL_PRIM;
     walk[s].nofill := slot[c].req_nofill;
-    walk[s].stale := slot[c].req_stale;
     walk[s].leaf := false;
     walk[s].marked := false;
     for t: gpage_t do
@@ -986,18 +989,18 @@ ruleset s: page_t do
       error "walk completion without a primary request";
     endif;
 
-    -- Judge the held-request records at the leaf size
-    fill := !walk[s].nofill;
-    if walk[s].has then
-      for q: page_t do
-        if walk[s].stale[q] & overlaps(walk[s].tr.super, s, q) then
-          fill := false;
-        endif;
-      endfor;
-    endif;
-
     for prim: core_t do
       if slot[prim].st = SL_PRIM & slot[prim].page = s then
+        -- Judge the request's fence records at the leaf size
+        fill := !walk[s].nofill & !slot[prim].req_nofill;
+        if walk[s].has then
+          for q: page_t do
+            if slot[prim].req_stale[q] & overlaps(walk[s].tr.super, s, q) then
+              fill := false;
+            endif;
+          endfor;
+        endif;
+
         if walk[s].marked then
           if FIX_ABANDON & !walk[s].has then
             slot[prim].st := SL_REPLAY;
@@ -1211,7 +1214,7 @@ begin
 
   -- Check that no A/D write of a covered leaf read before the fence is still on its way
   for s: page_t do
-    if cas[s].out & !cas[s].b_back & cas[s].seen[f] & covers_cas(f, s) then
+    if cas[s].out & !cas[s].b_back & cas[s].seen[f] & covers_cas(f, s, true) then
       error "A/D write from a walk older than the fence lands after done";
     endif;
     if cas[s].out then

@@ -58,22 +58,26 @@ run_model() {
   fi
 }
 
-# Message model, fixed protocol
-run_model dz_fence_protocol edits pass EDITS=true AD_UPDATES=false REUSE=false
-run_model dz_fence_protocol ad_updates pass EDITS=false AD_UPDATES=true REUSE=false NM=1
-run_model dz_fence_protocol ad_retry pass EDITS=true AD_UPDATES=true REUSE=false BUDGET=1
-run_model dz_fence_protocol asid_reuse pass EDITS=false AD_UPDATES=false REUSE=true
-run_model dz_fence_protocol starvation pass EDITS=false AD_UPDATES=false REUSE=false \
-  STARVATION=true LIMIT=1 BUDGET=4
+# Message model, fixed protocol. Configurations with one page use one
+# slice, since a slice without translations only delays phase 2.
+run_model dz_fence_protocol edits pass NS=1 EDITS=true AD_UPDATES=false REUSE=false
+run_model dz_fence_protocol ad_updates pass NS=1 EDITS=false AD_UPDATES=true REUSE=false NM=1
+run_model dz_fence_protocol ad_retry pass NS=1 EDITS=true AD_UPDATES=true REUSE=false BUDGET=1
+run_model dz_fence_protocol asid_reuse pass NS=1 EDITS=false AD_UPDATES=false REUSE=true
+run_model dz_fence_protocol starvation pass NS=1 EDITS=false AD_UPDATES=false REUSE=false \
+  FENCE_ALL=false STARVATION=true LIMIT=1 BUDGET=4
 
 # Message model, fence precision rules
-run_model dz_fence_protocol leaf_marking pass EDITS=true AD_UPDATES=false TWO_LEVEL=true
-run_model dz_fence_protocol split pass EDITS=true TOP_EDITS=true AD_UPDATES=false TWO_LEVEL=true
+run_model dz_fence_protocol leaf_marking pass NS=1 EDITS=true AD_UPDATES=false TWO_LEVEL=true
+run_model dz_fence_protocol split pass NS=1 EDITS=true TOP_EDITS=true AD_UPDATES=false \
+  TWO_LEVEL=true BUDGET=1
 run_model dz_fence_protocol two_pages pass NP=2 EDITS=true EDIT_ONE_PAGE=true AD_UPDATES=false \
-  TWO_LEVEL=true FENCE_ALL=false BUDGET=1
+  TWO_LEVEL=true BUDGET=1
 run_model dz_fence_protocol superpage pass NP=2 INIT_SUPER=true EDITS=true AD_UPDATES=false \
   TWO_LEVEL=true FENCE_ALL=false BUDGET=1
-run_model dz_fence_protocol held_precise pass EDITS=false AD_UPDATES=false REUSE=true \
+run_model dz_fence_protocol ad_superpage pass NP=2 INIT_SUPER=true EDITS=false AD_UPDATES=true \
+  TWO_LEVEL=true FENCE_ALL=false BUDGET=1
+run_model dz_fence_protocol held_precise pass NS=1 EDITS=false AD_UPDATES=false REUSE=true \
   TWO_LEVEL=true FENCE_OTHER=true HISTORY=1
 run_model dz_fence_protocol gstage_super pass NS=1 GSTAGE=true G_SUPER=true G_EDITS=true \
   EDITS=true AD_UPDATES=false FENCE_ALL=false FENCE_GADDR=true FENCE_GALL=true BUDGET=1
@@ -87,18 +91,21 @@ run_model dz_fence_protocol gstage_return pass NS=1 GSTAGE=true G_SUPER=true G_E
 run_model dz_fence_protocol abandoned_answer "core answered with an abandoned walk" \
   EDITS=false AD_UPDATES=true REUSE=false BUDGET=1 FIX_ABANDON=false
 run_model dz_fence_protocol held_request_fill "answer from another root" \
-  EDITS=false AD_UPDATES=false REUSE=true FIX_HELD_REQUESTS=false
+  NS=1 EDITS=false AD_UPDATES=false REUSE=true FIX_HELD_REQUESTS=false
 run_model dz_fence_protocol released_context "A/D write from a walk older" \
   EDITS=false AD_UPDATES=true REUSE=false BUDGET=1 FIX_HOLD_CONTEXT=false
 run_model dz_fence_protocol no_starvation_guard "slot marked more often" \
-  NS=1 EDITS=false AD_UPDATES=false REUSE=false STARVATION=true LIMIT=1 BUDGET=4 GUARD=false
-run_model dz_fence_protocol no_outstanding_mark "answer that an acknowledged fence covered" \
-  EDITS=true AD_UPDATES=false FENCE_ALL=false FIX_MARK_OUTSTANDING=false
-run_model dz_fence_protocol leaf_size_4k "answer that an acknowledged fence covered" \
-  NP=2 INIT_SUPER=true EDITS=true AD_UPDATES=false TWO_LEVEL=true FENCE_ALL=false BUDGET=1 \
+  NS=1 EDITS=false AD_UPDATES=false REUSE=false FENCE_ALL=false STARVATION=true LIMIT=1 BUDGET=4 \
+  GUARD=false
+run_model dz_fence_protocol no_outstanding_mark "A/D write from a walk older" \
+  NS=1 EDITS=true AD_UPDATES=true FENCE_ALL=false BUDGET=1 FIX_MARK_OUTSTANDING=false
+run_model dz_fence_protocol leaf_size_4k "A/D write from a walk older" \
+  NP=2 INIT_SUPER=true EDITS=false AD_UPDATES=true TWO_LEVEL=true FENCE_ALL=false BUDGET=1 \
   FIX_LEAF_SIZE=false
+run_model dz_fence_protocol held_only_judged "answer from another root" \
+  NS=1 EDITS=false AD_UPDATES=false REUSE=true FIX_JUDGE_WALKING=false
 run_model dz_fence_protocol history_forgets "answer from another root" \
-  EDITS=false AD_UPDATES=false REUSE=true FENCE_ADDR=false FENCE_OTHER=true HISTORY=1 \
+  NS=1 EDITS=false AD_UPDATES=false REUSE=true FENCE_ADDR=false FENCE_OTHER=true HISTORY=1 \
   FIX_HISTORY=false
 run_model dz_fence_protocol gpa_at_leaf "answer through a G-stage leaf" \
   NS=1 GSTAGE=true G_SUPER=true G_EDITS=true EDITS=false AD_UPDATES=false FENCE_ADDR=false \
