@@ -296,7 +296,7 @@ begin
   endif;
 end;
 
--- Fence covers a miss held in a slice without a walk
+-- Record a fence against a request in its slice
 procedure held_record(c: core_t; f: core_t);
 begin
   -- Count only where the fence budget can overflow the history
@@ -586,7 +586,7 @@ begin
     cas[s].mark := f;
   endif;
 
-  -- Record the fence against every miss held without a walk
+  -- Record the fence against every request in the slice
   if FIX_HELD_REQUESTS then
     for c: core_t do
       if held(slot[c].st) & slot[c].page = s then
