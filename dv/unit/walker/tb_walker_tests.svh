@@ -1383,8 +1383,8 @@ always @(posedge clk) begin
 end
 
 // Present an address fence of a range for one cycle and return the cycle it entered
-task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr, int pages,
-                           output longint unsigned entered);
+task automatic fence_range_at(int ftype, int asid, int vmid, longint unsigned addr, int pages,
+                              output longint unsigned entered);
   longint unsigned first_page = (addr >> 12) & 64'h3f_ffff_ffff;
   longint unsigned last_page = first_page + longint'((pages > 1) ? pages - 1 : 0);
   @(negedge clk);
@@ -1468,7 +1468,7 @@ task automatic fenced_walk(string name, walk_t w, longint unsigned watch, int ft
   start_walk(m, w);
   while (!watch_seen) @(negedge clk);
   foreach (fence_addrs[index]) begin
-    fence_range(ftype, asid, vmid, fence_addrs[index], 1, entered);
+    fence_range_at(ftype, asid, vmid, fence_addrs[index], 1, entered);
     check(watch_busy, $sformatf("%s: fence %0d entered during the watched read", name, index));
   end
   wait_walk(m);
@@ -1627,7 +1627,7 @@ task automatic test_fence_marks();
           repeat (150) @(negedge clk);
           if (walks[m].active) begin
             any_meets |= fence_meets(trace.s1_base, trace.s1_span, target, 1);
-            fence_range(FENCE_HVVMA, asid, vmid + 2, target, 1, entered);
+            fence_range_at(FENCE_HVVMA, asid, vmid + 2, target, 1, entered);
             sent++;
           end
         end
@@ -1705,9 +1705,9 @@ task automatic test_fence_marks_random(int walks_total);
           (longint'($urandom_range(600)) << 12);
       repeat ($urandom_range(30)) @(negedge clk);
       case (kind)
-        0: fence_range(FENCE_SFENCE, 41, 0, target, 1 + $urandom_range(15), entered);
-        1: fence_range(FENCE_HVVMA, 42, 43, target, 1 + $urandom_range(15), entered);
-        default: fence_range(FENCE_HGVMA, 0, 43, target, 1 + $urandom_range(3), entered);
+        0: fence_range_at(FENCE_SFENCE, 41, 0, target, 1 + $urandom_range(15), entered);
+        1: fence_range_at(FENCE_HVVMA, 42, 43, target, 1 + $urandom_range(15), entered);
+        default: fence_range_at(FENCE_HGVMA, 0, 43, target, 1 + $urandom_range(3), entered);
       endcase
       fences++;
     end
