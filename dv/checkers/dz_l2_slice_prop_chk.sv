@@ -142,7 +142,9 @@ module dz_l2_slice_prop_chk #(
 
   // Check that an answer carries a covered translation taken from memory before a covering fence
   // that its epoch counts. HFENCE.VVMA is left out, because the G stage of a combined translation
-  // may legally come from a nested TLB entry older than that fence.
+  // may legally come from a nested TLB entry older than that fence. An HFENCE.GVMA of a range
+  // covers a two-stage translation only through the guest-physical pages its walk translated,
+  // which the answer does not carry, so it is judged here for G-stage-only translations alone.
   function automatic logic stale_answer();
     int p = int'(m_ret_port);
     int k = int'(m_ret_slot);
@@ -151,7 +153,9 @@ module dz_l2_slice_prop_chk #(
     logic [`DZ_PPN_W-1:0] base;
     logic [`DZ_VPN_W-1:0] offset;
     foreach (fences[i]) begin
-      if ((fences[i].index <= counted) && (fences[i].kind != `DZ_FENCE_HVVMA) && dz_fence_covers(
+      if ((fences[i].index <= counted) && (fences[i].kind != `DZ_FENCE_HVVMA) &&
+          !((fences[i].kind == `DZ_FENCE_HGVMA) && !fences[i].addr_all && !slot_s1bare[p][k]) &&
+          dz_fence_covers(
               fences[i].kind,
               fences[i].vpn,
               fences[i].addr_all,

@@ -247,7 +247,9 @@ module dz_walker_chk #(
     case (s_mark_type)
       `DZ_FENCE_SFENCE:
       return !shadow_virt[id] && (s_mark_asid_all || (s_mark_asid == shadow_asid[id]));
-      `DZ_FENCE_HVVMA: return shadow_virt[id] && (s_mark_vmid == shadow_vmid[id]);
+      `DZ_FENCE_HVVMA:
+      return shadow_virt[id] && (s_mark_vmid == shadow_vmid[id]) &&
+          (s_mark_asid_all || (s_mark_asid == shadow_asid[id]));
       default: return shadow_virt[id] && (s_mark_vmid_all || (s_mark_vmid == shadow_vmid[id]));
     endcase
   endfunction

@@ -690,7 +690,7 @@ task automatic test_fence_unrelated_fill();
                       `DZ_FENCE_SFENCE, 0, 1, 0, asid + 1, 0, 0, 0), 0);
   unrelated_fill_case("V=0 walk across an SFENCE.VMA of another page at its leaf read", 0,
                       base + 64'h10_0000, fence_make(
-                      `DZ_FENCE_SFENCE, base + 64'h10_5000, 0, 1, asid, 0, 0, 0), pt_find(
+                      `DZ_FENCE_SFENCE, base + 64'h13_5000, 0, 1, asid, 0, 0, 0), pt_find(
                       PT_SV48, root, base + 64'h10_0000, 0));
 
   if (HYP_EN != 0) begin
@@ -711,8 +711,9 @@ task automatic test_fence_unrelated_fill();
         PTE_GSTAGE
     );
     unrelated_fill_case("V=1 walk across an HFENCE.VVMA of another page at its VS leaf read", 1,
-                        gva, fence_make(`DZ_FENCE_HVVMA, gva + 64'h5000, 0, 1, g.asid, 0, g.vmid, 0
-                        ), pt_gpa_to_pa(g.gmode, g.groot, leaf_gpa[0]));
+                        gva, fence_make(
+                        `DZ_FENCE_HVVMA, gva + 64'h3_5000, 0, 1, g.asid, 0, g.vmid, 0),
+                        pt_gpa_to_pa(g.gmode, g.groot, leaf_gpa[0]));
     unrelated_fill_case("V=1 walk across an HFENCE.VVMA of another ASID", 1, gva + 64'h10_0000,
                         fence_make(`DZ_FENCE_HVVMA, 0, 1, 0, g.asid + 1, 0, g.vmid, 0), 0);
     unrelated_fill_case("V=1 walk across an HFENCE.GVMA of another VMID", 1, gva + 64'h20_0000,
@@ -747,7 +748,7 @@ task automatic nested_walk(guest_t g, longint unsigned va, bit fenced, output in
       fid = fence_push(
           fencer,
           fence_make(
-              `DZ_FENCE_HVVMA, va + 64'h1000 * (sent % 7 + 1), 0, 1, g.asid, 0, g.vmid, 0)
+              `DZ_FENCE_HVVMA, va + 64'h1_0000 * (sent % 7 + 1), 0, 1, g.asid, 0, g.vmid, 0)
       );
       next_fence = cycle + 150;
     end

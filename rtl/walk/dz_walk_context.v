@@ -373,7 +373,9 @@ module dz_walk_context #(
       case (s_mark_type)
         `DZ_FENCE_SFENCE:
         space_hit[i] = !virt_reg[i] && (s_mark_asid_all || (s_mark_asid == context_asid));
-        `DZ_FENCE_HVVMA: space_hit[i] = virt_reg[i] && (s_mark_vmid == context_vmid);
+        `DZ_FENCE_HVVMA:
+        space_hit[i] = virt_reg[i] && (s_mark_vmid == context_vmid) &&
+            (s_mark_asid_all || (s_mark_asid == context_asid));
         `DZ_FENCE_HGVMA:
         space_hit[i] = virt_reg[i] && (s_mark_vmid_all || (s_mark_vmid == context_vmid));
         default: space_hit[i] = 1'b0;

@@ -1133,7 +1133,8 @@ task automatic test_fence_starve();
   id = send(12, 1, va, ACC_LOAD, PRIV_S, 0, c, 0, 0);
 
   // Fence the address space once during each walk of the miss, as long as the flag is low.
-  // Each fence lands while the first PTE read is outstanding, so it restarts that walk once.
+  // Each fence names every address of the ASID and lands while the first PTE read is
+  // outstanding, so it restarts that walk once.
   forever begin
     guard = 0;
     while (watch_starts == starts_seen && !reqs_all[id].answered && guard < 5000) begin
@@ -1147,7 +1148,7 @@ task automatic test_fence_starve();
     pass_check(fence_starve == (restarts >= STARVE_LIMIT), $sformatf(
                "starvation flag %0d after %0d restarts", fence_starve, restarts));
     if (fence_starve || restarts > STARVE_LIMIT) break;
-    fence(FENCE_SFENCE, va, 0, 1, 27, 0, 0, 0);
+    fence(FENCE_SFENCE, va, 1, 1, 27, 0, 0, 0);
     restarts++;
     wait_fences();
   end
@@ -1180,13 +1181,13 @@ task automatic test_fence_starve();
   settle_memory();
 endtask
 
-// An address fence restarts only walks that can still reach its pages
+// An address fence restarts only walks whose outstanding read returns a leaf in its range
 task automatic test_address_marks();
   test_name = "address_marks";
   $display("tb_l2_slice: running %s", test_name);
   axi_cfg[SLICE_ID].r_latency_min = 40;
   axi_cfg[SLICE_ID].r_latency_max = 40;
-  for (int variant = 0; variant < 3; variant++) begin
+  for (int variant = 0; variant < 5; variant++) begin
     longint unsigned root = pt_new_root(PT_SV48);
     int asid = 40 + variant;
     ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, asid), 0, 0);
@@ -1200,12 +1201,23 @@ task automatic test_address_marks();
     bit restart_expected;
     void'(pt_map(PT_SV48, root, va, pa, 0, PTE_LEAF_RWX, cycle));
 
-    // Variant 0: the walk has passed the root, and the fence names another 1 GiB region.
-    // Variant 1: the root read is still out, so the walk may return a 512 GiB page that holds
-    // the fenced one. Variant 2: the walk has passed the root, and the fence names its own page.
-    fenced = (variant == 2) ? va : (va ^ 64'h4000_0000);
-    reads_wanted = (variant == 1) ? 1 : 2;
-    restart_expected = variant != 0;
+    // Variant 0: a level-2 read is out, and the fence names another 1 GiB region.
+    // Variant 1: the root read is out, and the fence names another 1 GiB region.
+    // Variant 2: a level-2 read is out, and the fence names the walk's own page.
+    // Variant 3: the leaf read is out, and the fence names the walk's own page.
+    // Variant 4: the leaf read is out, and the fence names a page in another 16-page block.
+    // Only variant 3 returns a leaf in the range while the fence is recorded.
+    case (variant)
+      2, 3: fenced = va;
+      4: fenced = va ^ 64'h10_0000;
+      default: fenced = va ^ 64'h4000_0000;
+    endcase
+    case (variant)
+      1: reads_wanted = 1;
+      3, 4: reads_wanted = 4;
+      default: reads_wanted = 2;
+    endcase
+    restart_expected = variant == 3;
     watch_vpn = (va >> 12) & ((64'h1 << `DZ_VPN_W) - 1);
     watch_starts = 0;
     reads_before = ar_count;
