@@ -34,8 +34,8 @@ across the cluster in bounded time.
 | L2 TLB | per slice 256 sets by 4 ways in single-port SRAM macros behind a wrapper, a 32-entry superpage array, parity that invalidates and forces a rewalk |
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
 | walkers | four per slice on one datapath, Sv39, Sv48, Sv39x4 and Sv48x4 with the full nested walk, Svnapot, Svpbmt, Svadu by AtomicCompare with retry |
-| walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB |
-| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, as an ordered descriptor stream in three phases with drain, A/D settle and a starvation guard, broadcast over a registered hub tree that counts acknowledgements (two cores or two slices per hub by default) |
+| walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB, keyed by the roots they were read under, so replayed and nofill walks use them too |
+| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, as an ordered descriptor stream in three phases with drain, A/D settle and a starvation guard, broadcast over a registered hub tree that counts acknowledgements (two cores or two slices per hub by default); a fence of a range orders only leaf entries, restarts only walks and misses whose leaf or guest-physical pages it reaches, and leaves the non-leaf caches in place, and a miss held in a slice is refused a fill only by the fences that cover it |
 | sweeps | per-slice set sweeps with a four-entry pending-invalidation filter |
 | control | per-core context registers with ASID domains, APB4 registers, counters, parity log, register header in sw/ |
 | build options | `HYP_EN`, `SVADU_EN`, `SVNAPOT_EN` and `PARITY_EN`, each removable |
@@ -104,6 +104,16 @@ carry the concurrent assertions of every unit and are bound in every simulation.
 at eight cores and four slices, at one core and one slice, and with each build option removed at two
 cores and two slices.
 
+The live fence runs put the stated load (sixteen ports, or four at two cores, each missing once per 20
+cycles, 95% of them on pages the L2 holds, memory latency 50 to 70 cycles) on a host address space and
+a guest, and fence pages and address spaces the load is using, one at a time and from all cores at
+once. Each run checks every response with the scoreboard, measures every fence beyond drain with its
+acceptance wait, and reports the L2-hit 99th percentile by the kind of the last fence, the working
+set's refill time after wide fences, how often the starvation guard engaged, and the longest response
+against the bound of the interface specification (section Response time under fences). CI runs a
+shortened run of each fence kind at two cores and two slices (`top_live_serial_*_c2s2`), and `make
+perf-live` runs the full ones at eight cores.
+
 The random test draws requests over seven address spaces (Sv48, Sv39, global pages, Sv48 over
 Sv48x4, Sv39 over Sv39x4, G-stage only and VS-stage only) with every page size in both stages, more
 4 KiB pages than the L2 holds, AXI errors on VS-stage and G-stage PTE reads at every level, PTE edits
@@ -124,8 +134,10 @@ The reference model is cross-checked against Spike on 324 single-stage and two-s
 `make isa` (dv/isa/). Spike comes from the PyPI package `spike`, which ships a simulator binary,
 because Debian does not package Spike. The program is built with gcc-riscv64-unknown-elf.
 
-The Rumur models in model/ check the fence, fill and drain protocol at two cores and two slices
-(`make model`, about ten minutes, outside CI). doc/protocol_models.rst says what they found and what
+The Rumur models in model/ check the fence, fill and drain protocol at two cores and two slices,
+including the leaf and guest-physical page rules of fences of a range and the precise staleness of
+held misses (`make model`, 16 configurations and 13 deliberate counterexamples, about 13 minutes,
+outside CI). doc/protocol_models.rst says what they found and what
 they leave out.
 
 dv/mutants/mutants.tsv holds 30 deliberate one-line RTL bugs drawn once by `scripts/mutants.py draw`.
