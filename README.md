@@ -159,13 +159,18 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | `make test FILTER=top_perf_l2_load` |
 | walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles | `make test FILTER=top_perf_walk` |
 | fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
-| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain, maximum over 104 | at most 32 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
-| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, maximum over 104 | at most 32 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
-| single-address fences of live pages, one at a time, same load, maximum | at most 32 cycles | 12,305 cycles (missed; measured before the answer-epoch change, not rerun) | `make perf-live FILTER=top_perf_fence_serial_single` |
-| ASID-wide and VMID-wide fences of the live address spaces, eight cores at once, same load, maximum | at most 300 cycles | 25 cycles (measured before the answer-epoch change, not rerun) | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid` |
-| back-to-back ASID-wide fences from every core, same load, maximum over 128 | at most 300 cycles | 25 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
+| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
+| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
+| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 18 / 18 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
+| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 18 / 18 cycles | `make perf-live FILTER=top_perf_fence_serial_gpa` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 25 / 25 cycles for each kind | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
+| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 19 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load with live fences, 99th percentile | at most 14 cycles | 74 (back-to-back ASID-wide), 154 (single-page HFENCE.GVMA bursts) and 2,989 cycles (single-address bursts) (missed) | `make perf-live` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 17 cycles (missed; median 7, 8 before the first fence) | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 214 cycles (missed; median 13) | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); ASID-wide 188 (refill 4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247), back-to-back ASID-wide 158 (4,528) | `make perf-live` |
+| starvation guard engagements in the live runs | none under the stated load | none in any run | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 8,582 cycles (all-VMID HFENCE.GVMA bursts); 951 with single-address fences one at a time | `make perf-live` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +202.2 / +806.9 ps, hold +21.4 / +2.8 ps, 1,781,609 cells and 16 macros, 52 minutes (missed; measured before the walk-cache and superpage changes) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
@@ -189,12 +194,10 @@ output delay was -20 ps instead of -25 ps.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile under the stated load with live fences misses its 14 cycles: 74 cycles with back-to-back ASID-wide fences, 154 with single-page HFENCE.GVMA bursts and 2,989 with single-address bursts (`make perf-live`) | not analyzed on this release. Every fence also removes the cached non-leaf entries of its address spaces at every address, so after each fence the load's misses walk from the root, and requests to pages the L2 holds can wait behind those walks for the slices' ingress entries; this is the likely cause and has not been confirmed |
-| under single-page HFENCE.GVMA bursts from all cores (`top_perf_fence_burst_gpa`) seven requests, among them V=0 requests that no HFENCE.GVMA covers, wait more than the scoreboard's 20,000 cycles; every response passes its check and every fence meets its target | not analyzed. An HFENCE.GVMA marks every walk of its VMID whatever its address, because any guest-physical address a nested walk reads may be the one fenced, so the guest's walks restart and hold MSHRs and ingress entries that V=0 requests also need |
-| `top_perf_fence_burst_asid`, `_vmid` and `_gvma` and the five `top_perf_fence_serial_*` runs were not rerun after the answer-epoch change; the serial runs had not completed before it | the development machine's time went to the runs above |
+| the L2-hit 99th percentile of the stated load after single-address fences misses its 14 cycles: 17 cycles with one fence at a time at eight cores (`make perf-live FILTER=top_perf_fence_serial_single`), 30 at two cores and two slices (`top_live_serial_single_c2s2`) and 214 with eight fences at once (`top_perf_fence_burst_single`); the fences themselves meet their targets, no starvation guard engages and every response passes its check | the median stays at 7 cycles one fence at a time, and only the slowest 1% of the requests that hit the L2 wait longer; where they wait has not been confirmed. Each fence drops the aligned 16-page block of its page from every L1 and the four ways of the page's set from its slice, so those pages are fetched again from the L2 or walked, and the walks hold L1 miss slots that later hits may wait for |
+| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 158 to 562 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 4,166 to 9,247 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
+| `top_perf_fence_serial_asid`, `_vmid` and `_gvma` (wide fences one at a time at eight cores) have no result on this release | each waits for the working set to refill after every one of its 100 fences, about 4,000 to 10,000 cycles, and the runs did not finish in the time the development machine had; the same kinds pass at two cores and two slices in CI and from eight cores at once in `make perf-live` |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| the shortened live runs at two cores and two slices fail for single-address fences (`top_live_serial_single_c2s2`, 557 cycles beyond drain against 32 and an L2-hit 99th percentile of 1,517 cycles after the fences) and for single-page HFENCE.GVMA (`top_live_serial_gpa_c2s2`, 2,010 cycles beyond drain, longest response 16,319 cycles) (`make test FILTER=c2s2`) | the starvation guard engages under the ordinary load and holds the next fence off; the runs of the three wide kinds pass |
-| `top_fence_drain` at eight cores and four slices (rounds of fence bursts on the cold-page load, then a drain bounded by the walks each open request is still owed) has not run to its end | its one run there stopped at a false alarm of the L1 checker, since corrected, and it was not rerun; it passes at one core and one slice |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
 | the full block misses the 300 ps pre-placement margin at +202.2 ps (`make synth`) | the run was made before the walk-cache fill pick and the superpage per-entry check; its two paths under 300 ps (the stage-1 walk-cache victim pointer, +202.2 ps, and the MSHR start queue, +282.3 ps) are the ones those changes remove, and a one-slice run of this release measured +422.8 ps, but the full block has not been rerun. The slice's worst path now runs from the head of the fence queue through the walk-cache invalidate mask in `dz_walk_lookup` to the stage-1 walk-cache valid bits |
