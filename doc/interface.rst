@@ -340,6 +340,13 @@ completed fence that covers the translation if that is later. A translation that
 therefore be older than the request, as RISC-V allows until a fence. A fault is never cached, so it
 always equals a walk of the tables as they stood between the request's acceptance and its response.
 
+A walk reads its page-table entries one after another, and each read returns the value its word held
+at the cycle of the read. When another agent edits two entries that one walk reads while the walk
+runs, with no fence between, the walk can therefore combine the older value of one entry with the
+newer value of the other, which no single cycle held. RISC-V orders the implicit reads of different
+entries only through fences, so this is what any walker returns there. The rule above holds for
+every walk whose entries are not edited during it, and an A/D update is atomic with its own entry.
+
 Fences
 ------
 
