@@ -768,6 +768,10 @@ reachable. Each must be reached for its run to pass.
    * - ``c_fresh_return_after_fence``
      - L1 fence
      - a miss sent before the chosen fence gets an answer taken after it, after the L1 applied it
+   * - ``c_kept_beside_fence``
+     - L1 fence
+     - a miss slot delivers an answer taken before an address fence of its address space whose range
+       misses the answer's page, after the L1 applied that fence (reached at step 7)
    * - ``c_four_misses``
      - L1 fence, L1 response
      - all four miss slots are outstanding
@@ -814,7 +818,8 @@ the twin checker below and by the scoreboard.
    * - Bug
      - Proof
      - Result
-   * - F1: a miss slot does not record a fence that arrives while its miss is out
+   * - F1: a miss slot does not record a fence that arrives while its miss is out, in the page class
+       the fence reaches
      - L1 ``a_no_stale_after_fence``
      - fails at step 7
    * - F2: the L1 array ignores a fence
@@ -842,6 +847,13 @@ the twin checker below and by the scoreboard.
    * - F9: the slice stamps each answer one fence ahead of its count
      - slice ``a_answer_epoch_acked`` (in the fence proof)
      - fails at step 13
+   * - F10: a V=1 answer that arrives is judged at the size of the combined page instead of its
+       VS-stage leaf
+     - L1 ``a_no_stale_after_fence``
+     - fails at step 7
+   * - F11: a held V=1 answer is judged at the size of the combined page instead of its VS-stage leaf
+     - L1 ``a_no_stale_after_fence``
+     - fails at step 8
 
 F5 to F8 are faults at the slice's ports, written into the copy of the harness, because the proofs
 and their bugs are written from the specification and the module ports alone. F9 changes the stage-1
