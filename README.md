@@ -171,7 +171,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); ASID-wide 188 (refill 4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247), back-to-back ASID-wide 158 (4,528) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in any run | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 8,582 cycles (all-VMID HFENCE.GVMA bursts); 951 with single-address fences one at a time | `make perf-live` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +202.2 / +806.9 ps, hold +21.4 / +2.8 ps, 1,781,609 cells and 16 macros, 52 minutes (missed; measured before the walk-cache and superpage changes) | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +405.5 / +807.0 ps, hold +21.2 / +2.6 ps, 1,769,715 cells and 16 macros, 24 minutes (measured on the release before the fence precision change) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +592.6 / +1067.1 ps, hold +32.2 / +15.6 ps, 58,803 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
@@ -181,14 +181,15 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 
-The live fence rows without a note were measured with `make perf-live` on this release, which
-includes the answer-epoch change; the rows marked otherwise were measured on an earlier release. `make
-synth` ran on the release before the walk-cache fill pick and the superpage per-entry check; its worst
-paths were the stage-1 walk-cache victim pointer (+202.2 ps) and the MSHR start queue (+282.3 ps), the
-two paths those changes remove, and every other unit had at least +562.6 ps. The slice row was
-measured on this release. The reduced-build row was measured
-before the L2 stage-2 change. The DTLB run used an earlier copy of syn/constraints.sdc whose minimum
-output delay was -20 ps instead of -25 ps.
+The live fence rows were measured with `make perf-live` at eight cores and four slices on this
+release, seed 1, on a development machine shared with other runs. `make synth` ran on the release
+before the fence precision change; its worst path ran from the head of the fence queue through the
+walk-cache invalidate mask to the stage-1 walk-cache valid bits (+405.5 ps), a path that this release
+cuts by registering the fence mark in front of the walk caches, and every other unit had at least
++488.4 ps. The slice row and the reduced-build row were measured on earlier releases (the reduced
+build before the L2 stage-2 change). The DTLB run used an earlier copy of syn/constraints.sdc whose
+minimum output delay was -20 ps instead of -25 ps. Coverage figures are those of the earlier release
+until `make coverage` reports on this one.
 
 ## Known issues
 
@@ -201,11 +202,10 @@ output delay was -20 ps instead of -25 ps.
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
-| the full block misses the 300 ps pre-placement margin at +202.2 ps (`make synth`) | the run was made before the walk-cache fill pick and the superpage per-entry check; its two paths under 300 ps (the stage-1 walk-cache victim pointer, +202.2 ps, and the MSHR start queue, +282.3 ps) are the ones those changes remove, and a one-slice run of this release measured +422.8 ps, but the full block has not been rerun. The slice's worst path now runs from the head of the fence queue through the walk-cache invalidate mask in `dz_walk_lookup` to the stage-1 walk-cache valid bits |
 | `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there |
 | the gate-level `basic` test has no result | its Verilator build of the converted netlist did not finish; the Icarus reset run from unknown state passes (`make gate`) |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
-| the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch or the slices' restart counts, and were not rerun after the tree or the answer epoch were added | doc/protocol_models.rst gives the argument why their results still hold for the tree; it has not been extended to the answer epoch, whose check in the L1 is asserted in every simulation instead |
+| the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | doc/protocol_models.rst says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | `bash .ci/run` has not been timed on two cores | on a clean clone on eight cores, load 2.9 at the start, it took 1,656 s after installing its packages, every stage passing: coverage 1,215 s (138 of 139 tests, the one failure listed in dv/known_failing.txt), mutants 515 s from 1,141 s (30 of 30 killed), formal 176 s (10 of 10), lint 189 s, elab 361 s and isa 363 s (324 of 324), the last four beside coverage |
