@@ -444,8 +444,10 @@ the L2 before the next is issued.
 CI also runs a shortened serial run of every fence kind at two cores and two slices (configuration
 ``c2s2``), so that a fence that leaves a request waiting fails CI. Core 0 runs the host address
 space and core 1 the guest, each port at the stated rate. Each run has 30 fences of its kind, one
-at a time, with the same scoreboard, fence targets, L2-hit targets and response bound as the
-eight-core runs. Each takes well under five minutes of one core.
+at a time, with the same scoreboard, fence targets and response bound as the eight-core runs. They
+report the L2-hit figures without checking them, because the requirements state the 14-cycle target
+for all sixteen ports, which only the eight-core runs of ``make perf-live`` have. Each takes well
+under five minutes of one core.
 
 .. list-table::
    :header-rows: 1

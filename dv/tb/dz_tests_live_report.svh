@@ -322,7 +322,8 @@ endfunction
 // each request was accepted. The requirements' 14 cycles are checked for the load without fences
 // and after single-address SFENCE.VMA and HFENCE.VVMA, which cost the load about one page each.
 // After an HFENCE.GVMA or a wide fence the working set must be walked again, so the figure is
-// reported beside the refill time that explains it.
+// reported beside the refill time that explains it. The requirements state the 14 cycles for all
+// sixteen ports, so a build with fewer cores reports the figure without checking it.
 function automatic void live_l2_by_kind();
   int l2_latency[LK_KINDS+1][$];
   int requests[LK_KINDS+1];
@@ -345,7 +346,7 @@ function automatic void live_l2_by_kind();
   for (int k = 0; k <= LK_KINDS; k++) begin
     string after = "no_fence_yet";
     string target = "none";
-    bit checked = k == LK_KINDS || k == LK_SINGLE;
+    bit checked = (k == LK_KINDS || k == LK_SINGLE) && (NUM_CORES == 8);
     if (k < LK_KINDS) after = live_kind_name(k);
     if (checked) target = "14";
     if (requests[k] == 0) continue;

@@ -195,7 +195,7 @@ until `make coverage` reports on this one.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences misses its 14 cycles: 17 cycles with one fence at a time at eight cores (`make perf-live FILTER=top_perf_fence_serial_single`), 30 at two cores and two slices (`top_live_serial_single_c2s2`) and 214 with eight fences at once (`top_perf_fence_burst_single`); the fences themselves meet their targets, no starvation guard engages and every response passes its check | the median stays at 7 cycles one fence at a time, and only the slowest 1% of the requests that hit the L2 wait longer; where they wait has not been confirmed. Each fence drops the aligned 16-page block of its page from every L1 and the four ways of the page's set from its slice, so those pages are fetched again from the L2 or walked, and the walks hold L1 miss slots that later hits may wait for |
+| the L2-hit 99th percentile of the stated load after single-address fences misses its 14 cycles: 17 cycles with one fence at a time at eight cores (`make perf-live FILTER=top_perf_fence_serial_single`) and 214 with eight fences at once (`top_perf_fence_burst_single`); the two-core run in CI (`top_live_serial_single_c2s2`) reports 30 cycles, which it does not check because the requirements state the target for sixteen ports; the fences themselves meet their targets, no starvation guard engages and every response passes its check | the median stays at 7 cycles one fence at a time, and only the slowest 1% of the requests that hit the L2 wait longer; where they wait has not been confirmed. Each fence drops the aligned 16-page block of its page from every L1 and the four ways of the page's set from its slice, so those pages are fetched again from the L2 or walked, and the walks hold L1 miss slots that later hits may wait for |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 158 to 562 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 4,166 to 9,247 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | `top_random_3` fails on one answer: a nested walk read its VS-stage leaf before another agent invalidated it, then lost the A/D AtomicCompare on the G-stage leaf of its data page to an edit that cleared W, and answered with a guest page fault that no single cycle of the tables gives | each PTE read returns its word's value at the time of the read, and RISC-V orders implicit reads of different entries only through fences, so a walk over entries edited during it without a fence can combine old and new values; the requirements' rule that a translation equals a walk of the tables at one point cannot hold there for any walker. The interface specification now says so, but the scoreboard still checks the one-point rule, and the same answer can be produced on the previous release by a directed stimulus that edits both leaves as the A/D update is accepted |
 | `top_perf_fence_serial_asid`, `_vmid` and `_gvma` (wide fences one at a time at eight cores) have no result on this release | each waits for the working set to refill after every one of its 100 fences, about 4,000 to 10,000 cycles, and the runs did not finish in the time the development machine had; the same kinds pass at two cores and two slices in CI and from eight cores at once in `make perf-live` |
