@@ -3,6 +3,7 @@
 `include "dz_defs.vh"
 
 module dz_l2_fence_op #(
+    parameter integer SLICE_ID   = 0,
     parameter integer NUM_SLICES = 4,
     parameter integer SET_BITS   = 8
 ) (
@@ -80,6 +81,7 @@ module dz_l2_fence_op #(
   wire step_vmid_all;
 
   dz_l2_fence_queue #(
+      .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
       .SET_BITS  (SET_BITS),
       .DEPTH     (8),

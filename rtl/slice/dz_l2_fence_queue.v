@@ -3,6 +3,7 @@
 `include "dz_defs.vh"
 
 module dz_l2_fence_queue #(
+    parameter integer SLICE_ID = 0,
     parameter integer NUM_SLICES = 4,
     parameter integer SET_BITS = 8,
     parameter integer DEPTH = 8,
@@ -90,6 +91,11 @@ module dz_l2_fence_queue #(
   wire [BLOCK_W-1:0] head_block_first = vpn_reg[head][`DZ_VPN_W-1:4];
   wire two_blocks = head_block_first != block_last_reg[head];
 
+  // Find whether this slice holds the head's page
+  // A 4 KiB entry sits only in the slice its page hashes to, so the sets of the same index in the
+  // other slices hold other pages, which a fence of that single page leaves in place.
+  wire head_own_page = dz_slice_of(vpn_reg[head], NUM_SLICES) == SLICE_ID[`DZ_SLICE_W-1:0];
+
   // Count steps of the head descriptor
   localparam [STEP_W-1:0] BLOCK_STEPS = 1 << BLOCK_SETS_W;
   wire [STEP_W-1:0] steps = !head_address || single_reg[head] ? {{STEP_W - 1{1'b0}}, 1'b1} :
@@ -149,7 +155,8 @@ module dz_l2_fence_queue #(
   assign m_step_valid = !empty && !rst;
   assign m_step_first = step_reg == {STEP_W{1'b0}};
   assign m_step_last = last_step;
-  assign m_step_clear_set = head_address;
+  // Clear the set of a single page only in the slice that holds that page
+  assign m_step_clear_set = head_address && (!single_reg[head] || head_own_page);
   assign m_step_set = dz_set_of(step_vpn, NUM_SLICES, SET_BITS);
   assign m_step_flush_all = head_flush_all;
   assign m_step_sweep = head_sweep;

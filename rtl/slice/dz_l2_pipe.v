@@ -3,6 +3,7 @@
 `include "dz_defs.vh"
 
 module dz_l2_pipe #(
+    parameter integer SLICE_ID = 0,
     parameter integer NUM_SLICES = 4,
     parameter integer NUM_CORES = 8,
     parameter integer PARITY_EN = 1,
@@ -387,6 +388,7 @@ module dz_l2_pipe #(
   wire is_lookup = is_replay || is_req;
 
   dz_l2_fence_op #(
+      .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
       .SET_BITS  (SET_BITS)
   ) u_fence_op (

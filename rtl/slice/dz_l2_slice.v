@@ -251,6 +251,7 @@ module dz_l2_slice #(
   wire [WAYS*RAM_W-1:0] ram_rdata;
 
   dz_l2_pipe #(
+      .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
       .NUM_CORES (NUM_CORES),
       .PARITY_EN (PARITY_EN),
