@@ -164,13 +164,14 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 18 / 18 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
 | single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 18 / 18 cycles | `make perf-live FILTER=top_perf_fence_serial_gpa` |
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 25 / 25 cycles for each kind | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 18 / 18 cycles for each kind | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
 | back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 19 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
 | L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 17 cycles (missed; median 7, 8 before the first fence) | `make perf-live FILTER=top_perf_fence_serial_single` |
 | L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 214 cycles (missed; median 13) | `make perf-live FILTER=top_perf_fence_burst_single` |
-| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); ASID-wide 188 (refill 4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247), back-to-back ASID-wide 158 (4,528) | `make perf-live` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); one at a time: ASID-wide 108 (refill 2,586), VMID-wide 150 (8,300), all-VMID HFENCE.GVMA 621 (10,180); eight at once: ASID-wide 188 (4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247); back-to-back ASID-wide 158 (4,528) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in any run | `make perf-live` |
-| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 8,582 cycles (all-VMID HFENCE.GVMA bursts); 951 with single-address fences one at a time | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,404 cycles (all-VMID HFENCE.GVMA one at a time); 951 with single-address fences one at a time | `make perf-live` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +405.5 / +807.0 ps, hold +21.2 / +2.6 ps, 1,769,715 cells and 16 macros, 24 minutes (measured on the release before the fence precision change) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
@@ -196,9 +197,8 @@ until `make coverage` reports on this one.
 | issue | reason |
 | --- | --- |
 | the L2-hit 99th percentile of the stated load after single-address fences misses its 14 cycles: 17 cycles with one fence at a time at eight cores (`make perf-live FILTER=top_perf_fence_serial_single`) and 214 with eight fences at once (`top_perf_fence_burst_single`); the two-core run in CI (`top_live_serial_single_c2s2`) reports 30 cycles, which it does not check because the requirements state the target for sixteen ports; the fences themselves meet their targets, no starvation guard engages and every response passes its check | the median stays at 7 cycles one fence at a time, and only the slowest 1% of the requests that hit the L2 wait longer; where they wait has not been confirmed. Each fence drops the aligned 16-page block of its page from every L1 and the four ways of the page's set from its slice, so those pages are fetched again from the L2 or walked, and the walks hold L1 miss slots that later hits may wait for |
-| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 158 to 562 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 4,166 to 9,247 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
+| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 108 to 621 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,586 to 10,180 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | `top_random_3` fails on one answer: a nested walk read its VS-stage leaf before another agent invalidated it, then lost the A/D AtomicCompare on the G-stage leaf of its data page to an edit that cleared W, and answered with a guest page fault that no single cycle of the tables gives | each PTE read returns its word's value at the time of the read, and RISC-V orders implicit reads of different entries only through fences, so a walk over entries edited during it without a fence can combine old and new values; the requirements' rule that a translation equals a walk of the tables at one point cannot hold there for any walker. The interface specification now says so, but the scoreboard still checks the one-point rule, and the same answer can be produced on the previous release by a directed stimulus that edits both leaves as the A/D update is accepted |
-| `top_perf_fence_serial_asid`, `_vmid` and `_gvma` (wide fences one at a time at eight cores) have no result on this release | each waits for the working set to refill after every one of its 100 fences, about 4,000 to 10,000 cycles, and the runs did not finish in the time the development machine had; the same kinds pass at two cores and two slices in CI and from eight cores at once in `make perf-live` |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
