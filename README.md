@@ -167,8 +167,8 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 18 / 18 cycles for each kind | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
 | back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 19 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 17 cycles (missed; median 7, 8 before the first fence) | `make perf-live FILTER=top_perf_fence_serial_single` |
-| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 214 cycles (missed; median 13) | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles (median 7, 8 before the first fence) | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 55 cycles (missed; median 7) | `make perf-live FILTER=top_perf_fence_burst_single` |
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); one at a time: ASID-wide 108 (refill 2,586), VMID-wide 150 (8,300), all-VMID HFENCE.GVMA 621 (10,180); eight at once: ASID-wide 188 (4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247); back-to-back ASID-wide 158 (4,528) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in any run | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,404 cycles (all-VMID HFENCE.GVMA one at a time); 951 with single-address fences one at a time | `make perf-live` |
@@ -177,26 +177,29 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +592.6 / +1067.1 ps, hold +32.2 / +15.6 ps, 58,803 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | same run |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (1,967 of 1,969) | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.5% (543 of 546) | `make coverage` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,316 of 2,318) | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (611 of 616) | `make coverage` |
 | cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices on this
-release, seed 1, on a development machine shared with other runs. `make synth` ran on the release
+release, seed 1, on a development machine shared with other runs. The two rows of single-address
+fences and their L2-hit rows come from the final tree; the other live rows were measured before the
+last change, which limits the set clear of a single-page SFENCE.VMA or HFENCE.VVMA to the slice that
+holds the page and leaves the other fence kinds as they were. `make synth` ran on the release
 before the fence precision change; its worst path ran from the head of the fence queue through the
 walk-cache invalidate mask to the stage-1 walk-cache valid bits (+405.5 ps), a path that this release
 cuts by registering the fence mark in front of the walk caches, and every other unit had at least
 +488.4 ps. The slice row and the reduced-build row were measured on earlier releases (the reduced
 build before the L2 stage-2 change). The DTLB run used an earlier copy of syn/constraints.sdc whose
-minimum output delay was -20 ps instead of -25 ps. Coverage figures are those of the earlier release
-until `make coverage` reports on this one.
+minimum output delay was -20 ps instead of -25 ps. The coverage rows come from `bash .ci/run` on this
+release before that last change.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences misses its 14 cycles: 17 cycles with one fence at a time at eight cores (`make perf-live FILTER=top_perf_fence_serial_single`) and 214 with eight fences at once (`top_perf_fence_burst_single`); the two-core run in CI (`top_live_serial_single_c2s2`) reports 30 cycles, which it does not check because the requirements state the target for sixteen ports; the fences themselves meet their targets, no starvation guard engages and every response passes its check | the median stays at 7 cycles one fence at a time, and only the slowest 1% of the requests that hit the L2 wait longer; where they wait has not been confirmed. Each fence drops the aligned 16-page block of its page from every L1 and the four ways of the page's set from its slice, so those pages are fetched again from the L2 or walked, and the walks hold L1 miss slots that later hits may wait for |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 55 cycles (`make perf-live FILTER=top_perf_fence_burst_single`); one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | a breakdown at two cores and two slices showed the slow hits waiting in the L1 holding register while all four miss slots of their port held walks of the fenced page, of cold pages and of pages the fence removed with it. Each single-page fence still clears all four ways of its page's set in the owning slice without a tag compare, and drops the page's aligned 16-page block from every L1 and from the walks it marks, so eight fences at once remove many more pages than they name. A tag compare on the set clear and page-exact compares are not built |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 108 to 621 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,586 to 10,180 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | `top_random_3` fails on one answer: a nested walk read its VS-stage leaf before another agent invalidated it, then lost the A/D AtomicCompare on the G-stage leaf of its data page to an edit that cleared W, and answered with a guest page fault that no single cycle of the tables gives | each PTE read returns its word's value at the time of the read, and RISC-V orders implicit reads of different entries only through fences, so a walk over entries edited during it without a fence can combine old and new values; the requirements' rule that a translation equals a walk of the tables at one point cannot hold there for any walker. The interface specification now says so, but the scoreboard still checks the one-point rule, and the same answer can be produced on the previous release by a directed stimulus that edits both leaves as the A/D update is accepted |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
