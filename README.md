@@ -211,4 +211,4 @@ release before that last change.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | doc/protocol_models.rst says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| `bash .ci/run` has not been timed on two cores | on a clean clone on eight cores it took 2,414 s after installing its packages, every stage passing, while layout-free simulations of other work kept the load between 8 and 20: coverage 1,934 s (154 of 157 tests, the three failures listed in dv/known_failing.txt), mutants 503 s (30 of 30 killed), formal 371 s (10 of 10), lint 311 s, elab 662 s and isa 586 s (324 of 324), the last four beside coverage. The run was made before the last change of this release, which adds no test |
+| `bash .ci/run` has not been timed on two cores | on a clean clone on eight cores it took 2,414 s after installing its packages, every stage passing, while other simulation runs kept the load between 8 and 20: coverage 1,934 s (154 of 157 tests, the three failures listed in dv/known_failing.txt), mutants 503 s (30 of 30 killed), formal 371 s (10 of 10), lint 311 s, elab 662 s and isa 586 s (324 of 324), the last four beside coverage. The run was made before the last change of this release, which adds no test |
