@@ -60,3 +60,16 @@ function automatic dz_fence_space;
     endcase
   end
 endfunction
+
+// Page bits a fence range compare ignores at a page size, never fewer than a 16-page block
+function automatic [`DZ_VPN_W-1:0] dz_block_span;
+  input [`DZ_SIZE_W-1:0] size;
+  begin
+    case (size)
+      `DZ_SIZE_2M: dz_block_span = {{(`DZ_VPN_W - 9) {1'b0}}, 9'h1FF};
+      `DZ_SIZE_1G: dz_block_span = {{(`DZ_VPN_W - 18) {1'b0}}, 18'h3_FFFF};
+      `DZ_SIZE_512G: dz_block_span = {{(`DZ_VPN_W - 27) {1'b0}}, 27'h7FF_FFFF};
+      default: dz_block_span = {{(`DZ_VPN_W - 4) {1'b0}}, 4'hF};
+    endcase
+  end
+endfunction

@@ -44,30 +44,16 @@ module dz_walk_cache #(
   localparam integer LAST_ENTRY = ENTRIES - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_ENTRY[INDEX_W-1:0];
 
-  // Page bits inside a 16-page block and inside the larger pages
-  localparam [`DZ_VPN_W-1:0] SPAN_BLOCK = {{(`DZ_VPN_W - 4) {1'b0}}, 4'hF};
-  localparam [`DZ_VPN_W-1:0] SPAN_2M = {{(`DZ_VPN_W - 9) {1'b0}}, 9'h1FF};
-  localparam [`DZ_VPN_W-1:0] SPAN_1G = {{(`DZ_VPN_W - 18) {1'b0}}, 18'h3_FFFF};
-  localparam [`DZ_VPN_W-1:0] SPAN_512G = {{(`DZ_VPN_W - 27) {1'b0}}, 27'h7FF_FFFF};
+  // The shared functions read only some of their inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Page bits above a level's offset
   function automatic [`DZ_VPN_W-1:0] level_mask;
     input [1:0] level;
     begin
       level_mask = {`DZ_VPN_W{1'b1}} << (9 * level);
-    end
-  endfunction
-
-  // Page bits that a range compare ignores at a page size
-  function automatic [`DZ_VPN_W-1:0] size_span;
-    input [`DZ_SIZE_W-1:0] size;
-    begin
-      case (size)
-        `DZ_SIZE_2M: size_span = SPAN_2M;
-        `DZ_SIZE_1G: size_span = SPAN_1G;
-        `DZ_SIZE_512G: size_span = SPAN_512G;
-        default: size_span = SPAN_BLOCK;
-      endcase
     end
   endfunction
 
@@ -78,8 +64,8 @@ module dz_walk_cache #(
     input [`DZ_VPN_W-1:4] first;
     input [`DZ_VPN_W-1:4] last;
     begin
-      range_overlap = (((page ^ {first, 4'd0}) & ~size_span(size)) == {`DZ_VPN_W{1'b0}}) ||
-          (((page ^ {last, 4'd0}) & ~size_span(size)) == {`DZ_VPN_W{1'b0}});
+      range_overlap = (((page ^ {first, 4'd0}) & ~dz_block_span(size)) == {`DZ_VPN_W{1'b0}}) ||
+          (((page ^ {last, 4'd0}) & ~dz_block_span(size)) == {`DZ_VPN_W{1'b0}});
     end
   endfunction
 

@@ -169,6 +169,11 @@ module dz_walk_context #(
   localparam [1:0] PURPOSE_PTE = 2'd0;
   localparam [1:0] PURPOSE_UPDATE = 2'd1;
 
+  // The shared functions read only some of their inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // VPN bits inside a 16-page block and inside the larger pages
   localparam [`DZ_VPN_W-1:0] SPAN_BLOCK = {{(`DZ_VPN_W - 4) {1'b0}}, 4'hF};
   localparam [`DZ_VPN_W-1:0] SPAN_2M = {{(`DZ_VPN_W - 9) {1'b0}}, 9'h1FF};
@@ -302,7 +307,7 @@ module dz_walk_context #(
   assign atomic_compare = compare_reg[atomic_index];
   assign atomic_swap = swap_reg[atomic_index];
 
-  // Find the span of VPN bits of a page at a stage-1 level or of a given size
+  // Find the span of VPN bits of a page at a stage-1 level
   function automatic [`DZ_VPN_W-1:0] level_span;
     input [1:0] level;
     begin
@@ -315,17 +320,6 @@ module dz_walk_context #(
     end
   endfunction
 
-  function automatic [`DZ_VPN_W-1:0] size_span;
-    input [`DZ_SIZE_W-1:0] size;
-    begin
-      case (size)
-        `DZ_SIZE_2M: size_span = SPAN_2M;
-        `DZ_SIZE_1G: size_span = SPAN_1G;
-        `DZ_SIZE_512G: size_span = SPAN_512G;
-        default: size_span = SPAN_BLOCK;
-      endcase
-    end
-  endfunction
 
   // Compare each walk's page with the fence's two 16-page blocks
   // The page is the one the outstanding stage-1 read returns if it is a leaf, the leaf once it is
@@ -338,7 +332,7 @@ module dz_walk_context #(
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       page_span = level_span(s1_level_reg[i]);
       if (phase_reg[i] == PHASE_DONE)
-        page_span = size_span(virt_reg[i] ? s1_size_reg[i] : size_reg[i]);
+        page_span = dz_block_span(virt_reg[i] ? s1_size_reg[i] : size_reg[i]);
       page_hit[i] = (((vpn_reg[i] ^ mark_first_vpn) & ~page_span) == 0) ||
           (((vpn_reg[i] ^ mark_last_vpn) & ~page_span) == 0);
     end
