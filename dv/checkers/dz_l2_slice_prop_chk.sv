@@ -134,6 +134,27 @@ module dz_l2_slice_prop_chk #(
     return (f.kind == `DZ_FENCE_HVVMA) ? m_ret_s1_size : m_ret_size;
   endfunction
 
+  // Check that a fence covers the answer in the bus's slot, judged at a page size
+  function automatic logic answer_covered(fence_t f, int p, int k, logic [`DZ_SIZE_W-1:0] size);
+    return dz_fence_covers(
+        f.kind,
+        f.vpn,
+        f.addr_all,
+        f.range,
+        f.asid,
+        f.asid_all,
+        f.vmid,
+        f.vmid_all,
+        slot_virt[p][k],
+        slot_s1bare[p][k],
+        m_ret_global,
+        slot_asid[p][k],
+        slot_vmid[p][k],
+        slot_vpn[p][k],
+        size
+    );
+  endfunction
+
   // Widen the answer epoch to a stream index, the latest acknowledged fence it can name
   function automatic longint answer_index();
     logic [`DZ_EPOCH_W-1:0] behind = acks_total[`DZ_EPOCH_W-1:0] - m_ret_epoch;
@@ -155,23 +176,8 @@ module dz_l2_slice_prop_chk #(
     foreach (fences[i]) begin
       if ((fences[i].index <= counted) && (fences[i].kind != `DZ_FENCE_HVVMA) &&
           !((fences[i].kind == `DZ_FENCE_HGVMA) && !fences[i].addr_all && !slot_s1bare[p][k]) &&
-          dz_fence_covers(
-              fences[i].kind,
-              fences[i].vpn,
-              fences[i].addr_all,
-              fences[i].range,
-              fences[i].asid,
-              fences[i].asid_all,
-              fences[i].vmid,
-              fences[i].vmid_all,
-              slot_virt[p][k],
-              slot_s1bare[p][k],
-              m_ret_global,
-              slot_asid[p][k],
-              slot_vmid[p][k],
-              slot_vpn[p][k],
-              match_size(
-                  fences[i])
+          answer_covered(
+              fences[i], p, k, match_size(fences[i])
           )) begin
         since = fences[i].arrived;
       end
@@ -218,22 +224,8 @@ module dz_l2_slice_prop_chk #(
     end
     foreach (fences[i]) begin
       if ((fences[i].index > slot_epoch[p][k]) && (fences[i].index <= counted) &&
-          (fences[i].addr_all || (fences[i].kind != `DZ_FENCE_HGVMA)) && dz_fence_covers(
-              fences[i].kind,
-              fences[i].vpn,
-              fences[i].addr_all,
-              fences[i].range,
-              fences[i].asid,
-              fences[i].asid_all,
-              fences[i].vmid,
-              fences[i].vmid_all,
-              slot_virt[p][k],
-              slot_s1bare[p][k],
-              m_ret_global,
-              slot_asid[p][k],
-              slot_vmid[p][k],
-              slot_vpn[p][k],
-              slot_virt[p][k] ? m_ret_s1_size : m_ret_size
+          (fences[i].addr_all || (fences[i].kind != `DZ_FENCE_HGVMA)) && answer_covered(
+              fences[i], p, k, slot_virt[p][k] ? m_ret_s1_size : m_ret_size
           )) begin
         $display("dz_l2_slice_prop_chk: %m port %0d slot %0d vpn %h fills past fence %0d", p, k,
                  slot_vpn[p][k], fences[i].index);
