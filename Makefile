@@ -62,10 +62,14 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
-# Gate-level runs of the synthesized reduced build (outside CI)
+# Gate-level runs of the synthesized reduced build (outside CI). The netlist is made again
+# when it is missing or older than rtl/, and used even when synth-pnr fails its timing check.
+GATE_NETLIST := build/syn/pnr/results/asap7/pnr/base/1_2_yosys.v
 gate:
-	@test -f build/syn/pnr/results/asap7/pnr/base/1_2_yosys.v || $(MAKE) -C syn synth-pnr
-	@dv/gate/run_gate.sh
+	@if [ ! -f $(GATE_NETLIST) ] || [ -n "$$(find rtl \( -name '*.v*' -o -name '*.f' \) -newer $(GATE_NETLIST) -print -quit)" ]; then \
+	  $(MAKE) -C syn synth-pnr || test -f $(GATE_NETLIST); \
+	fi
+	@dv/gate/run_gate.sh $(GATE_NETLIST)
 
 # Mutants of every unit whose own tests passed in the last `make test`
 mutants:

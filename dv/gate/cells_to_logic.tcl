@@ -1,8 +1,8 @@
 # Netlist cells as logic for Verilator
 
 # Replace every standard cell by the function its Liberty file gives and keep the
-# design's own modules. Verilator then compiles each merged unit once, as plain
-# assignments and flip-flops, instead of a quarter of a million cell instances.
+# design's own modules, so that Verilator reads plain assignments and flip-flops
+# instead of a third of a million cell instances.
 yosys -import
 foreach lib $::env(DZ_GATE_LIBS) {
   read_liberty -ignore_miss_func -ignore_miss_dir $lib
@@ -18,7 +18,11 @@ select -assert-none t:ICG*
 setattr -mod -set keep_hierarchy 1 *
 setattr -mod -unset keep_hierarchy *_ASAP7_75t_R
 flatten
-opt_clean
+
+# Drop the cells' internal net names and scope records, which otherwise more than
+# double the netlist that Verilator has to read
+delete t:\$scopeinfo
+opt_clean -purge
 select -assert-none t:*_ASAP7_75t_R
 stat
 write_verilog -noattr $::env(DZ_GATE_OUT)

@@ -121,7 +121,7 @@ module tb_gate_reset;
   // Synthesized netlist
   dz_top u_dut (.*);
 
-  // Control outputs that must be known once reset is released
+  // Control outputs, low in reset and known once reset is released
   wire [8*NUM_CORES-1:0] core_controls = {
     s_ireq_ready, m_irsp_valid, s_dreq_ready, m_drsp_valid,
     s_ctx_ready, s_fence_ready, s_fence_done, m_drain_req
@@ -157,6 +157,33 @@ module tb_gate_reset;
     end
   endtask
 
+  // Report a control output that is not low in reset
+  task check_low_in_reset;
+    begin
+      checks = checks + 1;
+      if ({core_controls, axi_controls, apb_controls} !== 0) begin
+        failures = failures + 1;
+        $display("tb_gate_reset: reset cycle %0d, control output not low: core %b axi %b apb %b",
+                 cycle, core_controls, axi_controls, apb_controls);
+      end
+    end
+  endtask
+
+  // Report a channel that is not ready in the first cycle after reset
+  task check_ready_after_reset;
+    begin
+      checks = checks + 1;
+      if (&{s_ireq_ready, s_dreq_ready, s_ctx_ready, s_fence_ready} !== 1'b1 ||
+          &{m_axi_bready, m_axi_rready, s_apb_pready} !== 1'b1) begin
+        failures = failures + 1;
+        $display("tb_gate_reset: channel not ready in the first cycle after reset");
+        $display("  ireq_ready %b dreq_ready %b ctx_ready %b fence_ready %b",
+                 s_ireq_ready, s_dreq_ready, s_ctx_ready, s_fence_ready);
+        $display("  bready %b rready %b pready %b", m_axi_bready, m_axi_rready, s_apb_pready);
+      end
+    end
+  endtask
+
   initial begin
     checks   = 0;
     failures = 0;
@@ -183,7 +210,12 @@ module tb_gate_reset;
       rst = 1'b1;
       $display("tb_gate_reset: reset for %0d cycles", RESET_CYCLES);
     end
-    for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) @(posedge clk);
+    // Check the controls low from the second reset cycle, once every register has seen an edge
+    for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin
+      @(negedge clk);
+      if (rst && cycle > 0) check_low_in_reset();
+      @(posedge clk);
+    end
 
     // Release reset and watch the idle design
     #0.2 rst = 1'b0;
@@ -191,6 +223,7 @@ module tb_gate_reset;
     for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
       check_controls();
+      if (cycle == 0) check_ready_after_reset();
     end
 
     $display("tb_gate_reset: %0d passed, %0d failed", checks - failures, failures);
