@@ -148,8 +148,10 @@ if [ ! -f "$logic" ] || [ "$netlist" -nt "$logic" ] || [ dv/gate/cells_to_logic.
 fi
 
 # Top-level testbench on the netlist: the testbench files without the RTL and its checkers.
-# The C++ of the converted netlist is several hundred megabytes, so it is compiled without
-# optimization, which takes a fraction of the time of -O1 and still runs the test in minutes.
+# The C++ of the converted netlist is about 220 MB. It is compiled without optimization,
+# which takes half the time of -O1, and file by file (--output-groups 0). The build would
+# otherwise group it into four compile units of about 55 MB, and the compiler ran out of
+# memory on one of them.
 grep -v -E '^(-f rtl/|-y rtl/|dv/checkers/)' dv/tb/files.f >"$bdir/files.f"
 if [ "$logic" -nt "$bdir/top/Vtb_top" ]; then
   rm -rf "$bdir/top"
@@ -158,7 +160,8 @@ echo "gate: Verilator build of tb_top on the netlist"
 start=$(date +%s)
 # shellcheck disable=SC2086
 OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} taskset -c 2-7 scripts/build_sim.sh all "$bdir/top" tb_top \
-  "$bdir/files.f" $gargs --x-assign unique --x-initial unique -Wno-PINNOTFOUND "$logic" syn/fakeram_256x128.v ||
+  "$bdir/files.f" $gargs --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
+  "$logic" syn/fakeram_256x128.v ||
   { result gate_basic "FAIL gate_basic (build)"; finish 1; }
 echo "gate: Verilator build took $(($(date +%s) - start)) s"
 
