@@ -81,7 +81,7 @@ scripts use ccache when it is installed.
 | `make synth` | synthesis of the full block with the unit hierarchy kept, identical units merged and each unit mapped by ABC in its own process, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths (not part of CI) |
 | `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 240,745 cells: the L2 pipeline, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
 | `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn pnr-unit UNIT=... PARAMS=...` | pre-placement timing of the reduced build and of one full-size slice, and layout of one unit from the same configuration and SDC (not part of CI) |
-| `make gate` | gate-level runs of the synthesized reduced build: a reset from unknown state in Icarus and the `basic` test in Verilator on the netlist with each cell replaced by its Liberty function (not part of CI) |
+| `make gate` | gate-level runs of the synthesized reduced build, remade by `make -C syn synth-pnr` when it is missing or older than rtl/: a proof that the Liberty function of every cell type in the netlist equals the platform's model of the cell, a check of the SRAM macro model, a reset from unknown state in Icarus, and nine top-level tests (`basic` among them) in Verilator on the netlist with each cell replaced by its Liberty function; ends with `gate: N passed, M failed` (not part of CI) |
 
 `make test FILTER=regex` runs the matching tests only. Top-level tests run at eight cores and four
 slices (`default`), at one core and one slice (`c1s1`), at two cores and two slices (`c2s2`, the
@@ -140,6 +140,22 @@ held misses (`make model`, 16 configurations and 13 deliberate counterexamples, 
 outside CI). doc/protocol_models.rst says what they found and what
 they leave out.
 
+`make gate` checks the synthesized netlist of the reduced build (rtl/builds/pnr.f). In Icarus, with
+the platform's cell models, the netlist starts from unknown state with its data inputs unknown and
+again at zero. Every ready, valid, done and drain request output and the AXI and APB handshake
+outputs must be low from the second reset cycle, every channel must be ready in the first cycle after
+reset, and all of them must stay known for 64 cycles. The same run without reset must find unknown
+outputs. For the top-level tests, Yosys replaces every cell by its Liberty function, once it has proven
+for each cell type of the netlist that the function equals the platform's Verilog model of the cell.
+Verilator builds the top-level testbench on the result without the RTL and its bound checkers, and
+runs `basic`, `two_stage`, `faults`, `ad`, `fences`, `fence_race`, `apb`, `reset` and `random` at seed 1,
+each checked by the scoreboard as in the RTL runs. These runs have no delays, and all but the Icarus
+run are two-state. The SRAM macro has its own model (syn/fakeram_256x128.v), because the platform's
+model ORs each write into the word. It follows the macro's Liberty file: one port without a write
+mask, a write of the whole word at the clock edge, and the addressed word on the output after the
+clock edge of a read. Its output is unknown after a write or an idle cycle, and an unknown enable,
+write enable or address makes the whole array unknown. dv/gate/tb_gate_ram.v checks the model.
+
 dv/mutants/mutants.tsv holds 30 deliberate one-line RTL bugs drawn once by `scripts/mutants.py draw`.
 They are test bugs, never part of the design. `make mutants` applies each one to a copy of rtl/ and
 runs the test named in its row. A build error or a wall-clock time-out does not count as a kill.
@@ -181,6 +197,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (611 of 616) | `make coverage` |
 | cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
+| reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), and `two_stage`, `faults`, `ad`, `fences`, `fence_race`, `apb`, `reset` and `random` pass; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero; 67 cell types proven equal to their models; netlist conversion 75 s, Verilator 226 s, C++ 481 s, `basic` 1 s | `make gate` |
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices on this
 release, seed 1, on a development machine shared with other runs. The two rows of single-address
@@ -193,7 +210,10 @@ cuts by registering the fence mark in front of the walk caches, and every other 
 +488.4 ps. The slice row and the reduced-build row were measured on earlier releases (the reduced
 build before the L2 stage-2 change). The DTLB run used an earlier copy of syn/constraints.sdc whose
 minimum output delay was -20 ps instead of -25 ps. The coverage rows come from `bash .ci/run` on this
-release before that last change.
+release before that last change. The gate-level row comes from a netlist of the reduced build made by `make -C syn synth-pnr`, and
+RTL changes merged after it are not in it. Its reset, cell and SRAM runs come from `make gate`, and its top-level
+tests from a build of the same converted netlist made by hand with the same steps but without
+`--assert`, because the build in `make gate` did not finish on the loaded machine in the time left.
 
 ## Known issues
 
@@ -207,7 +227,6 @@ release before that last change.
 | the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
 | `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there |
-| the gate-level `basic` test has no result | its Verilator build of the converted netlist did not finish; the Icarus reset run from unknown state passes (`make gate`) |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | doc/protocol_models.rst says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
