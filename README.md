@@ -211,9 +211,10 @@ cuts by registering the fence mark in front of the walk caches, and every other 
 build before the L2 stage-2 change). The DTLB run used an earlier copy of syn/constraints.sdc whose
 minimum output delay was -20 ps instead of -25 ps. The coverage rows come from `bash .ci/run` on this
 release before that last change. The gate-level row comes from a netlist of the reduced build made by `make -C syn synth-pnr`, and
-RTL changes merged after it are not in it. Its reset, cell and SRAM runs come from `make gate`, and its top-level
-tests from a build of the same converted netlist made by hand with the same steps but without
-`--assert`, because the build in `make gate` did not finish on the loaded machine in the time left.
+RTL changes merged after it are not in it. Its reset, cell and SRAM runs and the conversion time come from `make gate`.
+Its top-level tests and build times come from a build of the same converted netlist made by hand with
+the same Verilator and compiler settings but without `--assert`, because the compile in `make gate`
+was stopped unfinished on a machine loaded far beyond its cores and memory.
 
 ## Known issues
 
