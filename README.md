@@ -213,7 +213,7 @@ minimum output delay was -20 ps instead of -25 ps. The coverage rows come from `
 release before that last change. The gate-level row comes from a netlist of the reduced build made by `make -C syn synth-pnr`, and
 RTL changes merged after it are not in it. Its reset, cell and SRAM runs and the conversion time come from `make gate`.
 Its top-level tests and build times come from a build of the same converted netlist made by hand with
-the same Verilator and compiler settings but without `--assert`, because the compile in `make gate`
+the same settings except Verilator's `--assert` and `-O2`, because the compile in `make gate`
 was stopped unfinished on a machine loaded far beyond its cores and memory.
 
 ## Known issues
