@@ -200,12 +200,25 @@ def prepare(row):
 
 
 def build_all(prepared):
-    """Build every prepared copy with the shared parallel build script."""
-    listing = WORK / "builds.txt"
-    with open(listing, "w") as out:
-        for row_id, (top, files, gargs, _) in prepared.items():
-            out.write(f"{WORK / row_id}|obj|{top}|{files}|{' '.join(gargs)}\n")
-    subprocess.run([str(ROOT / "scripts/build_all.sh"), str(listing)], check=False)
+    """Build every prepared copy with the shared parallel build script.
+
+    Copies of one testbench share most of their generated C++, so the first copy of each
+    testbench is built alone and the others then take its unchanged objects from ccache.
+    """
+    first, rest, seen = {}, {}, set()
+    for row_id, command in prepared.items():
+        key = (command[0], command[1], tuple(command[2]))
+        (rest if key in seen else first)[row_id] = command
+        seen.add(key)
+    for phase, builds in (("first", first), ("rest", rest)):
+        if not builds:
+            continue
+        listing = WORK / f"builds_{phase}.txt"
+        with open(listing, "w") as out:
+            for row_id, (top, files, gargs, _) in builds.items():
+                out.write(f"{WORK / row_id}|obj|{top}|{files}|{' '.join(gargs)}\n")
+        log(f"building {len(builds)} copies ({phase} of each testbench)")
+        subprocess.run([str(ROOT / "scripts/build_all.sh"), str(listing)], check=False)
 
 
 def run_test(row, command, timeout):

@@ -144,6 +144,15 @@ dv/mutants/mutants.tsv holds 30 deliberate one-line RTL bugs drawn once by `scri
 They are test bugs, never part of the design. `make mutants` applies each one to a copy of rtl/ and
 runs the test named in its row. A build error or a wall-clock time-out does not count as a kill.
 
+Nearly all of the CPU time of CI goes into compiling the C++ that Verilator generates, so the
+mutant copies are built in two rounds. The first copy of each testbench is built alone, and the
+other copies then take every unchanged object from the shared ccache in build/ccache. Measured with
+`/usr/bin/time` on copies of rtl/, a second copy of the ctrl testbench took 6.5 CPU-seconds to
+compile against 47 for the first (13 of its 14 objects from the cache). A one-line mutant leaves 38
+to 40 of the 45 generated files of the L2 slice testbench unchanged, and 27 of the 36 of the walker
+testbench. When a mutant changes the model's class header, the objects that include it are
+compiled again.
+
 ## Measured results
 
 Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
