@@ -202,8 +202,8 @@ def prepare(row):
 def build_all(prepared):
     """Build every prepared copy with the shared parallel build script.
 
-    Copies of one testbench share most of their generated C++, so the first copy of each
-    testbench is built alone and the others then take its unchanged objects from ccache.
+    Copies of one testbench share most of their generated C++, so one copy of each testbench is
+    built in a first round and the others follow and take its unchanged objects from ccache.
     """
     first, rest, seen = {}, {}, set()
     for row_id, command in prepared.items():

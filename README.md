@@ -145,8 +145,8 @@ They are test bugs, never part of the design. `make mutants` applies each one to
 runs the test named in its row. A build error or a wall-clock time-out does not count as a kill.
 
 Nearly all of the CPU time of CI goes into compiling the C++ that Verilator generates, so the
-mutant copies are built in two rounds. The first copy of each testbench is built alone, and the
-other copies then take every unchanged object from the shared ccache in build/ccache. Measured with
+mutant copies are built in two rounds. One copy of each testbench is built in the first round, and
+the other copies then take every unchanged object from the shared ccache in build/ccache. Measured with
 `/usr/bin/time` on copies of rtl/, a second copy of the ctrl testbench took 6.5 CPU-seconds to
 compile against 47 for the first (13 of its 14 objects from the cache). A one-line mutant leaves 38
 to 40 of the 45 generated files of the L2 slice testbench unchanged, and 27 of the 36 of the walker
