@@ -152,6 +152,9 @@ compile against 47 for the first (13 of its 14 objects from the cache). A one-li
 to 40 of the 45 generated files of the L2 slice testbench unchanged, and 27 of the 36 of the walker
 testbench. When a mutant changes the model's class header, the objects that include it are
 compiled again.
+The generated C++ stays at -O1 (`OPT_CXX`). At -O0 one 0.87 MB file of the default coverage build
+compiled in 5.3 CPU-seconds against 9.0, but the ctrl testbench then ran its seed 1 test in 1.35
+CPU-seconds against 0.28, with the same result.
 
 ## Measured results
 
