@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/lib/dz_ram_sp.v
 rtl/core/dz_l1_array.v
+rtl/core/dz_l1_slot_fence.v
 rtl/core/dz_l1_slots.v
 rtl/core/dz_l1_tlb.v
 rtl/ctrl/dz_apb_regs.v
@@ -23,6 +24,7 @@ rtl/slice/dz_l2_perm.v
 rtl/slice/dz_l2_respond.v
 rtl/slice/dz_l2_valid.v
 rtl/slice/dz_l2_pipe.v
+rtl/slice/dz_l2_compare.v
 rtl/slice/dz_l2_slice.v
 rtl/slice/dz_l2_way.v
 rtl/slice/dz_mshr.v

@@ -130,9 +130,13 @@ bind dz_l2_pipe dz_l2_pipe_chk #(
     .SET_BITS(SET_BITS)
 ) u_l2_pipe_chk (
     .write_valid_reg(write_valid),
+    .is_lookup      (u_compare.is_lookup),
+    .is_done        (u_compare.is_done),
     .p2_marked_reg  (p2_marked),
-    .way_live       (u_lookup.way_live),
-    .way_hit        (u_lookup.way_hit),
-    .set_fill       (u_lookup.u_valid.set_fill),
+    .fill_set       (u_compare.fill_set),
+    .way_live       (u_compare.u_lookup.way_live),
+    .way_hit        (u_compare.u_lookup.way_hit),
+    .set_fill       (u_compare.u_lookup.u_valid.set_fill),
+    .lookup_hit     (u_compare.lookup_hit),
     .*
 );

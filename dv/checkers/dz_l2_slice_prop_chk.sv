@@ -464,7 +464,7 @@ bind dz_l2_slice dz_l2_slice_prop_chk #(
     .m_ret_global(m_ret_global),
     .m_ret_s1_size(m_ret_s1_size),
     .m_ret_epoch(m_ret_epoch),
-    .done_answer(u_pipe.is_done),
+    .done_answer(u_pipe.u_compare.is_done),
     .s_fence_valid(s_fence_valid),
     .s_fence_type(s_fence_type),
     .s_fence_vpn(s_fence_vpn),

@@ -226,7 +226,7 @@ bind dz_l1_slots dz_l1_probe #(
     .rst(rst),
     .slot_state_reg(slot_state_reg),
     .slot_count_reg(slot_count_reg),
-    .slot_fenced_reg(slot_fenced_reg),
+    .slot_fenced_reg(fences.slot_fenced_reg),
     .fence_valid(fence_valid),
     .starve_reg(starve_reg)
 );

@@ -102,93 +102,10 @@ module dz_l1_slots #(
   localparam integer VA_KEEP_W = `DZ_GPA_W;
   localparam integer SLICE_CODES = 1 << `DZ_SLICE_W;
 
-  // Lag of a recorded fence index behind the fence count
-  // The sequencer holds at most eight fences, so a slice is at most eight fences ahead of the L1s.
-  // Holding the recorded index at most seven behind keeps every compared difference below half the
-  // epoch range.
-  localparam integer STREAM_MAX = 8;
-  localparam integer NEED_LAG = (1 << (`DZ_EPOCH_W - 1)) - 1 - STREAM_MAX;
-  localparam [`DZ_EPOCH_W-1:0] EPOCH_TOP = 1 << (`DZ_EPOCH_W - 1);
-
-  // Page classes an answer is judged in
-  // A fence that overlaps a page of one class overlaps the larger page of every class above it,
-  // so each class keeps the index of the last fence that overlapped it. The address-space class
-  // takes faults, whose page is not known, and every fence of the slot's address space.
-  localparam integer PAGE_SIZES = 4;
-  localparam integer CLASSES = PAGE_SIZES + 1;
-  localparam integer CLASS_W = 3;
-  localparam [CLASS_W-1:0] CLASS_BLOCK = 3'd0;
-  localparam [CLASS_W-1:0] CLASS_2M = 3'd1;
-  localparam [CLASS_W-1:0] CLASS_1G = 3'd2;
-  localparam [CLASS_W-1:0] CLASS_512G = 3'd3;
-  localparam [CLASS_W-1:0] CLASS_SPACE = 3'd4;
-  localparam integer NEEDS_W = CLASSES * `DZ_EPOCH_W;
-  localparam integer PAGE_NEED_W = PAGE_SIZES * `DZ_EPOCH_W;
-
   // The shared helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
   `include "dz_func.vh"
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Epoch at or after another, compared modulo the epoch width
-  function automatic epoch_at_or_after;
-    input [`DZ_EPOCH_W-1:0] epoch;
-    input [`DZ_EPOCH_W-1:0] need;
-    begin
-      epoch_at_or_after = ((epoch - need) & EPOCH_TOP) == {`DZ_EPOCH_W{1'b0}};
-    end
-  endfunction
-
-  // Class of an answer, by the page a fence compares
-  function automatic [CLASS_W-1:0] class_of;
-    input [`DZ_FAULT_W-1:0] fault;
-    input [`DZ_SIZE_W-1:0] size;
-    begin
-      if (fault != `DZ_FAULT_NONE) begin
-        class_of = CLASS_SPACE;
-      end else begin
-        case (size)
-          `DZ_SIZE_4K, `DZ_SIZE_64K: class_of = CLASS_BLOCK;
-          `DZ_SIZE_2M: class_of = CLASS_2M;
-          `DZ_SIZE_1G: class_of = CLASS_1G;
-          `DZ_SIZE_512G: class_of = CLASS_512G;
-          default: class_of = CLASS_SPACE;
-        endcase
-      end
-    end
-  endfunction
-
-  // VPN bits inside the page of a class, at least a 16-page block, the unit of the fence range
-  function automatic [`DZ_VPN_W-1:0] class_offset;
-    input [CLASS_W-1:0] page_class;
-    begin
-      case (page_class)
-        CLASS_2M: class_offset = 38'h000_0000_01FF;
-        CLASS_1G: class_offset = 38'h000_0003_FFFF;
-        CLASS_512G: class_offset = 38'h000_07FF_FFFF;
-        default: class_offset = 38'h000_0000_000F;
-      endcase
-    end
-  endfunction
-
-  // Fence blocks overlap the page of a class that holds a VPN
-  // The second block reaches the page only when the first one is the last block of the page just
-  // below it. That page's base comes from the slot's registered address, so no adder sits between
-  // the fence descriptor and the compare.
-  function automatic fence_reaches;
-    input [`DZ_VPN_W-1:0] vpn;
-    input [`DZ_VPN_W-1:0] below;
-    input [`DZ_VPN_W-1:0] first;
-    input two_blocks;
-    input [CLASS_W-1:0] page_class;
-    reg [`DZ_VPN_W-1:0] offset;
-    begin
-      offset = class_offset(page_class);
-      fence_reaches = (((vpn ^ first) & ~offset) == {`DZ_VPN_W{1'b0}}) ||
-          (two_blocks && (((below ^ first) & ~offset) == {`DZ_VPN_W{1'b0}}) &&
-           ((first & offset) == (offset & ~38'hF)));
-    end
-  endfunction
 
   // Slot states
   localparam [1:0] SLOT_FREE = 2'd0;
@@ -221,103 +138,98 @@ module dz_l1_slots #(
   localparam integer RET_W = RET_FAULT_LO + `DZ_FAULT_W;
 
   // Request word
-  wire [`DZ_SLICE_W-1:0] req_slice;
-  wire [      REQ_W-1:0] req_word;
+  wire [          `DZ_SLICE_W-1:0] req_slice;
+  wire [                REQ_W-1:0] req_word;
 
   // Lookup of the last accepted request, resolved in this cycle
-  reg                    pend_miss_reg;
-  reg                    pend_hold_reg;
-  reg  [ `DZ_SLOT_W-1:0] pend_slot_reg;
-  reg  [  NUM_SLOTS-1:0] pend_claim;
+  reg                              pend_miss_reg;
+  reg                              pend_hold_reg;
+  reg  [           `DZ_SLOT_W-1:0] pend_slot_reg;
+  reg  [            NUM_SLOTS-1:0] pend_claim;
 
   // Miss slots
-  reg  [            1:0] slot_state_reg    [ 0:NUM_SLOTS-1];
-  reg  [            1:0] slot_state        [ 0:NUM_SLOTS-1];
-  reg  [            1:0] slot_state_next   [ 0:NUM_SLOTS-1];
-  reg  [    COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
-  reg  [    COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
-  reg  [  NUM_SLOTS-1:0] slot_fenced_reg;
-  reg  [  NUM_SLOTS-1:0] slot_fenced_next;
-  reg  [`DZ_EPOCH_W-1:0] slot_need_reg     [ 0:NUM_SLOTS-1];
-  reg  [`DZ_EPOCH_W-1:0] slot_need_next    [ 0:NUM_SLOTS-1];
-  reg  [ PAGE_SIZES-1:0] page_fenced_reg   [ 0:NUM_SLOTS-1];
-  reg  [ PAGE_SIZES-1:0] page_fenced_next  [ 0:NUM_SLOTS-1];
-  reg  [PAGE_NEED_W-1:0] page_need_reg     [ 0:NUM_SLOTS-1];
-  reg  [PAGE_NEED_W-1:0] page_need_next    [ 0:NUM_SLOTS-1];
-  reg  [    CLASSES-1:0] fenced            [ 0:NUM_SLOTS-1];
-  reg  [    CLASSES-1:0] fenced_next       [ 0:NUM_SLOTS-1];
-  reg  [    NEEDS_W-1:0] class_need        [ 0:NUM_SLOTS-1];
-  reg  [    NEEDS_W-1:0] class_need_next   [ 0:NUM_SLOTS-1];
-  reg  [    CLASSES-1:0] class_lagging     [ 0:NUM_SLOTS-1];
-  reg  [    CLASSES-1:0] class_overlap     [ 0:NUM_SLOTS-1];
-  reg  [  `DZ_VPN_W-1:0] page_below        [ 0:NUM_SLOTS-1] [0:PAGE_SIZES-1];
-  reg  [    CLASS_W-1:0] arrival_class     [ 0:NUM_SLOTS-1];
-  reg  [    CLASS_W-1:0] held_class        [ 0:NUM_SLOTS-1];
-  reg  [`DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
-  reg  [  NUM_SLOTS-1:0] slot_nofill_reg;
-  reg  [  NUM_SLOTS-1:0] slot_nofill_next;
-  reg  [      REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
-  reg  [      RET_W-1:0] slot_ret_reg      [ 0:NUM_SLOTS-1];
-  reg  [  NUM_SLOTS-1:0] slot_free;
-  reg  [  NUM_SLOTS-1:0] slot_returned;
-  reg  [  NUM_SLOTS-1:0] slot_stale;
-  reg  [  NUM_SLOTS-1:0] slot_sendable;
-  reg  [  NUM_SLOTS-1:0] slot_covered;
-  reg  [  NUM_SLOTS-1:0] arrival_fresh;
-  reg  [  NUM_SLOTS-1:0] held_covered;
-  reg  [  NUM_SLOTS-1:0] held_fresh;
+  reg  [                      1:0] slot_state_reg    [ 0:NUM_SLOTS-1];
+  reg  [                      1:0] slot_state        [ 0:NUM_SLOTS-1];
+  reg  [                      1:0] slot_state_next   [ 0:NUM_SLOTS-1];
+  reg  [              COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
+  reg  [              COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
+  reg  [          `DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
+  reg  [            NUM_SLOTS-1:0] slot_nofill_reg;
+  reg  [            NUM_SLOTS-1:0] slot_nofill_next;
+  reg  [                REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
+  reg  [                RET_W-1:0] slot_ret_reg      [ 0:NUM_SLOTS-1];
+  reg  [            NUM_SLOTS-1:0] slot_free;
+  reg  [            NUM_SLOTS-1:0] slot_returned;
+  reg  [            NUM_SLOTS-1:0] slot_stale;
+  reg  [            NUM_SLOTS-1:0] slot_sendable;
+
+  // Slot fields and answers that fences are judged against
+  reg  [            NUM_SLOTS-1:0] slot_virt;
+  reg  [ NUM_SLOTS*`DZ_ASID_W-1:0] slot_asid;
+  reg  [ NUM_SLOTS*`DZ_VMID_W-1:0] slot_vmid;
+  reg  [  NUM_SLOTS*`DZ_VPN_W-1:0] slot_vpn;
+  reg  [            NUM_SLOTS-1:0] record_clear;
+  reg  [            NUM_SLOTS-1:0] record_open;
+  reg  [            NUM_SLOTS-1:0] arrival_fault;
+  reg  [ NUM_SLOTS*`DZ_SIZE_W-1:0] arrival_size;
+  reg  [NUM_SLOTS*`DZ_EPOCH_W-1:0] arrival_epoch;
+  reg  [            NUM_SLOTS-1:0] held_fault;
+  reg  [ NUM_SLOTS*`DZ_SIZE_W-1:0] held_size;
+  reg  [NUM_SLOTS*`DZ_EPOCH_W-1:0] held_epoch;
+  wire [            NUM_SLOTS-1:0] arrival_fresh;
+  wire [            NUM_SLOTS-1:0] held_covered;
+  wire [            NUM_SLOTS-1:0] held_fresh;
 
   // Holding register
-  reg                    hold_valid_reg;
-  reg                    hold_valid_next;
-  wire                   hold_valid;
-  reg  [      REQ_W-1:0] hold_req_reg;
+  reg                              hold_valid_reg;
+  reg                              hold_valid_next;
+  wire                             hold_valid;
+  reg  [                REQ_W-1:0] hold_req_reg;
 
   // Returns by slot
-  reg  [      RET_W-1:0] ret_word          [0:NUM_SLICES-1];
-  reg  [  NUM_SLOTS-1:0] ret_arrive;
-  reg  [      RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
-  reg  [`DZ_EPOCH_W-1:0] ret_slot_epoch    [ 0:NUM_SLOTS-1];
+  reg  [                RET_W-1:0] ret_word          [0:NUM_SLICES-1];
+  reg  [            NUM_SLOTS-1:0] ret_arrive;
+  reg  [                RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
+  reg  [          `DZ_EPOCH_W-1:0] ret_slot_epoch    [ 0:NUM_SLOTS-1];
 
   // Slot selection
-  wire                   alloc_valid;
-  reg                    any_free;
-  reg  [ `DZ_SLOT_W-1:0] free_slot;
-  wire [      REQ_W-1:0] alloc_req;
-  reg  [SLICE_CODES-1:0] credit_free;
-  reg                    send_valid;
-  reg  [ `DZ_SLOT_W-1:0] send_slot;
-  reg  [ `DZ_SLOT_W-1:0] send_index;
-  reg  [ `DZ_SLOT_W-1:0] send_pointer_reg;
-  reg  [ `DZ_SLOT_W-1:0] send_pointer_next;
-  reg                    pick_valid;
-  reg  [ `DZ_SLOT_W-1:0] answer_slot;
+  wire                             alloc_valid;
+  reg                              any_free;
+  reg  [           `DZ_SLOT_W-1:0] free_slot;
+  wire [                REQ_W-1:0] alloc_req;
+  reg  [          SLICE_CODES-1:0] credit_free;
+  reg                              send_valid;
+  reg  [           `DZ_SLOT_W-1:0] send_slot;
+  reg  [           `DZ_SLOT_W-1:0] send_index;
+  reg  [           `DZ_SLOT_W-1:0] send_pointer_reg;
+  reg  [           `DZ_SLOT_W-1:0] send_pointer_next;
+  reg                              pick_valid;
+  reg  [           `DZ_SLOT_W-1:0] answer_slot;
 
   // Answered slot
-  wire [      REQ_W-1:0] answer_req;
-  wire [      RET_W-1:0] answer_ret;
-  wire                   answer_ok;
+  wire [                REQ_W-1:0] answer_req;
+  wire [                RET_W-1:0] answer_ret;
+  wire                             answer_ok;
 
   // Miss register
-  reg                    miss_valid_reg;
-  reg  [`DZ_SLICE_W-1:0] miss_slice_reg;
-  reg  [ `DZ_SLOT_W-1:0] miss_slot_reg;
-  reg  [  `DZ_VPN_W-1:0] miss_vpn_reg;
-  reg  [  `DZ_ACC_W-1:0] miss_access_reg;
-  reg  [ `DZ_PRIV_W-1:0] miss_priv_reg;
-  reg                    miss_virt_reg;
-  reg  [ `DZ_SNAP_W-1:0] miss_ctx_reg;
-  reg                    miss_nofill_reg;
-  reg  [`DZ_EPOCH_W-1:0] miss_epoch_reg;
+  reg                              miss_valid_reg;
+  reg  [          `DZ_SLICE_W-1:0] miss_slice_reg;
+  reg  [           `DZ_SLOT_W-1:0] miss_slot_reg;
+  reg  [            `DZ_VPN_W-1:0] miss_vpn_reg;
+  reg  [            `DZ_ACC_W-1:0] miss_access_reg;
+  reg  [           `DZ_PRIV_W-1:0] miss_priv_reg;
+  reg                              miss_virt_reg;
+  reg  [           `DZ_SNAP_W-1:0] miss_ctx_reg;
+  reg                              miss_nofill_reg;
+  reg  [          `DZ_EPOCH_W-1:0] miss_epoch_reg;
 
-  // Phase-2 fences applied, counted modulo the epoch width
-  reg  [`DZ_EPOCH_W-1:0] epoch_reg;
-  wire [`DZ_EPOCH_W-1:0] epoch_next;
+  // Phase-2 fences applied, including this cycle's fence
+  wire [          `DZ_EPOCH_W-1:0] epoch_next;
 
   // Starvation flag
-  reg  [  NUM_SLOTS-1:0] slot_restart;
-  reg                    starve_reg;
-  reg                    starve_next;
+  reg  [            NUM_SLOTS-1:0] slot_restart;
+  reg                              starve_reg;
+  reg                              starve_next;
 
   // Pick the slice by the hash of the 4 KiB VPN, then pack the request
   assign req_slice = dz_slice_of(req_va[`DZ_GPA_W-1:`DZ_OFFSET_W], NUM_SLICES);
@@ -498,159 +410,108 @@ module dz_l1_slots #(
   assign fill_gperm = answer_ret[RET_GPERM_LO+:`DZ_GPERM_W];
   assign fill_s1_size = answer_ret[RET_S1_SIZE_LO+:`DZ_SIZE_W];
 
-  // Find the slots whose address space the fence covers
-  always @* begin : cover_slots
+  // Unpack the slot fields a fence compares
+  always @* begin : unpack_slots
     integer k;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      slot_covered[k] = fence_valid && dz_fence_space(
-        fence_type,
-        fence_asid,
-        fence_asid_all,
-        fence_vmid,
-        fence_vmid_all,
-        slot_req_reg[k][REQ_VIRT],
-        1'b0,
-        slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W],
-        slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W]
-      );
+      slot_virt[k] = slot_req_reg[k][REQ_VIRT];
+      slot_asid[k*`DZ_ASID_W+:`DZ_ASID_W] =
+          slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
+      slot_vmid[k*`DZ_VMID_W+:`DZ_VMID_W] =
+          slot_req_reg[k][REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W];
+      slot_vpn[k*`DZ_VPN_W+:`DZ_VPN_W] = slot_req_reg[k][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
     end
   end
 
-  // Find the base of the page below each slot's page, in every class
-  always @* begin : find_pages_below
-    integer k;
-    integer c;
-    reg [`DZ_VPN_W-1:0] vpn;
-    reg [`DZ_VPN_W-1:0] offset;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      vpn = slot_req_reg[k][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
-      for (c = 0; c < PAGE_SIZES; c = c + 1) begin
-        offset = class_offset(c[CLASS_W-1:0]);
-        page_below[k][c] = (vpn & ~offset) - (offset + 1'b1);
-      end
-    end
-  end
-
-  // Find the page classes the fence overlaps in each covered slot
-  // HFENCE.GVMA names guest-physical pages, which the slot does not know, so it covers every
-  // class by VMID like a fence of all addresses.
-  always @* begin : overlap_pages
-    integer k;
-    integer c;
-    reg wide;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      wide = fence_every_page || (fence_type == `DZ_FENCE_HGVMA);
-      for (c = 0; c < PAGE_SIZES; c = c + 1) begin
-        class_overlap[k][c] = slot_covered[k] && (wide || fence_reaches(
-          slot_req_reg[k][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W],
-          page_below[k][c],
-          fence_first_base,
-          fence_two_blocks,
-          c[CLASS_W-1:0]
-        ));
-      end
-      class_overlap[k][CLASS_SPACE] = slot_covered[k];
-    end
-  end
-
-  // Gather the recorded fences of every class, the address-space class on top
-  always @* begin : gather_classes
-    integer k;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      fenced[k] = {slot_fenced_reg[k], page_fenced_reg[k]};
-      class_need[k] = {slot_need_reg[k], page_need_reg[k]};
-    end
-  end
-
-  // Classify the arriving and the held answer of every slot
+  // Unpack the arriving and the held answer of every slot
   // A V=1 answer is judged at its VS-stage leaf size, the page an address HFENCE.VVMA compares.
-  always @* begin : classify_answers
+  always @* begin : unpack_answers
     integer k;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      arrival_class[k] = class_of(
-        ret_slot_word[k][RET_FAULT_LO+:`DZ_FAULT_W],
+      arrival_fault[k] = ret_slot_word[k][RET_FAULT_LO+:`DZ_FAULT_W] != `DZ_FAULT_NONE;
+      arrival_size[k*`DZ_SIZE_W+:`DZ_SIZE_W] =
         slot_req_reg[k][REQ_VIRT] ? ret_slot_word[k][RET_S1_SIZE_LO+:`DZ_SIZE_W] :
-            ret_slot_word[k][RET_SIZE_LO+:`DZ_SIZE_W]
-      );
-      held_class[k] = class_of(
-        slot_ret_reg[k][RET_FAULT_LO+:`DZ_FAULT_W],
+            ret_slot_word[k][RET_SIZE_LO+:`DZ_SIZE_W];
+      arrival_epoch[k*`DZ_EPOCH_W+:`DZ_EPOCH_W] = ret_slot_epoch[k];
+      held_fault[k] = slot_ret_reg[k][RET_FAULT_LO+:`DZ_FAULT_W] != `DZ_FAULT_NONE;
+      held_size[k*`DZ_SIZE_W+:`DZ_SIZE_W] =
         slot_req_reg[k][REQ_VIRT] ? slot_ret_reg[k][RET_S1_SIZE_LO+:`DZ_SIZE_W] :
-            slot_ret_reg[k][RET_SIZE_LO+:`DZ_SIZE_W]
-      );
+            slot_ret_reg[k][RET_SIZE_LO+:`DZ_SIZE_W];
+      held_epoch[k*`DZ_EPOCH_W+:`DZ_EPOCH_W] = slot_epoch_reg[k];
     end
   end
 
-  // Judge answers against the recorded fence index of their class
-  // An answer is fresh when its epoch is at or after the index of every fence applied since the
-  // miss was sent that overlaps its page. A fence in this cycle counts with its own index.
-  always @* begin : judge_answers
-    integer k;
-    integer c;
-    reg [CLASSES-1:0] after_need;
-    reg [`DZ_EPOCH_W-1:0] lag;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      for (c = 0; c < CLASSES; c = c + 1) begin
-        after_need[c] = !fenced[k][c] ||
-            epoch_at_or_after(ret_slot_epoch[k], class_need[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
-        lag = epoch_next - class_need[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W];
-        class_lagging[k][c] = fenced[k][c] && (lag > NEED_LAG[`DZ_EPOCH_W-1:0]);
-      end
-      arrival_fresh[k] = class_overlap[k][arrival_class[k]] ?
-          epoch_at_or_after(ret_slot_epoch[k], epoch_next) : after_need[arrival_class[k]];
-      held_covered[k] = class_overlap[k][held_class[k]];
-      held_fresh[k] = epoch_at_or_after(slot_epoch_reg[k], epoch_next);
-    end
-  end
+  // Judge answers against the fences applied since their miss was sent
+  dz_l1_slot_fence #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) fences (
+      .clk(clk),
+      .rst(rst),
+      .fence_valid(fence_valid),
+      .fence_type(fence_type),
+      .fence_first_base(fence_first_base),
+      .fence_two_blocks(fence_two_blocks),
+      .fence_every_page(fence_every_page),
+      .fence_asid(fence_asid),
+      .fence_asid_all(fence_asid_all),
+      .fence_vmid(fence_vmid),
+      .fence_vmid_all(fence_vmid_all),
+      .slot_virt(slot_virt),
+      .slot_asid(slot_asid),
+      .slot_vmid(slot_vmid),
+      .slot_vpn(slot_vpn),
+      .record_clear(record_clear),
+      .record_open(record_open),
+      .arrival_fault(arrival_fault),
+      .arrival_size(arrival_size),
+      .arrival_epoch(arrival_epoch),
+      .held_fault(held_fault),
+      .held_size(held_size),
+      .held_epoch(held_epoch),
+      .arrival_fresh(arrival_fresh),
+      .held_covered(held_covered),
+      .held_fresh(held_fresh),
+      .epoch_next(epoch_next)
+  );
 
   // Advance every slot
-  // A fence records its index in every class of a sent slot whose page it overlaps, and restarts
-  // a returned slot whose answer predates it and lies in its range. Restarts, not fences, are
-  // counted toward the starvation limit.
+  // A fence restarts a returned slot whose answer predates it and lies in its range. Restarts, not
+  // fences, are counted toward the starvation limit.
   always @* begin : advance_slots
     integer k;
-    integer c;
     slot_restart = {NUM_SLOTS{1'b0}};
     starve_next  = 1'b0;
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
       slot_state_next[k] = slot_state[k];
       slot_count_next[k] = slot_count_reg[k];
       slot_nofill_next[k] = slot_nofill_reg[k];
-      fenced_next[k] = fenced[k];
-      class_need_next[k] = class_need[k];
+      record_clear[k] = pend_claim[k];
+      record_open[k] = 1'b0;
       if (pend_claim[k]) begin
         slot_count_next[k] = {COUNT_W{1'b0}};
-        fenced_next[k] = {CLASSES{1'b0}};
       end
       case (slot_state[k])
         SLOT_FREE: begin
           if (alloc_valid && (free_slot == k[`DZ_SLOT_W-1:0])) begin
             slot_state_next[k] = SLOT_WAIT;
             slot_count_next[k] = {COUNT_W{1'b0}};
-            fenced_next[k] = {CLASSES{1'b0}};
+            record_clear[k] = 1'b1;
           end
         end
         SLOT_WAIT: begin
           if (send_valid && (send_slot == k[`DZ_SLOT_W-1:0])) begin
             slot_state_next[k] = SLOT_SENT;
             slot_nofill_next[k] = slot_stale[k];
-            fenced_next[k] = {CLASSES{1'b0}};
+            record_clear[k] = 1'b1;
           end
         end
         SLOT_SENT: begin
           if (ret_arrive[k]) begin
             slot_state_next[k] = arrival_fresh[k] ? SLOT_RETURNED : SLOT_WAIT;
             slot_restart[k]    = !arrival_fresh[k];
-            fenced_next[k]     = {CLASSES{1'b0}};
+            record_clear[k]    = 1'b1;
           end else begin
-            for (c = 0; c < CLASSES; c = c + 1) begin
-              if (class_overlap[k][c]) begin
-                fenced_next[k][c] = 1'b1;
-                class_need_next[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W] = epoch_next;
-              end else if (class_lagging[k][c]) begin
-                class_need_next[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W] =
-                    epoch_next - NEED_LAG[`DZ_EPOCH_W-1:0];
-              end
-            end
+            record_open[k] = 1'b1;
           end
         end
         default: begin
@@ -672,22 +533,6 @@ module dz_l1_slots #(
     end
   end
 
-  // Split the fence records into the address-space class and the page classes
-  always @* begin : split_classes
-    integer k;
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      slot_fenced_next[k] = fenced_next[k][CLASS_SPACE];
-      slot_need_next[k]   = class_need_next[k][CLASS_SPACE*`DZ_EPOCH_W+:`DZ_EPOCH_W];
-      page_fenced_next[k] = fenced_next[k][PAGE_SIZES-1:0];
-      page_need_next[k]   = class_need_next[k][PAGE_NEED_W-1:0];
-    end
-  end
-
-  // Count applied fences
-  // A miss sent in the cycle of a fence already finds every slice past that fence's phase 1,
-  // so it carries the count that includes it.
-  assign epoch_next = epoch_reg + {{(`DZ_EPOCH_W - 1) {1'b0}}, fence_valid};
-
   // Registers
   always @(posedge clk) begin : update_registers
     integer k;
@@ -696,32 +541,22 @@ module dz_l1_slots #(
         slot_state_reg[k] <= SLOT_FREE;
         slot_count_reg[k] <= {COUNT_W{1'b0}};
       end
-      slot_fenced_reg <= {NUM_SLOTS{1'b0}};
       slot_nofill_reg <= {NUM_SLOTS{1'b0}};
-      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-        page_fenced_reg[k] <= {PAGE_SIZES{1'b0}};
-      end
       pend_miss_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
       send_pointer_reg <= {`DZ_SLOT_W{1'b0}};
       miss_valid_reg <= 1'b0;
-      epoch_reg <= {`DZ_EPOCH_W{1'b0}};
       starve_reg <= 1'b0;
     end else begin
       for (k = 0; k < NUM_SLOTS; k = k + 1) begin
         slot_state_reg[k] <= slot_state_next[k];
         slot_count_reg[k] <= slot_count_next[k];
       end
-      slot_fenced_reg <= slot_fenced_next;
       slot_nofill_reg <= slot_nofill_next;
-      for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-        page_fenced_reg[k] <= page_fenced_next[k];
-      end
       pend_miss_reg <= req_lookup && !lookup_hit;
       hold_valid_reg <= hold_valid_next;
       send_pointer_reg <= send_pointer_next;
       miss_valid_reg <= send_valid;
-      epoch_reg <= epoch_next;
       starve_reg <= starve_next;
     end
 
@@ -736,8 +571,6 @@ module dz_l1_slots #(
       if (any_free && (free_slot == k[`DZ_SLOT_W-1:0]) && (hold_valid || req_accept)) begin
         slot_req_reg[k] <= alloc_req;
       end
-      slot_need_reg[k] <= slot_need_next[k];
-      page_need_reg[k] <= page_need_next[k];
       if (ret_arrive[k]) begin
         slot_ret_reg[k]   <= ret_slot_word[k];
         slot_epoch_reg[k] <= ret_slot_epoch[k];

@@ -17,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . dz_l1_array.v dz_l1_slots.v dz_l1_tlb.v dz_l1_tlb_fv.sv --top dz_l1_tlb_fv -G CHECK=2 -G RET_BOUND=1 -G CREDIT_BOUND=0
+read_slang -D FORMAL -I . dz_l1_array.v dz_l1_slot_fence.v dz_l1_slots.v dz_l1_tlb.v dz_l1_tlb_fv.sv --top dz_l1_tlb_fv -G CHECK=2 -G RET_BOUND=1 -G CREDIT_BOUND=0
 prep -top dz_l1_tlb_fv
 memory_map
 opt -fast
@@ -35,6 +35,7 @@ setattr -unset init w:* w:rst %d
 ../../../rtl/include/dz_defs.vh
 ../../../rtl/include/dz_func.vh
 ../../../rtl/core/dz_l1_array.v
+../../../rtl/core/dz_l1_slot_fence.v
 ../../../rtl/core/dz_l1_slots.v
 ../../../rtl/core/dz_l1_tlb.v
 ../../checkers/dz_fence_cover.svh

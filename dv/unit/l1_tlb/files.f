@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/unit/l1_tlb
 rtl/core/dz_l1_array.v
+rtl/core/dz_l1_slot_fence.v
 rtl/core/dz_l1_slots.v
 rtl/core/dz_l1_tlb.v
 dv/checkers/dz_l1_tlb_chk.sv

@@ -2,6 +2,7 @@
 +incdir+dv/unit/l2_slice
 rtl/slice/dz_l2_slice.v
 rtl/slice/dz_l2_pipe.v
+rtl/slice/dz_l2_compare.v
 rtl/slice/dz_l2_fence_queue.v
 rtl/slice/dz_l2_fence_op.v
 rtl/slice/dz_l2_issue.v

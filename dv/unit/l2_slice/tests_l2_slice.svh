@@ -190,8 +190,8 @@ task automatic test_superpage_once();
   id = send(12, 0, here(va + 64'h1_0000), ACC_LOAD, PRIV_S, 0, c, 0, 0);
   drain();
   for (int i = 0; i < 32; i++) begin
-    if (dut.u_pipe.u_lookup.u_sp_array.valid_reg[i] &&
-        dut.u_pipe.u_lookup.u_sp_array.vpn_reg[i] == ((va >> 12) & ((64'h1 << `DZ_VPN_W) - 1)))
+    if (dut.u_pipe.u_compare.u_lookup.u_sp_array.valid_reg[i] &&
+        dut.u_pipe.u_compare.u_lookup.u_sp_array.vpn_reg[i] == ((va >> 12) & ((64'h1 << `DZ_VPN_W) - 1)))
       held++;
   end
   pass_check(held == 1, $sformatf("superpage held %0d times", held));
@@ -864,7 +864,7 @@ endfunction
 // Count lookups where more than one valid way holds the key
 int multi_hits = 0;
 always @(posedge clk) begin
-  if (!rst && dut.u_pipe.is_lookup && $countones(dut.u_pipe.u_lookup.way_live & dut.u_pipe.u_lookup.way_hit) > 1)
+  if (!rst && dut.u_pipe.u_compare.is_lookup && $countones(dut.u_pipe.u_compare.u_lookup.way_live & dut.u_pipe.u_compare.u_lookup.way_hit) > 1)
     multi_hits++;
 end
 
