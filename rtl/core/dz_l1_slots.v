@@ -102,6 +102,13 @@ module dz_l1_slots #(
   localparam integer VA_KEEP_W = `DZ_GPA_W;
   localparam integer SLICE_CODES = 1 << `DZ_SLICE_W;
 
+  // Widths of the slot fields a fence compares, one field per slot
+  localparam integer ASIDS_W = NUM_SLOTS * `DZ_ASID_W;
+  localparam integer VMIDS_W = NUM_SLOTS * `DZ_VMID_W;
+  localparam integer VPNS_W = NUM_SLOTS * `DZ_VPN_W;
+  localparam integer SIZES_W = NUM_SLOTS * `DZ_SIZE_W;
+  localparam integer EPOCHS_W = NUM_SLOTS * `DZ_EPOCH_W;
+
   // The shared helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
   `include "dz_func.vh"
@@ -138,98 +145,98 @@ module dz_l1_slots #(
   localparam integer RET_W = RET_FAULT_LO + `DZ_FAULT_W;
 
   // Request word
-  wire [          `DZ_SLICE_W-1:0] req_slice;
-  wire [                REQ_W-1:0] req_word;
+  wire [`DZ_SLICE_W-1:0] req_slice;
+  wire [      REQ_W-1:0] req_word;
 
   // Lookup of the last accepted request, resolved in this cycle
-  reg                              pend_miss_reg;
-  reg                              pend_hold_reg;
-  reg  [           `DZ_SLOT_W-1:0] pend_slot_reg;
-  reg  [            NUM_SLOTS-1:0] pend_claim;
+  reg                    pend_miss_reg;
+  reg                    pend_hold_reg;
+  reg  [ `DZ_SLOT_W-1:0] pend_slot_reg;
+  reg  [  NUM_SLOTS-1:0] pend_claim;
 
   // Miss slots
-  reg  [                      1:0] slot_state_reg    [ 0:NUM_SLOTS-1];
-  reg  [                      1:0] slot_state        [ 0:NUM_SLOTS-1];
-  reg  [                      1:0] slot_state_next   [ 0:NUM_SLOTS-1];
-  reg  [              COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
-  reg  [              COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
-  reg  [          `DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
-  reg  [            NUM_SLOTS-1:0] slot_nofill_reg;
-  reg  [            NUM_SLOTS-1:0] slot_nofill_next;
-  reg  [                REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
-  reg  [                RET_W-1:0] slot_ret_reg      [ 0:NUM_SLOTS-1];
-  reg  [            NUM_SLOTS-1:0] slot_free;
-  reg  [            NUM_SLOTS-1:0] slot_returned;
-  reg  [            NUM_SLOTS-1:0] slot_stale;
-  reg  [            NUM_SLOTS-1:0] slot_sendable;
+  reg  [            1:0] slot_state_reg    [ 0:NUM_SLOTS-1];
+  reg  [            1:0] slot_state        [ 0:NUM_SLOTS-1];
+  reg  [            1:0] slot_state_next   [ 0:NUM_SLOTS-1];
+  reg  [    COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
+  reg  [    COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
+  reg  [`DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
+  reg  [  NUM_SLOTS-1:0] slot_nofill_reg;
+  reg  [  NUM_SLOTS-1:0] slot_nofill_next;
+  reg  [      REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
+  reg  [      RET_W-1:0] slot_ret_reg      [ 0:NUM_SLOTS-1];
+  reg  [  NUM_SLOTS-1:0] slot_free;
+  reg  [  NUM_SLOTS-1:0] slot_returned;
+  reg  [  NUM_SLOTS-1:0] slot_stale;
+  reg  [  NUM_SLOTS-1:0] slot_sendable;
 
   // Slot fields and answers that fences are judged against
-  reg  [            NUM_SLOTS-1:0] slot_virt;
-  reg  [ NUM_SLOTS*`DZ_ASID_W-1:0] slot_asid;
-  reg  [ NUM_SLOTS*`DZ_VMID_W-1:0] slot_vmid;
-  reg  [  NUM_SLOTS*`DZ_VPN_W-1:0] slot_vpn;
-  reg  [            NUM_SLOTS-1:0] record_clear;
-  reg  [            NUM_SLOTS-1:0] record_open;
-  reg  [            NUM_SLOTS-1:0] arrival_fault;
-  reg  [ NUM_SLOTS*`DZ_SIZE_W-1:0] arrival_size;
-  reg  [NUM_SLOTS*`DZ_EPOCH_W-1:0] arrival_epoch;
-  reg  [            NUM_SLOTS-1:0] held_fault;
-  reg  [ NUM_SLOTS*`DZ_SIZE_W-1:0] held_size;
-  reg  [NUM_SLOTS*`DZ_EPOCH_W-1:0] held_epoch;
-  wire [            NUM_SLOTS-1:0] arrival_fresh;
-  wire [            NUM_SLOTS-1:0] held_covered;
-  wire [            NUM_SLOTS-1:0] held_fresh;
+  reg  [  NUM_SLOTS-1:0] slot_virt;
+  reg  [    ASIDS_W-1:0] slot_asid;
+  reg  [    VMIDS_W-1:0] slot_vmid;
+  reg  [     VPNS_W-1:0] slot_vpn;
+  reg  [  NUM_SLOTS-1:0] record_clear;
+  reg  [  NUM_SLOTS-1:0] record_open;
+  reg  [  NUM_SLOTS-1:0] arrival_fault;
+  reg  [    SIZES_W-1:0] arrival_size;
+  reg  [   EPOCHS_W-1:0] arrival_epoch;
+  reg  [  NUM_SLOTS-1:0] held_fault;
+  reg  [    SIZES_W-1:0] held_size;
+  reg  [   EPOCHS_W-1:0] held_epoch;
+  wire [  NUM_SLOTS-1:0] arrival_fresh;
+  wire [  NUM_SLOTS-1:0] held_covered;
+  wire [  NUM_SLOTS-1:0] held_fresh;
 
   // Holding register
-  reg                              hold_valid_reg;
-  reg                              hold_valid_next;
-  wire                             hold_valid;
-  reg  [                REQ_W-1:0] hold_req_reg;
+  reg                    hold_valid_reg;
+  reg                    hold_valid_next;
+  wire                   hold_valid;
+  reg  [      REQ_W-1:0] hold_req_reg;
 
   // Returns by slot
-  reg  [                RET_W-1:0] ret_word          [0:NUM_SLICES-1];
-  reg  [            NUM_SLOTS-1:0] ret_arrive;
-  reg  [                RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
-  reg  [          `DZ_EPOCH_W-1:0] ret_slot_epoch    [ 0:NUM_SLOTS-1];
+  reg  [      RET_W-1:0] ret_word          [0:NUM_SLICES-1];
+  reg  [  NUM_SLOTS-1:0] ret_arrive;
+  reg  [      RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
+  reg  [`DZ_EPOCH_W-1:0] ret_slot_epoch    [ 0:NUM_SLOTS-1];
 
   // Slot selection
-  wire                             alloc_valid;
-  reg                              any_free;
-  reg  [           `DZ_SLOT_W-1:0] free_slot;
-  wire [                REQ_W-1:0] alloc_req;
-  reg  [          SLICE_CODES-1:0] credit_free;
-  reg                              send_valid;
-  reg  [           `DZ_SLOT_W-1:0] send_slot;
-  reg  [           `DZ_SLOT_W-1:0] send_index;
-  reg  [           `DZ_SLOT_W-1:0] send_pointer_reg;
-  reg  [           `DZ_SLOT_W-1:0] send_pointer_next;
-  reg                              pick_valid;
-  reg  [           `DZ_SLOT_W-1:0] answer_slot;
+  wire                   alloc_valid;
+  reg                    any_free;
+  reg  [ `DZ_SLOT_W-1:0] free_slot;
+  wire [      REQ_W-1:0] alloc_req;
+  reg  [SLICE_CODES-1:0] credit_free;
+  reg                    send_valid;
+  reg  [ `DZ_SLOT_W-1:0] send_slot;
+  reg  [ `DZ_SLOT_W-1:0] send_index;
+  reg  [ `DZ_SLOT_W-1:0] send_pointer_reg;
+  reg  [ `DZ_SLOT_W-1:0] send_pointer_next;
+  reg                    pick_valid;
+  reg  [ `DZ_SLOT_W-1:0] answer_slot;
 
   // Answered slot
-  wire [                REQ_W-1:0] answer_req;
-  wire [                RET_W-1:0] answer_ret;
-  wire                             answer_ok;
+  wire [      REQ_W-1:0] answer_req;
+  wire [      RET_W-1:0] answer_ret;
+  wire                   answer_ok;
 
   // Miss register
-  reg                              miss_valid_reg;
-  reg  [          `DZ_SLICE_W-1:0] miss_slice_reg;
-  reg  [           `DZ_SLOT_W-1:0] miss_slot_reg;
-  reg  [            `DZ_VPN_W-1:0] miss_vpn_reg;
-  reg  [            `DZ_ACC_W-1:0] miss_access_reg;
-  reg  [           `DZ_PRIV_W-1:0] miss_priv_reg;
-  reg                              miss_virt_reg;
-  reg  [           `DZ_SNAP_W-1:0] miss_ctx_reg;
-  reg                              miss_nofill_reg;
-  reg  [          `DZ_EPOCH_W-1:0] miss_epoch_reg;
+  reg                    miss_valid_reg;
+  reg  [`DZ_SLICE_W-1:0] miss_slice_reg;
+  reg  [ `DZ_SLOT_W-1:0] miss_slot_reg;
+  reg  [  `DZ_VPN_W-1:0] miss_vpn_reg;
+  reg  [  `DZ_ACC_W-1:0] miss_access_reg;
+  reg  [ `DZ_PRIV_W-1:0] miss_priv_reg;
+  reg                    miss_virt_reg;
+  reg  [ `DZ_SNAP_W-1:0] miss_ctx_reg;
+  reg                    miss_nofill_reg;
+  reg  [`DZ_EPOCH_W-1:0] miss_epoch_reg;
 
   // Phase-2 fences applied, including this cycle's fence
-  wire [          `DZ_EPOCH_W-1:0] epoch_next;
+  wire [`DZ_EPOCH_W-1:0] epoch_next;
 
   // Starvation flag
-  reg  [            NUM_SLOTS-1:0] slot_restart;
-  reg                              starve_reg;
-  reg                              starve_next;
+  reg  [  NUM_SLOTS-1:0] slot_restart;
+  reg                    starve_reg;
+  reg                    starve_next;
 
   // Pick the slice by the hash of the 4 KiB VPN, then pack the request
   assign req_slice = dz_slice_of(req_va[`DZ_GPA_W-1:`DZ_OFFSET_W], NUM_SLICES);
