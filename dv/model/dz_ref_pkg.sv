@@ -97,6 +97,9 @@ package dz_ref_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   class ref_trace;
     longint unsigned words[$];
+    longint unsigned read_cycles[$];
+    longint unsigned plan[$];
+    longint unsigned first_cycle;
     bit local_answer;
     bit s1bare;
     bit global_map;
@@ -106,10 +109,14 @@ package dz_ref_pkg;
     bit gpa_known;
     longint unsigned gpa_base;
     longint unsigned gpa_span;
+    longint unsigned table_gpa_base[$];
+    longint unsigned table_gpa_span[$];
     int unsigned ad_updates;
 
+    // Forget the last walk but keep the read plan for the next one
     function void clear();
       words.delete();
+      read_cycles.delete();
       local_answer = 0;
       s1bare = 0;
       global_map = 0;
@@ -119,7 +126,17 @@ package dz_ref_pkg;
       gpa_known = 0;
       gpa_base = 0;
       gpa_span = 0;
+      table_gpa_base.delete();
+      table_gpa_span.delete();
       ad_updates = 0;
+    endfunction
+
+    // Cycle of the next read: planned, else the previous read's, else the first cycle
+    function longint unsigned next_read_cycle();
+      int unsigned index = words.size();
+      if (index < plan.size()) return plan[index];
+      if (index > 0) return read_cycles[index-1];
+      return first_cycle;
     endfunction
   endclass
   /* verilator lint_on UNUSEDSIGNAL */
@@ -213,11 +230,13 @@ package dz_ref_pkg;
 
   // Memory
 
-  // Read a PTE word at a cycle and return its AXI error code
-  function automatic int unsigned pte_read(longint unsigned addr, longint unsigned cycle,
-                                           ref_trace trace, output longint unsigned data);
+  // Read a PTE word at the trace's next read cycle and return its AXI error code
+  function automatic int unsigned pte_read(longint unsigned addr, ref_trace trace,
+                                           output longint unsigned data);
+    longint unsigned at = trace.next_read_cycle();
     trace.words.push_back(addr & ~64'h7);
-    data = (cycle == REF_NOW) ? mem_read(addr) : mem_read_at(addr, cycle);
+    trace.read_cycles.push_back(at);
+    data = (at == REF_NOW) ? mem_read(addr) : mem_read_at(addr, at);
     return mem_error(addr);
   endfunction
 
@@ -302,10 +321,10 @@ package dz_ref_pkg;
   // G stage
 
   // Translate a guest-physical address, returning 1 and the fault on a fault
-  function automatic bit g_translate(
-      ref_ctx_t ctx, ref_build_t build, longint unsigned gpa, int unsigned access, bit implicit,
-      longint unsigned cycle, ref_trace trace, output longint unsigned pa, output int unsigned size,
-      output int unsigned pbmt, output ref_rsp_t fault_rsp);
+  function automatic bit g_translate(ref_ctx_t ctx, ref_build_t build, longint unsigned gpa,
+                                     int unsigned access, bit implicit, ref_trace trace,
+                                     output longint unsigned pa, output int unsigned size,
+                                     output int unsigned pbmt, output ref_rsp_t fault_rsp);
     longint unsigned mode = atp_mode(ctx.hgatp);
     int levels = (mode == MODE_SV39) ? 3 : 4;
     int gpa_bits = (mode == MODE_SV39) ? 41 : 50;
@@ -336,7 +355,7 @@ package dz_ref_pkg;
       longint unsigned index_mask = (level == levels - 1) ? 64'h7ff : 64'h1ff;
       longint unsigned pte_addr = table_base + 8 * ((gpa >> (12 + 9 * level)) & index_mask);
       longint unsigned pte;
-      if (pte_read(pte_addr, cycle, trace, pte) != 0) begin
+      if (pte_read(pte_addr, trace, pte) != 0) begin
         fault_rsp = rsp_fault(FAULT_ACCESS, 0, 0);
         return 1;
       end
@@ -363,7 +382,11 @@ package dz_ref_pkg;
       end
       pa   = leaf_address(pte, level, gpa, size);
       pbmt = int'((pte >> `DZ_PTE_PBMT_LO) & 64'h3);
-      if (!implicit) begin
+      // Record the page at its G-stage leaf size, a VS-stage table's or the data page
+      if (implicit) begin
+        trace.table_gpa_base.push_back(gpa & ~(size_span(size) - 1));
+        trace.table_gpa_span.push_back(size_span(size));
+      end else begin
         trace.gpa_known = 1;
         trace.gpa_base  = gpa & ~(size_span(size) - 1);
         trace.gpa_span  = size_span(size);
@@ -377,7 +400,7 @@ package dz_ref_pkg;
   // Stage 1 at V=0 or the VS stage at V=1
 
   function automatic ref_rsp_t s1_translate(ref_req_t req, ref_ctx_t ctx, ref_build_t build,
-                                            longint unsigned cycle, ref_trace trace);
+                                            ref_trace trace);
     longint unsigned atp = req.virt ? ctx.vsatp : ctx.satp;
     longint unsigned mode = atp_mode(atp);
     int levels = (mode == MODE_SV39) ? 3 : 4;
@@ -399,13 +422,13 @@ package dz_ref_pkg;
       // Translate the PTE address at the G stage as an implicit load
       if (nested) begin
         if (g_translate(
-                ctx, build, pte_addr, ACC_LOAD, 1, cycle, trace, pte_pa, g_size, g_pbmt, fault_rsp
+                ctx, build, pte_addr, ACC_LOAD, 1, trace, pte_pa, g_size, g_pbmt, fault_rsp
             ))
           return fault_rsp;
       end
 
       // Read and check the PTE
-      if (pte_read(pte_pa, cycle, trace, pte) != 0) return rsp_fault(FAULT_ACCESS, 0, 0);
+      if (pte_read(pte_pa, trace, pte) != 0) return rsp_fault(FAULT_ACCESS, 0, 0);
       if (pte_malformed(pte, level, pbmte, build)) return rsp_fault(FAULT_PAGE, 0, 0);
       if (pte[`DZ_PTE_G]) trace.global_map = 1;
       if (!pte_is_leaf(pte)) begin
@@ -421,17 +444,7 @@ package dz_ref_pkg;
         // Check the update as an implicit store at the G stage
         if (nested) begin
           if (g_translate(
-                  ctx,
-                  build,
-                  pte_addr,
-                  ACC_STORE,
-                  1,
-                  cycle,
-                  trace,
-                  pte_pa,
-                  g_size,
-                  g_pbmt,
-                  fault_rsp
+                  ctx, build, pte_addr, ACC_STORE, 1, trace, pte_pa, g_size, g_pbmt, fault_rsp
               ))
             return fault_rsp;
         end
@@ -451,7 +464,7 @@ package dz_ref_pkg;
         final_size = s1_size;
         if (req.virt) begin
           if (g_translate(
-                  ctx, build, out_addr, req.access, 0, cycle, trace, pa, g_size, g_pbmt, fault_rsp
+                  ctx, build, out_addr, req.access, 0, trace, pa, g_size, g_pbmt, fault_rsp
               ))
             return fault_rsp;
           if (g_size < final_size) final_size = g_size;
@@ -474,6 +487,25 @@ package dz_ref_pkg;
   // Translate a request against memory as it stood at the end of a cycle
   function automatic ref_rsp_t ref_translate(ref_req_t req, ref_ctx_t ctx, ref_build_t build,
                                              longint unsigned cycle, ref_trace trace);
+    trace.plan.delete();
+    trace.first_cycle = cycle;
+    return ref_walk(req, ctx, build, trace);
+  endfunction
+
+  // Translate a request with its PTE reads at planned cycles
+  // Read k takes plan[k]. A read past the plan takes the cycle of the read before it, and the first
+  // read takes first_cycle when the plan is empty.
+  function automatic ref_rsp_t ref_translate_reads(ref_req_t req, ref_ctx_t ctx, ref_build_t build,
+                                                   longint unsigned first_cycle, cycle_q_t plan,
+                                                   ref_trace trace);
+    trace.plan = plan;
+    trace.first_cycle = first_cycle;
+    return ref_walk(req, ctx, build, trace);
+  endfunction
+
+  // Walk with the read cycles of the trace's plan
+  function automatic ref_rsp_t ref_walk(ref_req_t req, ref_ctx_t ctx, ref_build_t build,
+                                        ref_trace trace);
     longint unsigned smode = atp_mode(ctx.satp);
     longint unsigned vsmode = atp_mode(ctx.vsatp);
     longint unsigned gmode = atp_mode(ctx.hgatp);
@@ -508,14 +540,12 @@ package dz_ref_pkg;
       int unsigned g_pbmt;
       ref_rsp_t fault_rsp;
       trace.s1bare = 1;
-      if (g_translate(
-              ctx, build, req.va, req.access, 0, cycle, trace, pa, g_size, g_pbmt, fault_rsp
-          ))
+      if (g_translate(ctx, build, req.va, req.access, 0, trace, pa, g_size, g_pbmt, fault_rsp))
         return fault_rsp;
       return rsp_ok(pa, g_size, g_pbmt);
     end
     if (req.virt && !mode_supported(gmode)) return rsp_fault(FAULT_ACCESS, 0, 0);
-    return s1_translate(req, ctx, build, cycle, trace);
+    return s1_translate(req, ctx, build, trace);
   endfunction
 
   // Fence contract
@@ -554,8 +584,12 @@ package dz_ref_pkg;
         if (!build.hyp_en || !req.virt) return 0;
         if (!fence.vmid_all && fence.vmid != atp_vmid(ctx.hgatp)) return 0;
         if (fence.addr_all) return 1;
-        if (!trace.gpa_known) return 0;
-        return fence_range_meets(fence, trace.gpa_base, trace.gpa_span);
+
+        // Judge the data page and every VS-stage table page at their G-stage leaf sizes
+        if (trace.gpa_known && fence_range_meets(fence, trace.gpa_base, trace.gpa_span)) return 1;
+        foreach (trace.table_gpa_base[i])
+        if (fence_range_meets(fence, trace.table_gpa_base[i], trace.table_gpa_span[i])) return 1;
+        return 0;
       end
       default: return 0;
     endcase

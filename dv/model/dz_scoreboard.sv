@@ -149,6 +149,7 @@ module dz_scoreboard
 
   localparam int NUM_PORTS = 2 * NUM_CORES;
   localparam int MAX_CANDIDATES = 512;
+  localparam int MAX_READ_PLANS = 4096;
 
   // One accepted request
   typedef struct {
@@ -187,6 +188,7 @@ module dz_scoreboard
   int fences_seen;
   int local_answers;
   int candidate_max;
+  int plan_max;
 
   // Last cycle of the latest reset, which empties every TLB
   longint unsigned reset_cycle = 0;
@@ -204,6 +206,7 @@ module dz_scoreboard
     fences_seen = 0;
     local_answers = 0;
     candidate_max = 0;
+    plan_max = 0;
     build.hyp_en = HYP_EN != 0;
     build.svadu_en = SVADU_EN != 0;
     build.svnapot_en = SVNAPOT_EN != 0;
@@ -265,11 +268,26 @@ module dz_scoreboard
     return start;
   endfunction
 
-  // Accept a response if it equals a walk at an admissible cycle
+  // Cycles after floor, up to last, at which a word takes a new value
+  function automatic void value_changes(longint unsigned addr, longint unsigned floor,
+                                        longint unsigned last, ref cycle_q_t changes);
+    cycle_q_t edits;
+    longint unsigned value = mem_read_at(addr, floor);
+    changes.delete();
+    mem_edit_cycles(addr, floor + 1, last, edits);
+    foreach (edits[e]) begin
+      longint unsigned next = mem_read_at(addr, edits[e]);
+      if (next != value) changes.push_back(edits[e]);
+      value = next;
+    end
+  endfunction
+
+  // Accept a response if it equals a walk whose reads are ordered in the window
   // A state is memory at the end of a cycle. The window runs from the cycle before acceptance to
   // the response, and a covering fence done before the response moves its start to the cycle
   // before that fence was accepted. With +sb_window=fence a translation may instead come from any
-  // state since the last covering fence, for tests that edit tables without fencing.
+  // state since the last covering fence, for tests that edit tables without fencing. Each PTE read
+  // of the walk sees its word at its own cycle, and the cycles never decrease in walk order.
   function automatic bit response_matches(pending_t entry, ref_rsp_t seen,
                                           longint unsigned responded, output string expected);
     // Faults are never cached, so a fault comes from a walk after the request in either mode
@@ -279,6 +297,10 @@ module dz_scoreboard
     bit candidates[longint unsigned];
     bit tried[longint unsigned];
     cycle_q_t edits;
+    cycle_q_t fence_points;
+    cycle_q_t plans[$];
+    cycle_q_t empty_plan;
+    int plans_tried = 0;
     ref_trace trace = new();
     expected = "";
 
@@ -290,10 +312,12 @@ module dz_scoreboard
     candidates[last] = 1;
     foreach (fences_done[i])
     if (fences_done[i].done < responded && fences_done[i].accepted - 1 > base &&
-          fences_done[i].accepted - 1 <= last)
+          fences_done[i].accepted - 1 <= last) begin
       candidates[fences_done[i].accepted-1] = 1;
+      fence_points.push_back(fences_done[i].accepted - 1);
+    end
 
-    // Try the newest state first. The search still reaches every state that a walk can see.
+    // Try single states first, newest first, because nearly every answer is one
     while (candidates.num() > 0 && tried.num() < MAX_CANDIDATES) begin
       longint unsigned at;
       ref_rsp_t model;
@@ -315,8 +339,48 @@ module dz_scoreboard
         foreach (edits[e]) if (!tried.exists(edits[e])) candidates[edits[e]] = 1;
       end
     end
-    if (candidates.num() > 0)
-      expected = {expected, $sformatf(" [search cut after %0d states]", MAX_CANDIDATES)};
+
+    // Search walks whose reads take non-decreasing cycles of their own
+    // A plan fixes the cycles of the first reads, and every later read takes the cycle of the read
+    // before it. Each plan spawns plans that move one later read to a cycle where its word takes a
+    // new value, or the first read to a fence point. Every ordered walk in the window reads the
+    // same values as one plan whose first read is no earlier, so the search is complete.
+    plans.push_back(empty_plan);
+    while (plans.size() > 0 && plans_tried < MAX_READ_PLANS) begin
+      cycle_q_t plan;
+      ref_rsp_t model;
+      longint unsigned first;
+      plan = plans.pop_back();
+      plans_tried++;
+      model = ref_translate_reads(entry.req, entry.ctx, build, base, plan, trace);
+      first = trace.read_cycles.size() > 0 ? trace.read_cycles[0] : base;
+      if (first >= window_start(entry, trace, base, responded) && rsp_equal(model, seen)) begin
+        if (plans_tried > plan_max) plan_max = plans_tried;
+        if (trace.local_answer) local_answers++;
+        return 1;
+      end
+
+      // Move each read after the plan to a later cycle
+      for (int k = plan.size(); k < trace.words.size(); k++) begin
+        longint unsigned floor = (k == 0) ? base : trace.read_cycles[k-1];
+        cycle_q_t moves;
+        value_changes(trace.words[k], floor, last, moves);
+        if (k == 0) foreach (fence_points[f]) moves.push_back(fence_points[f]);
+        foreach (moves[m]) begin
+          cycle_q_t child;
+          child.delete();
+          for (int r = 0; r < k; r++) child.push_back(trace.read_cycles[r]);
+          child.push_back(moves[m]);
+          plans.push_back(child);
+        end
+      end
+    end
+    if (plans_tried > plan_max) plan_max = plans_tried;
+    if (plans.size() > 0)
+      expected = {
+        expected, $sformatf(" [ordered read search cut after %0d plans]", MAX_READ_PLANS)
+      };
+    else expected = {expected, $sformatf(" [no ordered walk of %0d plans matches]", plans_tried)};
     return 0;
   endfunction
 
@@ -546,8 +610,8 @@ module dz_scoreboard
       note(0, $sformatf("%s tag %0d never answered: %s", port_name(p), t, req_string(pending[p][t])
            ));
     $display(
-        "scoreboard: %0d requests, %0d responses, %0d local answers, %0d fences, at most %0d walk candidates",
-        requests, responses, local_answers, fences_seen, candidate_max);
+        "scoreboard: %0d requests, %0d responses, %0d local answers, %0d fences, at most %0d walk candidates and %0d read plans",
+        requests, responses, local_answers, fences_seen, candidate_max, plan_max);
     $display("scoreboard: %0d passed, %0d failed", passed, failed);
     return failed;
   endfunction

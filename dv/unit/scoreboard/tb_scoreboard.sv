@@ -252,6 +252,83 @@ module tb_scoreboard;
     s_fence_done = 0;
   endtask
 
+  // Drive one cycle of a V=1 D-side request
+  task automatic request_virt(int tag, longint unsigned va, int access);
+    s_dreq_virt = 1;
+    request(tag, va, access, PRIV_S);
+    s_dreq_virt = 0;
+  endtask
+
+  // Drive one cycle of a D-side response with every field
+  task automatic respond_full(int tag, int fault, longint unsigned ppn, int size, int pbmt,
+                              longint unsigned gpa, bit implicit);
+    @(negedge clk);
+    m_drsp_valid = 1;
+    m_drsp_tag = TAG_W'(tag);
+    m_drsp_fault = 2'(fault);
+    m_drsp_ppn = 44'(ppn);
+    m_drsp_size = 3'(size);
+    m_drsp_pbmt = 2'(pbmt);
+    m_drsp_gpa = 50'(gpa);
+    m_drsp_implicit = implicit;
+    @(negedge clk);
+    m_drsp_valid = 0;
+    m_drsp_pbmt = 0;
+    m_drsp_gpa = 0;
+    m_drsp_implicit = 0;
+  endtask
+
+  task automatic set_context_nested(longint unsigned vsatp, longint unsigned hgatp);
+    @(negedge clk);
+    s_ctx_valid  = 1;
+    s_ctx_vsatp  = vsatp;
+    s_ctx_hgatp  = hgatp;
+    s_ctx_madue  = 1;
+    s_ctx_hadue  = 1;
+    s_ctx_mpbmte = 1;
+    s_ctx_hpbmte = 1;
+    @(negedge clk);
+    s_ctx_valid = 0;
+  endtask
+
+  task automatic fence_gvma(int vmid, longint unsigned gpa, int wait_cycles);
+    @(negedge clk);
+    s_fence_valid = 1;
+    s_fence_type  = 2'(FENCE_HGVMA);
+    s_fence_addr  = gpa;
+    s_fence_pages = 1;
+    s_fence_vmid  = 14'(vmid);
+    @(negedge clk);
+    s_fence_valid = 0;
+    s_fence_type  = 0;
+    repeat (wait_cycles) @(negedge clk);
+    s_fence_done = 1;
+    @(negedge clk);
+    s_fence_done = 0;
+  endtask
+
+  // Host pages of the nested cases
+  localparam longint unsigned HOST_A = 64'h9_2000_0000;
+  localparam longint unsigned HOST_B0 = 64'h9_3000_0000;
+  localparam longint unsigned HOST_B1 = 64'h9_3100_0000;
+  localparam longint unsigned HOST_C0 = 64'h9_4000_0000;
+  localparam longint unsigned HOST_C1 = 64'h9_4100_0000;
+  localparam longint unsigned LEAF_NC = PTE_LEAF_RWX | PTE_PBMT_NC;
+  localparam longint unsigned LEAF_IO = PTE_LEAF_RWX | PTE_PBMT_IO;
+  localparam int VMID = 7;
+
+  longint unsigned groot;
+  longint unsigned vsroot;
+  longint unsigned vs_leaf_a;
+  longint unsigned vs_leaf_b;
+  longint unsigned vs_leaf_c;
+  longint unsigned g_leaf_a;
+  longint unsigned g_leaf_b;
+  longint unsigned g_leaf_c;
+  longint unsigned g_table_leaf;
+  longint unsigned table_gpa;
+  longint unsigned table_copy;
+
   longint unsigned root;
   longint unsigned leaf;
   longint unsigned pointer_leaf;
@@ -405,6 +482,129 @@ module tb_scoreboard;
     request(28, 64'h1234, ACC_LOAD, PRIV_S);
     respond(28, FAULT_PAGE, 0, SIZE_4K);
     expect_counts(0, 1, "fence window: a fault from before the request fails");
+    u_scoreboard.window_from_fence = 0;
+
+    // Nested walks whose reads see each word at their own cycle, in walk order
+    // Every nested case reads the VS-stage leaf before the G-stage leaf of its data page.
+    groot = pt_new_root(PT_SV48X4);
+    vsroot = pt_new_guest_root(PT_SV48X4, groot, cycle);
+    vs_leaf_a = pt_gpa_to_pa(
+        PT_SV48X4,
+        groot,
+        pt_map_guest(
+            PT_SV48, vsroot, PT_SV48X4, groot, 64'h5000, 64'h7000_0000, 0, PTE_LEAF_RWX, cycle)
+    );
+    g_leaf_a =
+        pt_map(PT_SV48X4, groot, 64'h7000_0000, HOST_A, 0, PTE_V | PTE_R | PTE_W | PTE_U, cycle);
+    vs_leaf_b = pt_gpa_to_pa(
+        PT_SV48X4,
+        groot,
+        pt_map_guest(
+            PT_SV48, vsroot, PT_SV48X4, groot, 64'h6000, 64'h7100_0000, 0, LEAF_NC, cycle)
+    );
+    g_leaf_b = pt_map(PT_SV48X4, groot, 64'h7100_0000, HOST_B0, 0, PTE_GSTAGE, cycle);
+    vs_leaf_c = pt_gpa_to_pa(
+        PT_SV48X4,
+        groot,
+        pt_map_guest(
+            PT_SV48, vsroot, PT_SV48X4, groot, 64'h8000, 64'h7200_0000, 0, LEAF_NC, cycle)
+    );
+    g_leaf_c = pt_map(PT_SV48X4, groot, 64'h7200_0000, HOST_C0, 0, PTE_GSTAGE, cycle);
+    set_context_nested(pt_atp(PT_SV48, vsroot, 3), pt_atp(PT_SV48X4, groot, VMID));
+
+    // Old VS leaf, then a G leaf that lost W: a guest page fault no single cycle gives
+    request_virt(40, 64'h5008, ACC_STORE);
+    request_virt(41, 64'h5008, ACC_STORE);
+    request_virt(42, 64'h5008, ACC_STORE);
+    request_virt(43, 64'h5008, ACC_STORE);
+    @(negedge clk);
+    mem_write(vs_leaf_a, 0, cycle);
+    repeat (2) @(negedge clk);
+    mem_write(g_leaf_a, pt_make_pte(HOST_A, PTE_V | PTE_R | PTE_U), cycle);
+    repeat (2) @(negedge clk);
+    respond_full(40, FAULT_GUEST, 0, SIZE_4K, 0, 64'h7000_0008, 0);
+    respond_full(41, FAULT_NONE, HOST_A >> 12, SIZE_4K, 0, 0, 0);
+    respond_full(42, FAULT_PAGE, 0, SIZE_4K, 0, 0, 0);
+    respond_full(43, FAULT_GUEST, 0, SIZE_4K, 0, 64'h7000_0008, 1);
+    expect_counts(3, 1, "old VS leaf then G leaf without W: guest fault passes, implicit fails");
+
+    // Old VS leaf, then a new G leaf: a translation no single cycle gives
+    request_virt(44, 64'h8010, ACC_LOAD);
+    request_virt(45, 64'h8010, ACC_LOAD);
+    request_virt(46, 64'h8010, ACC_LOAD);
+    request_virt(47, 64'h8010, ACC_LOAD);
+    @(negedge clk);
+    mem_write(vs_leaf_c, pt_make_pte(64'h7200_0000, LEAF_IO), cycle);
+    repeat (2) @(negedge clk);
+    mem_write(g_leaf_c, pt_make_pte(HOST_C1, PTE_GSTAGE), cycle);
+    repeat (2) @(negedge clk);
+    respond_full(44, FAULT_NONE, HOST_C1 >> 12, SIZE_4K, 1, 0, 0);
+    respond_full(45, FAULT_NONE, HOST_C0 >> 12, SIZE_4K, 1, 0, 0);
+    respond_full(46, FAULT_NONE, HOST_C1 >> 12, SIZE_4K, 2, 0, 0);
+    respond_full(47, FAULT_NONE, HOST_C0 >> 12, SIZE_4K, 2, 0, 0);
+    expect_counts(4, 0, "old VS leaf with new G leaf passes beside the three single states");
+
+    // New VS leaf with an older G leaf: the later read would see an earlier cycle
+    request_virt(48, 64'h6010, ACC_LOAD);
+    request_virt(49, 64'h6010, ACC_LOAD);
+    request_virt(50, 64'h6010, ACC_LOAD);
+    request_virt(51, 64'h6010, ACC_LOAD);
+    @(negedge clk);
+    mem_write(g_leaf_b, pt_make_pte(HOST_B1, PTE_GSTAGE), cycle);
+    repeat (2) @(negedge clk);
+    mem_write(vs_leaf_b, pt_make_pte(64'h7100_0000, LEAF_IO), cycle);
+    repeat (2) @(negedge clk);
+    respond_full(48, FAULT_NONE, HOST_B0 >> 12, SIZE_4K, 1, 0, 0);
+    respond_full(49, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 1, 0, 0);
+    respond_full(50, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 2, 0, 0);
+    respond_full(51, FAULT_NONE, HOST_B0 >> 12, SIZE_4K, 2, 0, 0);
+    expect_counts(3, 1, "new VS leaf with an older G leaf fails, ordered states pass");
+
+    // Values never held in the window
+    request_virt(52, 64'h6010, ACC_LOAD);
+    request_virt(53, 64'h6010, ACC_LOAD);
+    request_virt(54, 64'h6010, ACC_LOAD);
+    respond_full(52, FAULT_NONE, (HOST_B1 >> 12) + 1, SIZE_4K, 2, 0, 0);
+    respond_full(53, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 1, 0, 0);
+    respond_full(54, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 2, 0, 0);
+    expect_counts(1, 2, "a PPN never held and a VS leaf from before the request fail");
+
+    // HFENCE.GVMA of the page that holds the VS leaf table
+    // Remap that page to a copy of the table whose leaf is NC. Before a fence of the table's page
+    // the old copy's answer may still be given; after it, it may not.
+    u_scoreboard.window_from_fence = 1;
+    begin
+      longint unsigned leaf_gpa;
+      longint unsigned table_base;
+      table_base = vsroot;
+      for (int level = 3; level > 0; level--)
+      table_base = pt_pte_pa(
+          pt_guest_read(PT_SV48X4, groot, table_base + 8 * pt_index(PT_SV48, 64'h6000, level)));
+      leaf_gpa = table_base + 8 * pt_index(PT_SV48, 64'h6000, 0);
+      table_gpa = leaf_gpa & ~64'hfff;
+      g_table_leaf = pt_find(PT_SV48X4, groot, table_gpa, 0);
+      table_copy = pt_alloc(64'h1000, 64'h1000);
+      mem_write(table_copy + (leaf_gpa & 64'hfff), pt_make_pte(64'h7100_0000, LEAF_NC), cycle);
+    end
+    @(negedge clk);
+    mem_write(g_table_leaf, pt_make_pte(table_copy, PTE_GSTAGE), cycle);
+    request_virt(55, 64'h6010, ACC_LOAD);
+    respond_full(55, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 2, 0, 0);
+    expect_counts(1, 0, "old table copy before any fence passes in the fence window");
+    fence_gvma(VMID, 64'h7300_0000, 2);
+    request_virt(56, 64'h6010, ACC_LOAD);
+    respond_full(56, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 2, 0, 0);
+    expect_counts(1, 0, "HFENCE.GVMA of an unrelated page leaves the old table copy valid");
+    fence_gvma(VMID + 1, table_gpa, 2);
+    request_virt(57, 64'h6010, ACC_LOAD);
+    respond_full(57, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 2, 0, 0);
+    expect_counts(1, 0, "HFENCE.GVMA of the table page in another VMID leaves it valid");
+    fence_gvma(VMID, table_gpa, 2);
+    request_virt(58, 64'h6010, ACC_LOAD);
+    request_virt(59, 64'h6010, ACC_LOAD);
+    respond_full(58, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 2, 0, 0);
+    respond_full(59, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 1, 0, 0);
+    expect_counts(1, 1, "HFENCE.GVMA of the table page: old copy fails, new copy passes");
     u_scoreboard.window_from_fence = 0;
 
     // Outstanding at the end
