@@ -209,11 +209,35 @@ Random regression
 The random test (``+test=random``) runs every core at once against a set of address spaces that are
 larger than the L1 and the L2, while a second agent edits page tables, the APB port is written and
 the block is reset in the middle of the traffic. The scoreboard checks every response against the
-reference model. A translation must equal a walk of the page tables as they stood at some cycle of
-its window, which ends with the response and starts at the end of the latest reset or at the
-acceptance of the latest completed fence that covers the translation (``+sb_window=fence``). A fault
-must equal a walk made after the request was accepted. Every accepted request must get exactly one
-response, and a request in flight at a reset must get none.
+reference model. A translation must equal a walk of the page tables whose PTE reads each see their
+word as it stood at the end of their own cycle, with cycles that never decrease in walk order. Every
+read lies in the translation's window, which ends with the response and starts at the end of the
+latest reset or at the acceptance of the latest completed fence that covers the translation
+(``+sb_window=fence``). A walk over entries that nothing edits while it runs is therefore a walk of
+the tables at one cycle. A walk over edited entries can combine the older value of an entry it read
+first with the newer value of one it read later, but never the newer value of the first with the
+older value of the second. A fault must equal a walk whose reads all follow the request's acceptance.
+An address HFENCE.GVMA covers a V=1 translation when its range meets the guest-physical page of the
+data or of any VS-stage table that the walk read, each taken at the size of the G-stage leaf that
+mapped it. Every accepted request must get exactly one response, and a request in flight at a reset
+must get none.
+
+The scoreboard first tries walks at single cycles (the window's ends, the fence points in it and the
+edits of the words read, at most 512), which match nearly every response. It then searches read
+plans. A plan fixes the cycles of a walk's first reads, and each later read takes the cycle of the
+read before it. A plan leads to plans that move one later read to a cycle where its word takes a new
+value, or the first read to a fence point, so every ordered walk in the window is matched by a plan
+that reads the same values. The search stops after 4,096 plans. A response that no plan matches
+fails, and so does one whose search was stopped, with the count in its message.
+
+The scoreboard's own test (``unit_scoreboard_directed``) drives its ports with hand-built page tables
+and edits, and takes its expected results from those tables. Besides the single-stage cases it
+checks nested walks that read the VS-stage leaf before the G-stage leaf of their data page. An old
+VS-stage leaf with a G-stage leaf that has since lost W must pass as a guest page fault, as must an
+old VS-stage leaf with a newer G-stage leaf. A newer VS-stage leaf with a G-stage leaf older than an
+edit made before it must fail, as must a PPN that no leaf held and a VS-stage leaf from before the
+request. After the page that holds the VS-stage leaf table is moved to a copy, the old copy's
+translation must pass until an HFENCE.GVMA of that page in the walk's VMID is done, and fail after it.
 
 Each core switches among the spaces below, and each seed draws new permissions, A, D, G and PBMT
 bits, conflict sets and timing.

@@ -131,6 +131,12 @@ package dz_ref_pkg;
       ad_updates = 0;
     endfunction
 
+    // Set the cycles of the next walk's reads
+    function void set_plan(longint unsigned first, cycle_q_t planned);
+      plan = planned;
+      first_cycle = first;
+    endfunction
+
     // Cycle of the next read: planned, else the previous read's, else the first cycle
     function longint unsigned next_read_cycle();
       int unsigned index = words.size();
@@ -487,8 +493,8 @@ package dz_ref_pkg;
   // Translate a request against memory as it stood at the end of a cycle
   function automatic ref_rsp_t ref_translate(ref_req_t req, ref_ctx_t ctx, ref_build_t build,
                                              longint unsigned cycle, ref_trace trace);
-    trace.plan.delete();
-    trace.first_cycle = cycle;
+    cycle_q_t no_plan;
+    trace.set_plan(cycle, no_plan);
     return ref_walk(req, ctx, build, trace);
   endfunction
 
@@ -498,8 +504,7 @@ package dz_ref_pkg;
   function automatic ref_rsp_t ref_translate_reads(ref_req_t req, ref_ctx_t ctx, ref_build_t build,
                                                    longint unsigned first_cycle, cycle_q_t plan,
                                                    ref_trace trace);
-    trace.plan = plan;
-    trace.first_cycle = first_cycle;
+    trace.set_plan(first_cycle, plan);
     return ref_walk(req, ctx, build, trace);
   endfunction
 

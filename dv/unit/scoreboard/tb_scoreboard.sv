@@ -510,7 +510,7 @@ module tb_scoreboard;
             PT_SV48, vsroot, PT_SV48X4, groot, 64'h8000, 64'h7200_0000, 0, LEAF_NC, cycle)
     );
     g_leaf_c = pt_map(PT_SV48X4, groot, 64'h7200_0000, HOST_C0, 0, PTE_GSTAGE, cycle);
-    set_context_nested(pt_atp(PT_SV48, vsroot, 3), pt_atp(PT_SV48X4, groot, VMID));
+    set_context_nested(pt_atp(PT_SV48, vsroot, 3), pt_atp(PT_SV48X4, groot, 64'(VMID)));
 
     // Old VS leaf, then a G leaf that lost W: a guest page fault no single cycle gives
     request_virt(40, 64'h5008, ACC_STORE);

@@ -99,7 +99,8 @@ Every unit has a testbench of its own in dv/unit/, and the block is tested at th
 dv/tb/tb_top.sv with task-driven core BFMs, an AXI memory BFM with AtomicCompare, a PTE-editing second
 agent and an APB BFM. Expected values come from one transaction-level reference model
 (dv/model/dz_ref_pkg.sv), and a scoreboard checks every response against a walk of the page tables
-in its window, exactly one response per request, and the fence contract. Bound checkers in dv/checkers/
+whose PTE reads see their words at non-decreasing cycles of its window, exactly one response per
+request, and the fence contract. Bound checkers in dv/checkers/
 carry the concurrent assertions of every unit and are bound in every simulation. Top-level tests run
 at eight cores and four slices, at one core and one slice, and with each build option removed at two
 cores and two slices.
