@@ -312,10 +312,11 @@ A fence of all addresses clears the entries of the address spaces it covers: the
 SFENCE.VMA and HFENCE.VVMA, and all three caches for HFENCE.GVMA. A fence of a range orders only leaf
 PTEs, so SFENCE.VMA and HFENCE.VVMA of a range clear nothing here, and HFENCE.GVMA of a range clears
 only the nested-TLB entries of its VMID whose page, at the entry's own leaf size, meets one of the
-fence's two aligned 16-page blocks. The clear takes effect one cycle after the fence marks the walks,
-which keeps the range compare off the path from the fence queue. In that cycle each cache hides the
-entries it is clearing from lookups, and a walk that looked up an entry in the fence's own cycle is
-marked by that fence.
+fence's two aligned 16-page blocks. Each cache compares its entries with the fence in the cycle the
+fence marks the walks, and the clear takes effect one cycle later. In that cycle the cache hides the
+entries it is clearing from lookups through one registered bit per entry, which keeps the fence
+decode and the key and range compares off the lookup path. A walk that looked up an entry in the
+fence's own cycle is marked by that fence.
 A fill takes the entry that holds its key, else the lowest free entry, else the entry that a round-robin
 pointer names. The pointer moves on every fill that takes its entry, including a fill that a fence
 mark drops in the same cycle, which leaves that entry invalid.

@@ -5,7 +5,9 @@
 module dz_walk_cache_chk #(
     parameter integer ENTRIES  = 32,
     parameter integer TAG_W    = 8,
-    parameter integer RANGE_EN = 0
+    parameter integer RANGE_EN = 0,
+    parameter integer GROUPS = 1,
+    parameter [GROUPS*TAG_W-1:0] GROUP_BITS = {(GROUPS * TAG_W) {1'b1}}
 ) (
     input wire clk,
     input wire rst,
@@ -18,9 +20,15 @@ module dz_walk_cache_chk #(
     input wire [ENTRIES-1:0] fill_select,
     input wire s_fill_valid,
     input wire s_fill_cancel,
+    input wire s_mark_valid,
+    input wire [GROUPS-1:0] s_mark_care,
+    input wire [TAG_W-1:0] s_mark_tag,
+    input wire s_mark_range,
+    input wire [`DZ_VPN_W-1:4] s_mark_first,
+    input wire [`DZ_VPN_W-1:4] s_mark_last,
     input wire s_invalidate_valid,
     input wire [TAG_W-1:0] s_fill_tag,
-    input wire [TAG_W-1:0] s_invalidate_mask,
+    input wire [GROUPS-1:0] s_invalidate_care,
     input wire [TAG_W-1:0] s_invalidate_tag,
     input wire s_invalidate_range,
     input wire [`DZ_VPN_W-1:4] s_invalidate_first,
@@ -32,6 +40,17 @@ module dz_walk_cache_chk #(
     input wire [`DZ_VPN_W-1:0] s_fill_page,
     input wire [`DZ_SIZE_W-1:0] s_fill_size
 );
+
+  // Expand care bits into a mask of the tag bits compared
+  function automatic logic [TAG_W-1:0] mask_of(logic [GROUPS-1:0] care);
+    mask_of = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (care[g]) mask_of = mask_of | GROUP_BITS[g*TAG_W+:TAG_W];
+    end
+  endfunction
+
+  wire [TAG_W-1:0] s_invalidate_mask = mask_of(s_invalidate_care);
+  wire [TAG_W-1:0] s_mark_mask = mask_of(s_mark_care);
 
   // Pages of an entry size, with 4 KiB and 64 KiB pages taken as a 16-page block
   function automatic longint unsigned pages_of(logic [`DZ_SIZE_W-1:0] size);
@@ -77,6 +96,24 @@ module dz_walk_cache_chk #(
   wire [ENTRIES-1:0] fill_kept = s_fill_valid && fill_write ? fill_select : '0;
   wire [ENTRIES-1:0] fill_taken = s_fill_valid ? fill_select : '0;
   wire [ENTRIES-1:0] any_level_hits = level_hits_0 | level_hits_1 | level_hits_2 | level_hits_3;
+
+  // The cache applies each invalidation in the cycle after it is given
+  assert property (@(posedge clk) disable iff (rst) s_invalidate_valid == $past(s_mark_valid))
+  else $error("walk cache: invalidation not applied in the cycle after its mark");
+
+  assert property (@(posedge clk) disable iff (rst) s_mark_valid |=>
+                   ((s_invalidate_tag & s_invalidate_mask) == $past(
+      s_mark_tag & s_mark_mask
+  )) && (s_invalidate_mask == $past(
+      s_mark_mask
+  )) && (s_invalidate_range == $past(
+      s_mark_range
+  )) && (s_invalidate_first == $past(
+      s_mark_first
+  )) && (s_invalidate_last == $past(
+      s_mark_last
+  )))
+  else $error("walk cache: invalidation fields differ from its mark");
 
   // A lookup never uses an entry that the invalidation of its cycle clears
   assert property (@(posedge clk) disable iff (rst) (any_level_hits & expect_clear) == '0)
@@ -143,9 +180,11 @@ module dz_walk_cache_chk #(
 endmodule
 
 bind dz_walk_cache dz_walk_cache_chk #(
-    .ENTRIES (ENTRIES),
-    .TAG_W   (TAG_W),
-    .RANGE_EN(RANGE_EN)
+    .ENTRIES   (ENTRIES),
+    .TAG_W     (TAG_W),
+    .RANGE_EN  (RANGE_EN),
+    .GROUPS    (GROUPS),
+    .GROUP_BITS(GROUP_BITS)
 ) walk_cache_chk (
     .clk               (clk),
     .rst               (rst),
@@ -158,13 +197,19 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .fill_select       (fill_select),
     .s_fill_valid      (s_fill_valid),
     .s_fill_cancel     (s_fill_cancel),
-    .s_invalidate_valid(s_invalidate_valid),
+    .s_mark_valid      (s_invalidate_valid),
+    .s_mark_care       (s_invalidate_care),
+    .s_mark_tag        (s_invalidate_tag),
+    .s_mark_range      (s_invalidate_range),
+    .s_mark_first      (s_invalidate_first),
+    .s_mark_last       (s_invalidate_last),
+    .s_invalidate_valid(invalidate_valid_reg),
     .s_fill_tag        (s_tag),
-    .s_invalidate_mask (s_invalidate_mask),
-    .s_invalidate_tag  (s_invalidate_tag),
-    .s_invalidate_range(s_invalidate_range),
-    .s_invalidate_first(s_invalidate_first),
-    .s_invalidate_last (s_invalidate_last),
+    .s_invalidate_care (invalidate_care_reg),
+    .s_invalidate_tag  (invalidate_tag_reg),
+    .s_invalidate_range(invalidate_range_reg),
+    .s_invalidate_first(invalidate_first_reg),
+    .s_invalidate_last (invalidate_last_reg),
     .tag_reg           (tag_reg),
     .page_reg          (page_reg),
     .entry_sizes       (entry_sizes),

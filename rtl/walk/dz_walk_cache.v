@@ -6,7 +6,9 @@ module dz_walk_cache #(
     parameter integer ENTRIES  = 32,
     parameter integer TAG_W    = 8,
     parameter integer DATA_W   = 44,
-    parameter integer RANGE_EN = 0
+    parameter integer RANGE_EN = 0,
+    parameter integer GROUPS = 1,
+    parameter [GROUPS*TAG_W-1:0] GROUP_BITS = {(GROUPS * TAG_W) {1'b1}}
 ) (
     input wire clk,
     input wire rst,
@@ -29,10 +31,11 @@ module dz_walk_cache #(
     input wire [    DATA_W-1:0] s_fill_data,
     input wire [`DZ_SIZE_W-1:0] s_fill_size,
 
-    // Invalidate every entry whose masked tag matches, and with a range only the entries whose
-    // page at their own size overlaps one of the two 16-page blocks
+    // Invalidate every entry whose tag matches in each group of tag bits named by its care bit,
+    // and with a range only the entries whose page at their own size overlaps one of the two
+    // 16-page blocks. The invalidation given in one cycle takes effect in the next.
     input wire                 s_invalidate_valid,
-    input wire [    TAG_W-1:0] s_invalidate_mask,
+    input wire [   GROUPS-1:0] s_invalidate_care,
     input wire [    TAG_W-1:0] s_invalidate_tag,
     input wire                 s_invalidate_range,
     input wire [`DZ_VPN_W-1:4] s_invalidate_first,
@@ -69,6 +72,24 @@ module dz_walk_cache #(
     end
   endfunction
 
+  // Return 1 when a key matches the invalidation in every group it must match
+  // Each group is compared whole before its care bit gates it, so the care bits fan out to one
+  // gate per entry.
+  function automatic key_matches;
+    input [TAG_W-1:0] key;
+    input [TAG_W-1:0] invalidate_tag;
+    input [GROUPS-1:0] care;
+    integer group;
+    begin
+      key_matches = 1'b1;
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if (care[group] &&
+            (((key ^ invalidate_tag) & GROUP_BITS[group*TAG_W+:TAG_W]) != {TAG_W{1'b0}}))
+          key_matches = 1'b0;
+      end
+    end
+  endfunction
+
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] valid_next;
   reg [INDEX_W-1:0] victim_reg;
@@ -84,30 +105,16 @@ module dz_walk_cache #(
   // Sizes of the entries, zero where no range clears
   wire [ENTRIES*`DZ_SIZE_W-1:0] entry_sizes;
 
-  // Match entries against the invalidation
-  reg [ENTRIES-1:0] range_hits;
-  reg [ENTRIES-1:0] invalidate_hits;
-  always @* begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      range_hits[entry] = range_overlap(
-        page_reg[entry],
-        entry_sizes[entry*`DZ_SIZE_W+:`DZ_SIZE_W],
-        s_invalidate_first,
-        s_invalidate_last
-      );
-      invalidate_hits[entry] = s_invalidate_valid &&
-          ((tag_reg[entry] & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
-          ((RANGE_EN == 0) || !s_invalidate_range || range_hits[entry]);
-    end
-  end
-
-  // Hide entries that the invalidation clears in this cycle
-  // The invalidation arrives one cycle after its fence marked the walks, so a walk that the
-  // fence left unmarked must not use an entry in that cycle.
-  wire [ENTRIES-1:0] live = valid_reg & ~invalidate_hits;
+  // Hide entries that the previous cycle's invalidation clears
+  // The invalidation takes effect one cycle after its fence marked the walks, so a walk that the
+  // fence left unmarked must not use an entry in that cycle. The entries are matched a cycle
+  // early into one registered bit each, which keeps the fence decode and the key compares off
+  // the lookup path.
+  reg [ENTRIES-1:0] hide_reg;
+  wire [ENTRIES-1:0] live = valid_reg & ~hide_reg;
 
   // Compare the step's tag once for its lookup and its fill
-  reg  [ENTRIES-1:0] tag_hits;
+  reg [ENTRIES-1:0] tag_hits;
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) tag_hits[entry] = (tag_reg[entry] == s_tag);
   end
@@ -196,16 +203,60 @@ module dz_walk_cache #(
   end
 
   // Choose fill slot: same key, else lowest free, else round robin
-  wire [ENTRIES-1:0] spare_select = free_any ? free_first : victim_select;
-  wire [ENTRIES-1:0] fill_select = fill_hit_any ? fill_hits : spare_select;
-  wire fill_uses_victim = !fill_hit_any && !free_any;
+  wire [  ENTRIES-1:0] spare_select = free_any ? free_first : victim_select;
+  wire [  ENTRIES-1:0] fill_select = fill_hit_any ? fill_hits : spare_select;
+  wire                 fill_uses_victim = !fill_hit_any && !free_any;
+
+  // Register the invalidation for the fills of the next cycle
+  reg                  invalidate_valid_reg;
+  reg  [   GROUPS-1:0] invalidate_care_reg;
+  reg  [    TAG_W-1:0] invalidate_tag_reg;
+  reg                  invalidate_range_reg;
+  reg  [`DZ_VPN_W-1:4] invalidate_first_reg;
+  reg  [`DZ_VPN_W-1:4] invalidate_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      invalidate_valid_reg <= 1'b0;
+    end else begin
+      invalidate_valid_reg <= s_invalidate_valid;
+    end
+    invalidate_care_reg  <= s_invalidate_care;
+    invalidate_tag_reg   <= s_invalidate_tag;
+    invalidate_range_reg <= s_invalidate_range;
+    invalidate_first_reg <= s_invalidate_first;
+    invalidate_last_reg  <= s_invalidate_last;
+  end
+
+  // Match entries against the invalidation, as they stand after this cycle's fill
+  // A fill writes its payload whether or not it is dropped, so the slot it selects is matched
+  // on the fill's key.
+  wire fill_covered = s_invalidate_valid && key_matches(
+      s_tag, s_invalidate_tag, s_invalidate_care
+  ) && ((RANGE_EN == 0) || !s_invalidate_range || range_overlap(
+      fill_page, s_fill_size, s_invalidate_first, s_invalidate_last
+  ));
+  reg [ENTRIES-1:0] entry_covered;
+  reg [ENTRIES-1:0] hide_next;
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      entry_covered[entry] = s_invalidate_valid && key_matches(
+        tag_reg[entry], s_invalidate_tag, s_invalidate_care
+      ) && ((RANGE_EN == 0) || !s_invalidate_range || range_overlap(
+        page_reg[entry],
+        entry_sizes[entry*`DZ_SIZE_W+:`DZ_SIZE_W],
+        s_invalidate_first,
+        s_invalidate_last
+      ));
+      hide_next[entry] = (s_fill_valid && fill_select[entry]) ? fill_covered : entry_covered[entry];
+    end
+  end
 
   // Drop a fill that is cancelled or that the invalidation of this cycle covers
-  wire fill_killed = s_invalidate_valid &&
-      ((s_tag & s_invalidate_mask) == (s_invalidate_tag & s_invalidate_mask)) &&
-      ((RANGE_EN == 0) || !s_invalidate_range ||
-       range_overlap(
-      fill_page, s_fill_size, s_invalidate_first, s_invalidate_last
+  wire fill_killed = invalidate_valid_reg && key_matches(
+      s_tag, invalidate_tag_reg, invalidate_care_reg
+  ) && ((RANGE_EN == 0) || !invalidate_range_reg || range_overlap(
+      fill_page, s_fill_size, invalidate_first_reg, invalidate_last_reg
   ));
   wire fill_write = s_fill_valid && !s_fill_cancel && !fill_killed;
 
@@ -235,9 +286,11 @@ module dz_walk_cache #(
   always @(posedge clk) begin
     if (rst) begin
       valid_reg  <= {ENTRIES{1'b0}};
+      hide_reg   <= {ENTRIES{1'b0}};
       victim_reg <= {INDEX_W{1'b0}};
     end else begin
       valid_reg  <= valid_next;
+      hide_reg   <= hide_next;
       victim_reg <= victim_next;
     end
   end

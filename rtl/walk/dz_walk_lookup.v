@@ -90,6 +90,20 @@ module dz_walk_lookup #(
   localparam integer S1WC_DATA_W = `DZ_PPN_W + 1;
   localparam integer NTLB_DATA_W = `DZ_PBMT_W + `DZ_GPERM_W + `DZ_PPN_W;
   localparam [2:0] ACTION_TRANSLATE = 3'd3;
+
+  // Key fields that a fence compares: V, VMID and ASID of a stage-1 key, VMID of a G-stage key
+  localparam integer S1_GROUPS = 3;
+  localparam integer S1_LOW_W = S1_KEY_W - 1 - `DZ_VMID_W - `DZ_ASID_W;
+  localparam [S1_KEY_W-1:0] S1_V_BITS = {1'b1, {(S1_KEY_W - 1) {1'b0}}};
+  localparam [S1_KEY_W-1:0] S1_VMID_BITS = {
+    1'b0, {`DZ_VMID_W{1'b1}}, {(`DZ_ASID_W + S1_LOW_W) {1'b0}}
+  };
+  localparam [S1_KEY_W-1:0] S1_ASID_BITS = {
+    {(1 + `DZ_VMID_W) {1'b0}}, {`DZ_ASID_W{1'b1}}, {S1_LOW_W{1'b0}}
+  };
+  localparam [S1_GROUPS*S1_KEY_W-1:0] S1_GROUP_BITS = {S1_ASID_BITS, S1_VMID_BITS, S1_V_BITS};
+  localparam integer G_GROUPS = 1;
+  localparam [G_KEY_W-1:0] G_GROUP_BITS = {{`DZ_VMID_W{1'b1}}, {(G_KEY_W - `DZ_VMID_W) {1'b0}}};
   localparam [1:0] PURPOSE_PTE = 2'd0;
   localparam [1:0] PURPOSE_UPDATE = 2'd1;
 
@@ -107,71 +121,39 @@ module dz_walk_lookup #(
     end
   endfunction
 
-  wire [       `DZ_VPN_W-1:0] gpn = s_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
-  wire [        S1_KEY_W-1:0] s1_key = {s_s1_tag, s_s1_root, s_g_paged, s_g_sv48, s_g_root};
-  wire [         G_KEY_W-1:0] g_key = {s_g_tag, s_g_root};
-
-  // Register the fence mark
-  // The invalidation takes effect one cycle after the fence marks the walks, which keeps the
-  // range compare off the path from the fence queue. Each cache hides the entries it clears
-  // in that cycle from lookups.
-  reg                         invalidate_valid_reg;
-  reg  [`DZ_FENCE_TYPE_W-1:0] invalidate_type_reg;
-  reg  [      `DZ_ASID_W-1:0] invalidate_asid_reg;
-  reg                         invalidate_asid_all_reg;
-  reg  [      `DZ_VMID_W-1:0] invalidate_vmid_reg;
-  reg                         invalidate_vmid_all_reg;
-  reg                         invalidate_address_reg;
-  reg  [       `DZ_VPN_W-1:4] invalidate_first_reg;
-  reg  [       `DZ_VPN_W-1:4] invalidate_last_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      invalidate_valid_reg <= 1'b0;
-    end else begin
-      invalidate_valid_reg <= s_mark_valid;
-    end
-    invalidate_type_reg <= s_mark_type;
-    invalidate_asid_reg <= s_mark_asid;
-    invalidate_asid_all_reg <= s_mark_asid_all;
-    invalidate_vmid_reg <= s_mark_vmid;
-    invalidate_vmid_all_reg <= s_mark_vmid_all;
-    invalidate_address_reg <= s_mark_address;
-    invalidate_first_reg <= s_mark_first;
-    invalidate_last_reg <= s_mark_last;
-  end
+  wire [`DZ_VPN_W-1:0] gpn = s_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
+  wire [S1_KEY_W-1:0] s1_key = {s_s1_tag, s_s1_root, s_g_paged, s_g_sv48, s_g_root};
+  wire [G_KEY_W-1:0] g_key = {s_g_tag, s_g_root};
 
   // Decode the fence per cache
   // Keep every non-leaf entry on a fence with an address range, because such a fence orders only
   // the leaf PTEs of its addresses (RISC-V privileged architecture, Supervisor Memory-Management
   // Fence Instruction, which Hypervisor Memory-Management Fence Instructions extends to both
   // HFENCE forms). An address HFENCE.GVMA therefore clears only nested TLB entries, since a
-  // stage-1 entry at V=1 holds the guest-physical address of its next table.
-  wire fence_sfence = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_SFENCE);
-  wire fence_hvvma = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_HVVMA);
-  wire fence_hgvma = invalidate_valid_reg && (invalidate_type_reg == `DZ_FENCE_HGVMA);
-  wire fence_wide = !invalidate_address_reg;
+  // stage-1 entry at V=1 holds the guest-physical address of its next table. Each cache takes
+  // the fence in the cycle it marks the walks and applies it in the next, which keeps the decode
+  // and the range compare off the lookup path.
+  wire fence_sfence = s_mark_valid && (s_mark_type == `DZ_FENCE_SFENCE);
+  wire fence_hvvma = s_mark_valid && (s_mark_type == `DZ_FENCE_HVVMA);
+  wire fence_hgvma = s_mark_valid && (s_mark_type == `DZ_FENCE_HGVMA);
+  wire fence_wide = !s_mark_address;
   wire fence_virtual = (HYP_EN != 0) && (fence_hvvma || fence_hgvma);
   wire s1_invalidate = fence_wide && (fence_sfence || fence_virtual);
   wire g_invalidate = fence_wide && fence_hgvma;
-  wire [`DZ_ASID_W-1:0] asid_mask = invalidate_asid_all_reg ? {`DZ_ASID_W{1'b0}} :
-      {`DZ_ASID_W{1'b1}};
-  wire [`DZ_VMID_W-1:0] vmid_mask = (invalidate_vmid_all_reg && !fence_hvvma) ?
-      {`DZ_VMID_W{1'b0}} : {`DZ_VMID_W{1'b1}};
-  wire [S1_KEY_W-1:0] s1_invalidate_mask = {
-    1'b1,
-    fence_sfence ? {`DZ_VMID_W{1'b0}} : vmid_mask,
-    fence_hgvma ? {`DZ_ASID_W{1'b0}} : asid_mask,
-    {(S1_KEY_W - S1_TAG_W + `DZ_DOMAIN_W + 1) {1'b0}}
+  wire asid_care = !s_mark_asid_all;
+  wire vmid_care = !s_mark_vmid_all || fence_hvvma;
+
+  // Stage-1 keys match on V, and on the VMID and ASID where the fence names them
+  wire [S1_GROUPS-1:0] s1_invalidate_care = {
+    !fence_hgvma && asid_care, !fence_sfence && vmid_care, 1'b1
   };
   wire [S1_KEY_W-1:0] s1_invalidate_tag = {
-    !fence_sfence,
-    invalidate_vmid_reg,
-    invalidate_asid_reg,
-    {(S1_KEY_W - S1_TAG_W + `DZ_DOMAIN_W + 1) {1'b0}}
+    !fence_sfence, s_mark_vmid, s_mark_asid, {(S1_KEY_W - S1_TAG_W + `DZ_DOMAIN_W + 1) {1'b0}}
   };
-  wire [G_KEY_W-1:0] g_invalidate_mask = {vmid_mask, {(G_KEY_W - `DZ_VMID_W) {1'b0}}};
-  wire [G_KEY_W-1:0] g_invalidate_tag = {invalidate_vmid_reg, {(G_KEY_W - `DZ_VMID_W) {1'b0}}};
+
+  // G-stage keys match on the VMID where the fence names it
+  wire [G_GROUPS-1:0] g_invalidate_care = vmid_care;
+  wire [G_KEY_W-1:0] g_invalidate_tag = {s_mark_vmid, {(G_KEY_W - `DZ_VMID_W) {1'b0}}};
 
   // Stage-1 non-leaf cache
   wire s1wc_hit;
@@ -184,10 +166,12 @@ module dz_walk_lookup #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   dz_walk_cache #(
-      .ENTRIES (S1WC_ENTRIES),
-      .TAG_W   (S1_KEY_W),
-      .DATA_W  (S1WC_DATA_W),
-      .RANGE_EN(0)
+      .ENTRIES   (S1WC_ENTRIES),
+      .TAG_W     (S1_KEY_W),
+      .DATA_W    (S1WC_DATA_W),
+      .RANGE_EN  (0),
+      .GROUPS    (S1_GROUPS),
+      .GROUP_BITS(S1_GROUP_BITS)
   ) stage1_cache (
       .clk               (clk),
       .rst               (rst),
@@ -204,11 +188,11 @@ module dz_walk_lookup #(
       .s_fill_data       (s_s1wc_data),
       .s_fill_size       (`DZ_SIZE_4K),
       .s_invalidate_valid(s1_invalidate),
-      .s_invalidate_mask (s1_invalidate_mask),
+      .s_invalidate_care (s1_invalidate_care),
       .s_invalidate_tag  (s1_invalidate_tag),
       .s_invalidate_range(1'b0),
-      .s_invalidate_first(invalidate_first_reg),
-      .s_invalidate_last (invalidate_last_reg)
+      .s_invalidate_first(s_mark_first),
+      .s_invalidate_last (s_mark_last)
   );
 
   // G-stage non-leaf cache and nested TLB
@@ -228,10 +212,12 @@ module dz_walk_lookup #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       dz_walk_cache #(
-          .ENTRIES (GWC_ENTRIES),
-          .TAG_W   (G_KEY_W),
-          .DATA_W  (`DZ_PPN_W),
-          .RANGE_EN(0)
+          .ENTRIES   (GWC_ENTRIES),
+          .TAG_W     (G_KEY_W),
+          .DATA_W    (`DZ_PPN_W),
+          .RANGE_EN  (0),
+          .GROUPS    (G_GROUPS),
+          .GROUP_BITS(G_GROUP_BITS)
       ) g_cache (
           .clk               (clk),
           .rst               (rst),
@@ -248,19 +234,21 @@ module dz_walk_lookup #(
           .s_fill_data       (s_gwc_data),
           .s_fill_size       (`DZ_SIZE_4K),
           .s_invalidate_valid(g_invalidate),
-          .s_invalidate_mask (g_invalidate_mask),
+          .s_invalidate_care (g_invalidate_care),
           .s_invalidate_tag  (g_invalidate_tag),
           .s_invalidate_range(1'b0),
-          .s_invalidate_first(invalidate_first_reg),
-          .s_invalidate_last (invalidate_last_reg)
+          .s_invalidate_first(s_mark_first),
+          .s_invalidate_last (s_mark_last)
       );
 
       // Clear nested TLB entries by range at their G-stage leaf size
       dz_walk_cache #(
-          .ENTRIES (NTLB_ENTRIES),
-          .TAG_W   (G_KEY_W),
-          .DATA_W  (NTLB_DATA_W),
-          .RANGE_EN(1)
+          .ENTRIES   (NTLB_ENTRIES),
+          .TAG_W     (G_KEY_W),
+          .DATA_W    (NTLB_DATA_W),
+          .RANGE_EN  (1),
+          .GROUPS    (G_GROUPS),
+          .GROUP_BITS(G_GROUP_BITS)
       ) nested_tlb (
           .clk               (clk),
           .rst               (rst),
@@ -277,11 +265,11 @@ module dz_walk_lookup #(
           .s_fill_data       ({s_g_pbmt, s_g_gperm, s_g_ppn}),
           .s_fill_size       (s_g_size),
           .s_invalidate_valid(fence_hgvma),
-          .s_invalidate_mask (g_invalidate_mask),
+          .s_invalidate_care (g_invalidate_care),
           .s_invalidate_tag  (g_invalidate_tag),
-          .s_invalidate_range(invalidate_address_reg),
-          .s_invalidate_first(invalidate_first_reg),
-          .s_invalidate_last (invalidate_last_reg)
+          .s_invalidate_range(s_mark_address),
+          .s_invalidate_first(s_mark_first),
+          .s_invalidate_last (s_mark_last)
       );
     end else begin : g_stage_absent
       // Sink the G-stage cache inputs of a build without the G stage
@@ -294,7 +282,7 @@ module dz_walk_lookup #(
         s_ntlb_fill,
         g_key,
         g_invalidate,
-        g_invalidate_mask,
+        g_invalidate_care,
         g_invalidate_tag
       };
       /* verilator lint_on UNUSEDSIGNAL */
