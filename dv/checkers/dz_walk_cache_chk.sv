@@ -12,6 +12,7 @@ module dz_walk_cache_chk #(
     input wire clk,
     input wire rst,
     input wire [ENTRIES-1:0] valid_reg,
+    input wire [ENTRIES-1:0] hide_reg,
     input wire [ENTRIES-1:0] level_hits_0,
     input wire [ENTRIES-1:0] level_hits_1,
     input wire [ENTRIES-1:0] level_hits_2,
@@ -119,6 +120,10 @@ module dz_walk_cache_chk #(
   assert property (@(posedge clk) disable iff (rst) (any_level_hits & expect_clear) == '0)
   else $error("walk cache: lookup hit an entry that its cycle's invalidation clears");
 
+  // Lookups hide exactly the valid entries that the invalidation of their cycle clears
+  assert property (@(posedge clk) disable iff (rst) (valid_reg & hide_reg) == (valid_reg & expect_clear))
+  else $error("walk cache: hidden entries differ from the entries the invalidation clears");
+
   // An invalidation clears every entry it covers, unless a surviving fill rewrote it
   assert property (@(posedge clk) disable iff (rst) s_invalidate_valid |=> (valid_reg & $past(
       expect_clear & ~fill_kept
@@ -189,6 +194,7 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .clk               (clk),
     .rst               (rst),
     .valid_reg         (valid_reg),
+    .hide_reg          (hide_reg),
     .level_hits_0      (level_hits[0]),
     .level_hits_1      (level_hits[1]),
     .level_hits_2      (level_hits[2]),
