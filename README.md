@@ -189,9 +189,9 @@ last change, which limits the set clear of a single-page SFENCE.VMA or HFENCE.VV
 holds the page and leaves the other fence kinds as they were. `make synth` ran on the release
 before the fence precision change; its worst path ran from the head of the fence queue through the
 walk-cache invalidate mask to the stage-1 walk-cache valid bits (+405.5 ps), a path that this release
-cuts by registering the fence mark in front of the walk caches, and every other unit had at least
-+488.4 ps. The slice row and the reduced-build row were measured on earlier releases (the reduced
-build before the L2 stage-2 change). The DTLB run used an earlier copy of syn/constraints.sdc whose
+cuts by matching the fence mark in each walk cache into one registered bit per entry, and every
+other unit had at least +488.4 ps. The slice row and the reduced-build row were measured on earlier
+releases (the reduced build before the L2 stage-2 change). The DTLB run used an earlier copy of syn/constraints.sdc whose
 minimum output delay was -20 ps instead of -25 ps. The coverage rows come from `bash .ci/run` on this
 release before that last change.
 
