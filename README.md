@@ -79,7 +79,7 @@ scripts use ccache when it is installed.
 | `make isa` | the reference model against Spike (needs gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package spike) |
 | `make model` | the Rumur protocol models (needs the Debian package rumur; not part of CI) |
 | `make synth` | synthesis of the full block with the unit hierarchy kept, identical units merged and each unit mapped by ABC in its own process, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths (not part of CI) |
-| `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 240,745 cells: the L2 pipeline, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
+| `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 316,747 cells: the L2 pipeline, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
 | `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn pnr-unit UNIT=... PARAMS=...` | pre-placement timing of the reduced build and of one full-size slice, and layout of one unit from the same configuration and SDC (not part of CI) |
 | `make gate` | gate-level runs of the synthesized reduced build, remade by `make -C syn synth-pnr` when it is missing or older than rtl/: a proof that the Liberty function of every cell type in the netlist equals the platform's model of the cell, a check of the SRAM macro model, a reset from unknown state in Icarus, and nine top-level tests (`basic` among them) in Verilator on the netlist with each cell replaced by its Liberty function; ends with `gate: N passed, M failed` (not part of CI) |
 
@@ -203,31 +203,40 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,404 cycles (all-VMID HFENCE.GVMA one at a time); 951 with single-address fences one at a time | `make perf-live` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +405.5 / +807.0 ps, hold +21.2 / +2.6 ps, 1,769,715 cells and 16 macros, 24 minutes (measured on the release before the fence precision change) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +257.9 / +806.8 ps, hold +21.1 / -1.8 ps, 240,745 cells and 8 macros (missed) | `make -C syn synth-pnr` |
-| 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +592.6 / +1067.1 ps, hold +32.2 / +15.6 ps, 58,803 cells | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
-| 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | same run |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,316 of 2,318) | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (611 of 616) | `make coverage` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +230.1 / +814.0 ps, hold +18.7 / +1.2 ps, 316,747 cells and 8 macros, 15 minutes (setup missed) | `make -C syn synth-pnr` |
+| 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
+| 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,337 of 2,339) | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (619 of 624) | `make coverage` |
 | cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), and `two_stage`, `faults`, `ad`, `fences`, `fence_race`, `apb`, `reset` and `random` pass; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero; 67 cell types proven equal to their models; netlist conversion 75 s, Verilator 226 s, C++ 481 s, `basic` 1 s | `make gate` |
 
-The live fence rows were measured with `make perf-live` at eight cores and four slices on this
-release, seed 1, on a development machine shared with other runs. The two rows of single-address
-fences and their L2-hit rows come from the final tree; the other live rows were measured before the
-last change, which limits the set clear of a single-page SFENCE.VMA or HFENCE.VVMA to the slice that
-holds the page and leaves the other fence kinds as they were. `make synth` ran on the release
-before the fence precision change; its worst path ran from the head of the fence queue through the
-walk-cache invalidate mask to the stage-1 walk-cache valid bits (+405.5 ps), a path that this release
-cuts by matching the fence mark in each walk cache into one registered bit per entry, and every
-other unit had at least +488.4 ps. The slice row and the reduced-build row were measured on earlier
-releases (the reduced build before the L2 stage-2 change). The DTLB run used an earlier copy of syn/constraints.sdc whose
-minimum output delay was -20 ps instead of -25 ps. The coverage rows come from `bash .ci/run` on this
-release before that last change. The gate-level row comes from a netlist of the reduced build made by `make -C syn synth-pnr`, and
-RTL changes merged after it are not in it. Its reset, cell and SRAM runs and the conversion time come from `make gate`.
-Its top-level tests and build times come from a build of the same converted netlist made by hand with
-the same settings except Verilator's `--assert` and `-O2`, because the compile in `make gate`
-was stopped unfinished on a machine loaded far beyond its cores and memory.
+The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on a
+development machine shared with other runs, on the release before this one. That release had the
+fence precision change in full; the two rows of single-address fences and their L2-hit rows come from
+its final tree, and the other live rows from the tree just before its last change, which limits the
+set clear of a single-page SFENCE.VMA or HFENCE.VVMA to the slice that holds the page. This release
+changes the walk caches' fence clear, which is meant to keep every cycle as it was, and splits two
+files without a change of behaviour.
+
+`make synth` last finished on the release before the fence precision change; its worst path ran from
+the head of the fence queue through the walk-cache invalidate mask to the stage-1 walk-cache valid
+bits (+405.5 ps), and every other unit had at least +488.4 ps. The reduced-build row comes from this
+release. Its worst path runs from the head of one slice's fence queue through the guest-physical page
+compare of the walk marking into the walk context (+230.1 ps); the same path in the other slice has
++491.8 ps, because ABC mapped and buffered the two slices apart (they differ in their slice number).
+Before this release the walk caches decoded the fence after its register, which left +138.6 ps. The
+DTLB pre-placement row comes from this release; the DTLB layout row and the slice row from earlier
+releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
+-20 ps instead of -25 ps.
+
+The coverage rows come from `bash .ci/run` on this release. The gate-level row comes
+from a netlist of the reduced build made by `make -C syn synth-pnr` on the release before this one.
+Its reset, cell and SRAM runs and the conversion time come from `make gate`. Its top-level tests and
+build times come from a build of the same converted netlist made by hand with the same settings
+except Verilator's `--assert` and `-O2`, because the compile in `make gate` was stopped unfinished on
+a machine loaded far beyond its cores and memory.
 
 ## Known issues
 
@@ -238,10 +247,11 @@ was stopped unfinished on a machine loaded far beyond its cores and memory.
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
-| the reduced build misses the 300 ps margin at +257.9 ps, and shows -1.8 ps of hold to a RAM write-data pin at the fast corner before layout (`make -C syn synth-pnr`) | measured before the L2 stage-2 change that holds the RAM data pins low outside writes; not rerun |
-| `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started |
-| the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there |
+| the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
+| `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started. A second attempt on the release before this one, with three units at a time, was stopped after two hours at clock-tree synthesis (the L2 pipeline of each slice and the walker) on a machine loaded far beyond its cores and memory, and the other units were not reached |
+| the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
+| `make gate` has not completed end to end, so its top-level gate runs have no result from the target itself | the C++ compile of the netlist testbench was killed for lack of memory once and stopped unfinished once on a machine loaded far beyond its cores and memory; the same converted netlist, built by hand with the same settings except `--assert` and `-O2`, passes `basic` and the eight other tests. No deliberate netlist fault has been shown to make the gate runs fail, and the netlist is that of the release before this one |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | doc/protocol_models.rst says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| `bash .ci/run` has not been timed on two cores | on a clean clone on eight cores it took 2,414 s after installing its packages, every stage passing, while other simulation runs kept the load between 8 and 20: coverage 1,934 s (154 of 157 tests, the three failures listed in dv/known_failing.txt), mutants 503 s (30 of 30 killed), formal 371 s (10 of 10), lint 311 s, elab 662 s and isa 586 s (324 of 324), the last four beside coverage. The run was made before the last change of this release, which adds no test |
+| `bash .ci/run` has not been timed on two cores | a run under `taskset -c 0,1` on a clean clone of the release before this one passed formal, lint, isa and elab (the last at 684 s) but had not finished building the coverage testbenches after 2 h 8 min and was stopped; the other six cores ran synthesis, layout and simulation builds that used all of the memory for most of that time, so the figure is not that of an idle two-core machine. Nearly all of the CPU time of CI is the C++ compile of the Verilator testbenches; this release only shares compiled objects between the mutant copies. On eight cores this release's run took 2,303 s after installing its packages, every stage passing, with a synthesis and `make perf-live` running at low priority beside it: coverage 1,576 s (1,434 s of it building the 17 testbenches, 138 s running the 157 tests, 156 passing and the one failure listed in dv/known_failing.txt), mutants 754 s (30 of 30 killed), formal 255 s (10 of 10), lint 275 s, isa 386 s and elab 467 s |
