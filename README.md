@@ -247,6 +247,7 @@ a machine loaded far beyond its cores and memory.
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
+| `make synth` has no figure for this release or the one before it, and the full block's synthesis time with the fence precision change is not known | on the release before this one a run lost two of its ABC processes to another job on a shared machine and was stopped after 2 h 30 min; the 32-entry stage-1 walk cache and the 64-entry nested TLB, whose entries compare pages by range since that release, are the largest modules that ABC maps (20 MB and 12 MB of RTLIL for one slice), and the walker alone at its full size was still in ABC after 50 to 80 minutes on the loaded machine. A run on this release was started at the lowest priority beside CI and had not finished when this release was made. The reduced build, with four- and eight-entry walk caches, synthesizes in 15 minutes |
 | the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
 | `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started. A second attempt on the release before this one, with three units at a time, was stopped after two hours at clock-tree synthesis (the L2 pipeline of each slice and the walker) on a machine loaded far beyond its cores and memory, and the other units were not reached |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
