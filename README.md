@@ -212,13 +212,11 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), and `two_stage`, `faults`, `ad`, `fences`, `fence_race`, `apb`, `reset` and `random` pass; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero; 67 cell types proven equal to their models; netlist conversion 75 s, Verilator 226 s, C++ 481 s, `basic` 1 s | `make gate` |
 
-The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on a
-development machine shared with other runs, on the release before this one. That release had the
-fence precision change in full; the two rows of single-address fences and their L2-hit rows come from
-its final tree, and the other live rows from the tree just before its last change, which limits the
-set clear of a single-page SFENCE.VMA or HFENCE.VVMA to the slice that holds the page. This release
-changes the walk caches' fence clear, which is meant to keep every cycle as it was, and splits two
-files without a change of behaviour.
+The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
+this release, on a development machine shared with other runs: all 12 runs complete, 11 pass and
+`top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. Every figure of
+these rows is the same as on the release before, whose walk caches cleared entries a cycle after
+decoding the fence; this release matches them in that cycle instead, and splits two files.
 
 `make synth` last finished on the release before the fence precision change; its worst path ran from
 the head of the fence queue through the walk-cache invalidate mask to the stage-1 walk-cache valid
