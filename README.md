@@ -215,8 +215,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
 this release, on a development machine shared with other runs: all 12 runs complete, 11 pass and
 `top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. Every figure of
-these rows is the same as on the release before, whose walk caches cleared entries a cycle after
-decoding the fence; this release matches them in that cycle instead, and splits two files.
+these rows is the same as on the release before this one.
 
 `make synth` last finished on the release before the fence precision change; its worst path ran from
 the head of the fence queue through the walk-cache invalidate mask to the stage-1 walk-cache valid
