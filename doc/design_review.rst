@@ -1,13 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and
-the architecture.
-They worked concrete cases through it and reported each fault with its failing case. A second review
-and the protocol models (see the protocol models document) added further cases. Every case below is
-fixed in the architecture, and the last column names the ``make test`` test, the ``make model``
-configuration or the flow target that covers it. Test names in the top level are prefixed ``top_``
-and unit tests ``unit_``. A name marked *(planned)* has no test yet.
+The architecture was reviewed against the requirements before design work, by working concrete
+cases through it. A second review and the protocol models added further cases. Every case below is
+fixed in the architecture. The last column names the ``make test`` test (``top_`` for the top
+level, ``unit_`` for a unit testbench), the ``make model`` configuration or the flow target that
+covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -44,7 +42,7 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
      - Medium
      - The arbiter keeps each fill's write cycle free of set reads, and budgets count a fill as two
        SRAM cycles.
-     - Slice checker assertion, ``make model`` ``pipe_one_fence``
+     - ``a_no_read_in_write_cycle`` of the L2 pipeline checker, ``make model`` ``pipe_one_fence``
    * - A guest runs with V=1, vsatp Bare and hgatp Sv48x4, and the L1 answers with the identity
        translation, which gives the guest host memory.
      - High
@@ -56,7 +54,7 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
      - High
      - V=1 entries record the VS-stage leaf size, and address VVMA matches on it. The set array
        keeps a splinter flag per way, and an address VVMA clears every splintered way.
-     - ``unit_l1_tlb_seed1`` (``splinter``). The L2 splinter clear has no test yet *(planned)*.
+     - ``unit_l1_tlb_seed1`` (``splinter``), ``top_fence_splinter``
    * - A hypervisor makes the guest page holding a VS leaf table G-stage read-only, and the walker
        still writes A into that PTE.
      - High
@@ -81,12 +79,11 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
      - Phase 1 never waits for the filter. A sweep fence that finds it full clears every valid bit of
        the set array and retires every entry.
      - ``top_perf_fence``, ``unit_sweep_seed1``
-   * - The two-core, two-slice build at full sizes is about 150,000 cells, far past what the layout
-       flow routes.
+   * - The two-core, two-slice build at full sizes is far larger than one layout run can route.
      - High
-     - Array, MSHR, walk-cache and filter sizes are parameters, and the layout build uses reduced
-       sizes.
-     - ``make pnr``, ``make synth``
+     - Array, MSHR, walk-cache and filter sizes are parameters. The layout build
+       (``rtl/builds/pnr.f``) uses reduced sizes and is laid out unit by unit.
+     - ``make pnr`` (only the sweep engine is routed so far), ``make synth``
    * - A port with four slow misses outstanding drops ready, so hits stop where hit-under-miss is
        required.
      - Medium
@@ -115,68 +112,69 @@ and unit tests ``unit_``. A name marked *(planned)* has no test yet.
      - ``top_fence_waits_ad_update``, ``unit_shootdown_seed1``, ``make model`` ``ad_updates``
    * - A steady stream of fences marks one miss slot again and again, so the miss is never answered.
      - Medium
-     - After eight marks the slot raises fence_starve, and no new fence is accepted until it answers.
+     - After eight restarts of one miss, its L1 slot or slice MSHR entry raises ``fence_starve``, and
+       no new fence is accepted until the miss is answered.
      - ``top_starve_guard``, ``unit_shootdown_seed1``, ``make model`` ``starvation``
-   * - Protocol model: a marked walk with no complete leaf answers its primary, and the L1 answers
-       its core before phase 2 of the fence reaches it.
+   * - In the protocol model, a marked walk with no complete leaf answers its primary, and the L1
+       answers its core before phase 2 of the fence reaches it.
      - High
      - A marked walk answers nobody. Its primary replays as a nofill request and is answered once.
      - ``top_model_abandoned``, ``unit_l2_slice_seed1`` (``marked_replay``), ``make model``
        ``abandoned_answer``
-   * - Protocol model: a request waiting in the slice without a walk when a fence recycles its ASID
-       later walks unmarked and refills the recycled ASID from the old page tables.
+   * - In the protocol model, a request waiting in the slice without a walk when a fence recycles its
+       ASID later walks unmarked and refills the recycled ASID from the old page tables.
      - High
-     - Every miss carries the fence epoch of its L1. A completion whose epoch is older than the
-       slice's count of phase-1 operations fills nothing, and its walk bypasses the walk caches.
+     - Every miss carries the fence epoch of its L1, and the slice judges it against the fences that
+       entered after that epoch. A miss that one of them covers is answered from a walk that fills
+       nothing. The later review below narrows the rule to covering fences.
      - ``top_model_held_refill``, ``unit_l2_slice_seed1`` (``epoch_refill``), ``make model``
        ``held_request_fill``
-   * - Protocol model: a walk frees its context on the AtomicCompare read data, so a later fence
-       cannot mark it and is done before the write response.
+   * - In the protocol model, a walk frees its context on the AtomicCompare read data, so a later
+       fence cannot mark it and is done before the write response.
      - High
      - A walk context stays allocated, and can be marked, until both read data and write response
        have returned.
      - ``top_model_released_ctx``, ``unit_mem_port_seed1`` (atomic answered after both R and B),
        ``unit_walker_marks``, ``make model`` ``released_context``
-   * - Pipeline model: a sweep read compares with the filter one stage before the pointer advances
-       and misses an entry installed in between, so its set counts as swept for that entry.
+   * - In the pipeline model, a sweep read compares with the filter one stage before the pointer
+       advances and misses an entry installed in between, so its set counts as swept for that entry.
      - High
      - Sweep reads compare and clear in the stage where the pointer advances and the filter is
        installed.
      - ``top_model_sweep_race``, ``unit_l2_slice_seed1`` (``sweep_race``), ``make model``
        ``sweep_compare_at_b``
-   * - Pipeline model: two fills of one translation one cycle apart both take a way when the younger
-       does not see the older.
+   * - In the pipeline model, two fills of one translation one cycle apart both take a way when the
+       younger does not see the older.
      - High
-     - None needed: the architecture already bypasses in-flight fills. The run confirms it.
+     - None needed, because the architecture already bypasses fills in flight. The run confirms it.
      - ``make model`` ``fill_without_bypass``, ``top_merge``
-   * - Protocol model: without the starvation guard one slot is marked without bound.
+   * - In the protocol model, without the starvation guard, one slot is marked without bound.
      - Medium
-     - None needed: the guard bounds the marks. The run confirms it.
+     - None needed, because the guard bounds the marks. The run confirms it.
      - ``make model`` ``no_starvation_guard``, ``top_starve_guard``, ``top_model_starve``
-   * - Broadcast tree: the hubs register each L1's starvation flag, so the sequencer sees it one
-       cycle late and can accept one more fence, which marks the slot once more.
+   * - In the broadcast tree, the hubs register each L1's starvation flag, so the sequencer sees it
+       one cycle late and can accept one more fence, which marks the slot once more.
      - Low
-     - None needed beyond the stated bound: every fence accepted in that cycle is one of the at most
-       ``NUM_CORES`` fences held, so a slot is still marked at most the limit plus ``NUM_CORES``
-       times. The protocol models do not contain the hubs and were not rerun.
+     - None needed. Every fence accepted in that cycle is one of the at most ``NUM_CORES`` fences
+       held, so a slot is still marked at most the limit plus ``NUM_CORES`` times. The protocol
+       models do not contain the hubs and were not rerun.
      - ``unit_shootdown_seed1`` (no accept in the cycle after a raised flag), ``top_model_starve``
-   * - Broadcast tree: children of one hub acknowledge the same descriptor in different cycles, so
-       a hub that ORed the pulses would pass up an acknowledgement before its slowest child.
+   * - In the broadcast tree, children of one hub acknowledge the same descriptor in different
+       cycles, so a hub that ORed the pulses would pass up an acknowledgement before its slowest
+       child.
      - High
      - Each hub counts every child's pulses and passes one up only when every child has
        acknowledged the next descriptor.
-     - ``unit_shootdown_seed1`` (children acknowledging at 4%), bound hub checker
-       (``count_never_underflows``)
+     - ``unit_shootdown_seed1`` (children acknowledging at 4%), ``count_never_underflows`` of the
+       fence hub checker
 
 Later review: fence precision under load
 ----------------------------------------
 
-The live fence runs showed the stated load collapsing under a stream of single fences issued one at a
-time, because each fence disturbed far more than the pages it covers. The change that makes every
-fence disturb only what it covers keeps the non-leaf walk caches on address fences, makes
-HFENCE.GVMA precise and checks L1 miss slots by address. It was reviewed in the same way, against the
-requirements and the architecture and interface documents, before it was built. Every case below is
-fixed in the architecture.
+In the live fence runs the stated load collapsed under single fences issued one at a time, because
+each fence disturbed far more than the pages it covers. The change that limits every fence to what
+it covers (non-leaf walk caches kept on address fences, a precise HFENCE.GVMA, and L1 miss slots
+judged by address) was reviewed in the same way before it was built.
 
 .. list-table::
    :header-rows: 1
