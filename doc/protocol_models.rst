@@ -3,7 +3,7 @@ Protocol models
 
 The fence, fill and drain protocol is checked by two Murphi models before and beside the RTL. They
 run under Rumur at two cores and two slices, the smallest size at which two misses meet on one page
-while a fence is in flight. Both models live in ``model/``, and ``make model`` runs every
+while a fence is in flight. Both models are in ``model/``, and ``make model`` runs every
 configuration listed below through ``model/run.sh``. The run is not part of CI.
 
 ``dz_fence_protocol.m`` is a message model. It holds the ordered fence stream with its three phases
@@ -138,8 +138,8 @@ Properties
 Decisions taken while writing the models
 -----------------------------------------
 
-These points were open when the models were written. The models take the choice in the right-hand column, and the
-specification states it.
+These points were open when the models were written. The models take the choice in the right-hand
+column, and the specification states it.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +195,8 @@ Configurations and results
 
 The model with every feature enabled runs past five minutes, so it runs in the configurations
 below. Each configuration has two cores and enables one group of features. Configurations with one
-page run with one slice. The second slice would hold no translation and only delay phase 2, which
+page run with one slice, except ``abandoned_answer`` and ``released_context``, which keep both
+slices. The second slice would hold no translation and only delay phase 2, which
 the model may delay anyway, so it adds states but no behavior. Configurations with two pages run
 with two slices. A superpage with non-leaf edits and both fence kinds at two pages and two fences
 ran past five minutes (it was stopped at 7.9 million states with its queue still growing), so
@@ -471,94 +472,96 @@ Findings
 --------
 
 Each finding below is a counterexample trace, retold as a stimulus that a directed top-level test
-can apply. The first three and the fourth change the protocol, and the fixes are part of the
-specification. The next two confirm rules the architecture already had. The last seven come from
-the fence precision rules. One of them (a G-stage leaf of unknown size) shows a choice that the
-rules leave open and that must be made one way, and the other six confirm a rule by turning it off.
+can apply. The first four changed the protocol, and their fixes are part of the specification. The
+next two confirm rules the architecture already had. The last seven come from the fence precision
+rules. One of them (a G-stage leaf of unknown size) shows a choice that the rules leave open and
+that must be made one way, and the other six confirm a rule by turning it off. Five of the last
+seven have no directed test yet, as their entries say.
 
 Abandoned walk answers its core
   A walk is marked while it is still reading, then finds a leaf with A clear. It may no longer issue
   the A/D update, so it has no valid result, yet it answers its primary. Phase 2 of the marking
   fence waits for every slice, so the answer can reach the L1 first, and the L1 answers its core
-  with a translation that no walk produced. Fix: a marked walk answers nobody, and its primary
-  replays as a nofill request.
+  with a translation that no walk produced. The fix is that a marked walk answers nobody and its
+  primary replays as a nofill request.
 
-  Stimulus: enable menvcfg.ADUE and make a leaf PTE with A clear. Give the memory model a PTE read
-  latency of about 50 cycles. Core 1 loads from the page. Once its walk has issued the leaf read,
-  core 0 issues SFENCE.VMA for that address and ASID. Keep a second slice busy (for example with
-  ASID-wide sweeps from other fences) so that its phase-1 acknowledgement comes late. Core 1 must get
-  exactly one response, which is the valid translation, and memory must show A set before it. The
-  top-level test ``top_model_abandoned`` applies this stimulus at five fence offsets.
+  To reproduce it, enable menvcfg.ADUE and make a leaf PTE with A clear. Give the memory model a PTE
+  read latency of about 50 cycles. Core 1 loads from the page. Once its walk has issued the leaf
+  read, core 0 issues SFENCE.VMA for that address and ASID. Keep a second slice busy (for example
+  with ASID-wide sweeps from other fences) so that its phase-1 acknowledgement comes late. Core 1
+  must get exactly one response, which is the valid translation, and memory must show A set before
+  it. The top-level test ``top_model_abandoned`` applies this stimulus at five fence offsets.
 
 Request held in the slice refills a recycled ASID
   A miss is sent with nofill=0 before its core leaves the address space. It waits in the slice (for
   an MSHR, or for a walker) while the operating system recycles the ASID for new page tables and
   fences it. Phase 1 marks walks only, so the walk that starts later is unmarked and fills the L2
   with a translation of the old page tables under the recycled ASID. After the fence is done, the
-  new process hits it. Fix: every miss carries its L1's fence epoch, and a completion whose epoch is
+  new process hits it. The fix is that every miss carries its L1's fence epoch, and a completion whose epoch is
   older than the slice's count of phase-1 operations fills nothing. The precise rule that replaced
   this one still catches the case, because the recycling fence covers all addresses of the ASID, and
   ``held_request_fill`` still finds it when held requests are not judged at all.
 
-  Stimulus: set the memory latency to 200 cycles and keep all 16 MSHRs of slice S busy with misses
-  from cores 2 to 7 on other pages. Core 0 runs ASID 5 with root R0 and loads from page P, which
-  hashes to slice S, so the miss waits in its ingress entry. Core 0 then switches to another ASID.
-  Core 1 builds new tables R1 that map P elsewhere, issues SFENCE.VMA for ASID 5 and waits for done.
-  Core 1 then switches to ASID 5 with root R1 and loads from P. The response must carry the PPN from
-  R1. The top-level test ``top_model_held_refill`` applies this stimulus with cores 0 and 1 in one
-  ASID domain, and checks P again from both cores once the held request is answered.
+  To reproduce it, set the memory latency to 200 cycles and keep all 16 MSHRs of slice S busy with
+  misses from cores 2 to 7 on other pages. Core 0 runs ASID 5 with root R0 and loads from page P,
+  which hashes to slice S, so the miss waits in its ingress entry. Core 0 then switches to another
+  ASID. Core 1 builds new tables R1 that map P elsewhere, issues SFENCE.VMA for ASID 5 and waits for
+  done. Core 1 then switches to ASID 5 with root R1 and loads from P. The response must carry the
+  PPN from R1. The top-level test ``top_model_held_refill`` applies this stimulus with cores 0 and 1
+  in one ASID domain, and checks P again from both cores once the held request is answered.
 
 Walk context released before the A/D write completes
   A walk receives the read data of its AtomicCompare, completes and frees its context while the
   write response is still outstanding. A fence that enters next finds no walk to mark, so its
-  settle does not wait, and the fence is done before the write completes. Fix: the walk context
+  settle does not wait, and the fence is done before the write completes. The fix is that the walk context
   stays allocated, and can be marked, until both the read data and the write response have
   returned.
 
-  Stimulus: make the memory model return the AtomicCompare read data at once and the write response
-  100 cycles later. Core 1 stores to a page whose leaf has D clear. As soon as core 1 is answered,
-  core 0 issues SFENCE.VMA for that page. The fence's done must come after the write response. The
-  top-level test ``top_model_released_ctx`` applies this stimulus to A and D updates of single-stage
-  and VS-stage leaves.
+  To reproduce it, make the memory model return the AtomicCompare read data at once and the write
+  response 100 cycles later. Core 1 stores to a page whose leaf has D clear. As soon as core 1 is
+  answered, core 0 issues SFENCE.VMA for that page. The fence's done must come after the write
+  response. The top-level test ``top_model_released_ctx`` applies this stimulus to A and D updates
+  of single-stage and VS-stage leaves.
 
 Sweep read compared with the filter too early (pipeline model)
   A sweep read compares its ways with the filter in stage B, but the sweep pointer advances in stage
   C. A fence that installs its filter entry in stage C in the same cycle is missed by the read, yet
   the read advances the pointer past its set, which then counts as swept for the new entry. Stale
-  entries of that set survive the whole lap, and lookups to it are not blocked. Fix: a sweep read
+  entries of that set survive the whole lap, and lookups to it are not blocked. The fix is that a sweep read
   compares and clears in stage C.
 
-  Stimulus: fill a translation of ASID 2 in set X. Start an ASID-wide fence for ASID 1 so that a
-  sweep is running. Issue an ASID-wide fence for ASID 2 at each cycle offset from 0 to 7 after a
-  sweep read of set X enters the pipeline, and after each fence is done load from the ASID 2 page.
-  Every load must miss in the L2 and return a fresh walk. The top-level test ``top_model_sweep_race``
-  applies this stimulus. It sees the sweep reads through a probe bound to the sweep engine's ports,
-  and it fences at 16 cycle offsets after the read of set X-4, since the fence's own entry into the
-  pipeline cannot be seen at the ports. It moves the page before each fence, so a stale hit returns
-  the old page.
+  To reproduce it, fill a translation of ASID 2 in set X. Start an ASID-wide fence for ASID 1 so
+  that a sweep is running. Issue an ASID-wide fence for ASID 2 at each cycle offset from 0 to 7
+  after a sweep read of set X enters the pipeline, and after each fence is done load from the ASID 2
+  page. Every load must miss in the L2 and return a fresh walk. The top-level test
+  ``top_model_sweep_race`` applies this stimulus. It sees the sweep reads through a probe bound to
+  the sweep engine's ports, and it fences at 16 cycle offsets after the read of set X-4, since the
+  fence's own entry into the pipeline cannot be seen at the ports. It moves the page before each
+  fence, so a stale hit returns the old page.
 
 Fill without bypass holds a translation twice (pipeline model)
   Two fills of one translation one cycle apart both miss each other in stage B and take two ways.
   This confirms the architecture's rule that a fill's match covers fills still in the pipeline, in the valid
   bits and in the tags, since the tags that stage B compares were read in stage A, before the older
-  fill's write. It is the same case as the design review's superpage finding.
+  fill's write. It is the same case as the superpage fill of the design review.
 
-  Stimulus: from two cores, load from two 4 KiB pages of one fresh 2 MiB page so that both walks
-  complete in adjacent cycles. Then check that a lookup of the page matches one entry only. The
-  top-level test ``top_merge`` issues the two loads from the two sides of one core.
+  To reproduce it, load from two 4 KiB pages of one fresh 2 MiB page from two cores so that both
+  walks complete in adjacent cycles. Then check that a lookup of the page matches one entry only.
+  The top-level test ``top_merge`` issues the two loads from the two sides of one core.
 
 Slot marked without limit (starvation guard off)
   Without the guard, fences accepted one after another mark the same slot again before its resend
   returns, without bound. With the guard, a slot is marked at most the limit plus the fences already
   accepted. This confirms the starvation guard.
 
-  Stimulus: one core misses on slow memory while the other seven issue address fences back to back.
-  The missing core must be answered, and no fence may be accepted while fence_starve is high. The
-  top-level test ``top_model_starve`` applies this stimulus. Since fence_starve is not a port, it
-  counts the walks of the miss in the memory model's log by the read of its root PTE and checks that
-  the miss is restarted at most eight times plus once per core. It sees the guard at the fence ports,
-  as a core that presents a fence with none of its own in the block and is not ready, and checks
-  that the guard rises once the miss has been restarted eight times and not before its eighth walk.
+  To reproduce it, let one core miss on slow memory while the other seven issue address fences back
+  to back. The missing core must be answered, and no fence may be accepted while fence_starve is
+  high. The top-level test ``top_model_starve`` applies this stimulus. Since fence_starve is not a
+  port, it counts the walks of the miss in the memory model's log by the read of its root PTE and
+  checks that the miss is restarted at most eight times plus once per core. It sees the guard at the
+  fence ports, as a core that presents a fence with none of its own in the block and is not ready,
+  and checks that the guard rises once the miss has been restarted eight times and not before its
+  eighth walk.
 
 G-stage translation of unknown size compared at 4 KiB
   A V=1 walk starts the G-stage translation of G0, the guest-physical page that holds its VS table,
@@ -567,22 +570,23 @@ G-stage translation of unknown size compared at 4 KiB
   another address inside it. The walk's leaf size is not yet known, so a 4 KiB compare of G0 with G1
   leaves it unmarked. It reads its VS-stage leaf through the old host page, fills the L2 and the
   nested TLB, and after done the other core hits the L2 with that translation. The rules say to
-  compare at the G-leaf size, which a walk cannot know until the leaf returns. Fix: compare a
+  compare at the G-leaf size, which a walk cannot know until the leaf returns. The fix is to compare a
   G-stage translation whose leaf has not returned at the largest G-leaf size it can still find,
-  which is the reach of the G-stage level it has reached (the model takes the largest size), or
+  which is the reach of the G-stage level it has reached (the model takes the largest size), or to
   record the address HFENCE.GVMA fences that enter while its G-stage read is outstanding and judge
   them at the size of the leaf that returns, as stage-1 reads are judged. The model shows both safe
   (``gstage_super`` and ``gstage_return``), and a 4 KiB compare unsafe (``gpa_size_4k``). The
-  specification must state the reach rule that the walker uses.
+  microarchitecture (section Shootdown sequencer) states the reach rule that the walker uses.
 
-  Stimulus: set hgatp to Sv48x4 with a 2 MiB G-stage leaf that maps guest-physical 0x8000_0000 to host
-  page H0 and holds the guest's VS-stage leaf table at 0x8000_0000. Make G-stage leaf reads take about
-  100 cycles. Core 1 (V=1) loads from a guest virtual page whose VS-stage leaf lies in that table.
-  While the G-stage leaf read of 0x8000_0000 is outstanding, core 0 copies the table to host page H1
-  with that VS-stage leaf pointing to another guest page, rewrites the 2 MiB G-stage leaf to H1 and
-  issues HFENCE.GVMA for guest-physical 0x8010_0000 with a page count of one. After done, core 0 (V=1,
-  same VMID and ASID) loads from the same guest virtual page. Its response, and core 1's if it comes
-  after done, must carry the translation through H1.
+  To reproduce it, set hgatp to Sv48x4 with a 2 MiB G-stage leaf that maps guest-physical
+  0x8000_0000 to host page H0 and holds the guest's VS-stage leaf table at 0x8000_0000. Make G-stage
+  leaf reads take about 100 cycles. Core 1 (V=1) loads from a guest virtual page whose VS-stage leaf
+  lies in that table. While the G-stage leaf read of 0x8000_0000 is outstanding, core 0 copies the
+  table to host page H1 with that VS-stage leaf pointing to another guest page, rewrites the 2 MiB
+  G-stage leaf to H1 and issues HFENCE.GVMA for guest-physical 0x8010_0000 with a page count of one.
+  After done, core 0 (V=1, same VMID and ASID) loads from the same guest virtual page. Its response,
+  and core 1's if it comes after done, must carry the translation through H1. No directed test
+  applies this stimulus yet.
 
 Fence not recorded while a stage-1 read is outstanding
   A walk issues its leaf read, and an address SFENCE.VMA for the page enters the slice while the read
@@ -593,11 +597,12 @@ Fence not recorded while a stage-1 read is outstanding
   read is outstanding marks the walk when the read returns an overlapping leaf
   (``no_outstanding_mark``). Without A/D updates the fence records alone keep the data correct.
 
-  Stimulus: enable menvcfg.ADUE and make P's 4 KiB leaf have A clear. Give the memory model a PTE
-  read latency of about 100 cycles and an AtomicCompare write response 100 cycles after its read
+  To reproduce it, enable menvcfg.ADUE and make P's 4 KiB leaf have A clear. Give the memory model a
+  PTE read latency of about 100 cycles and an AtomicCompare write response 100 cycles after its read
   data. Core 1 loads from P. Once its walk has issued the leaf read, core 0 issues SFENCE.VMA for P.
   The fence's done must come after the write response, or the walk must issue no AtomicCompare and
-  core 1 must be answered by a walk that starts after the fence.
+  core 1 must be answered by a walk that starts after the fence. No directed test applies this
+  stimulus yet.
 
 Fences judged only while a miss has no walk
   A miss from the old address space takes a walker before its ASID is recycled. The recycling fence
@@ -608,8 +613,9 @@ Fences judged only while a miss has no walk
   (``held_only_judged``). Replaying the primary as a nofill request, as the architecture states for
   a marked walk, also closes the case.
 
-  Stimulus: the held-refill stimulus above, with free MSHRs and slow memory, so that core 0's miss
-  has taken a walker and has its leaf read outstanding when the recycling fence enters.
+  To reproduce it, apply the held-refill stimulus above, with free MSHRs and slow memory, so that
+  core 0's miss has taken a walker and has its leaf read outstanding when the recycling fence
+  enters. No directed test applies this stimulus yet.
 
 Superpage leaf compared at 4 KiB
   A walk of page P0 reads the top-level PTE, which is a superpage leaf over P0 and P1 with A clear,
@@ -620,10 +626,11 @@ Superpage leaf compared at 4 KiB
   answer at the answer's size, so without A/D updates the data stay correct. This confirms the rule
   that a walk is marked by its leaf at the leaf's size (``leaf_size_4k``).
 
-  Stimulus: enable menvcfg.ADUE and map a 2 MiB leaf at 0x4000_0000 with A clear. Give the
+  To reproduce it, enable menvcfg.ADUE and map a 2 MiB leaf at 0x4000_0000 with A clear. Give the
   AtomicCompare write response a delay of about 100 cycles. Core 1 loads from 0x4000_0000. Once the
   walk has issued its AtomicCompare, core 0 issues SFENCE.VMA for 0x4010_0000, a page that hashes to
-  another slice. The fence's done must come after the write response.
+  another slice. The fence's done must come after the write response. No directed test applies
+  this stimulus yet.
 
 Held miss judged by the newest fence only
   A miss is held in its slice while the operating system recycles its ASID with a fence of all
@@ -632,18 +639,20 @@ Held miss judged by the newest fence only
   confirms the rule that a miss older than the slice's fence history is stale
   (``history_forgets``).
 
-  Stimulus: the held-refill stimulus above, with more SFENCE.VMA fences of another ASID than the
-  slice's fence history holds, issued after the recycling fence and before the held miss takes a
-  walker.
+  To reproduce it, apply the held-refill stimulus above, with more SFENCE.VMA fences of another ASID
+  than the slice's fence history holds, issued after the recycling fence and before the held miss
+  takes a walker. No directed test applies this stimulus yet.
 
 G-stage page recorded when its leaf is consumed
   A walk's G-stage leaf read of G0 is outstanding when the hypervisor remaps G0 and an HFENCE.GVMA for
   G0 enters. A walk that records the guest-physical page only when it consumes the leaf is not
-  marked, and it answers from the old mapping after done. This is the case of the later design
-  review, and it confirms the rule that the page is recorded when its translation starts
+  marked, and it answers from the old mapping after done. This is the first case of the later
+  review in the design review document (section Later review: fence precision under load), and it
+  confirms the rule that the page is recorded when its translation starts
   (``gpa_at_leaf``).
 
-  Stimulus: the directed test of that review row, with the G-stage leaf read in flight at the fence.
+  The top-level test ``top_fence_gvma_leaf_inflight`` applies the stimulus of that review case, with
+  the G-stage leaf read in flight at the fence.
 
 Nested TLB cleared at 4 KiB
   A walk fills the nested TLB with a G-stage superpage over G0 and G1. The hypervisor remaps the
@@ -651,5 +660,6 @@ Nested TLB cleared at 4 KiB
   (G0) keeps it, and the next walk reads its VS table through the old host page. This is the second
   case of that review and confirms the compare at the G-leaf size (``nested_tlb_4k``).
 
-  Stimulus: the directed test of that review row, with a G-stage superpage fenced at another offset.
+  The top-level test ``top_fence_gvma_superpage`` applies the stimulus of that review case, with a
+  G-stage superpage fenced at another offset.
 
