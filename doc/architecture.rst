@@ -98,12 +98,12 @@ turns that slot into a waiting slot. The slot can be sent in that same cycle, so
 cycle, and the ready output still depends on registered state only.
 
 A miss takes one of four miss slots and records the context snapshot. A fifth miss waits in a holding
-register, so hits continue while four misses are outstanding. The ready output depends on registered
-state only. It is low while the holding register is full, and for one cycle whenever a returned miss
-waits to be answered. Up to one response per slice can land in the slots in one cycle, and the L1
-answers and fills at most one of them per cycle. A fill first invalidates every valid entry that
-overlaps the new page in the same address space, so no lookup can hit two entries. Victims are chosen
-invalid first, then not recently used.
+register, so hits continue while four misses are outstanding. The ready output is low while the
+holding register is full, and for one cycle whenever a returned miss waits to be answered. Up to one
+response per slice can land in the slots in one cycle, and the L1 answers and fills at most one of
+them per cycle. A fill first invalidates every valid entry that overlaps the new page in the same
+address space, so no lookup can hit two entries. Victims are chosen invalid first, then not recently
+used.
 
 The snapshot holds only the fields that the miss's translation reads, and the L1 builds it from the
 core's context when it accepts the request. The stage-1 fields come from satp at V=0 and from vsatp at
@@ -199,9 +199,9 @@ because the sequencer holds at most eight fences, and an answer reaches its slot
 is taken, before a fence that entered the slice later can reach phase 2. An answer epoch is therefore
 at least the L1's count when it arrives and at most eight above it. The slot keeps its recorded index
 at most seven fences behind the L1's count by moving it up with every further fence. That could only
-discard an answer whose epoch is below the L1's count when it arrives, and no such answer arrives. Each slot counts its restarts, the
-answers it discarded, and at eight it raises the starvation guard until it has answered. Fences that
-leave the answer in place are not counted.
+discard an answer whose epoch is below the L1's count when it arrives, and no such answer arrives.
+Each slot counts its restarts, the answers it discarded, and at eight it raises the starvation guard
+until it has answered. Fences that leave the answer in place are not counted.
 
 Request network
 ---------------
@@ -338,12 +338,13 @@ the descriptors in order and acknowledges each one, the hubs of the tree reduce 
 by counting, and the sequencer counts what the hubs pass up to know how far each phase has reached.
 Each fence passes three phases.
 
-1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills.
-   When it enters, it marks every walk context and every walk completion still waiting to enter
-   whose address space the fence covers. A fence of a range marks a walk only through the leaf it
-   reads or the guest-physical pages it translated, as described below. Its clears of valid bits take effect at the stage where
-   fills set them, and younger lookups see them by bypass. It invalidates the superpage array and
-   the walk caches by match (a fence of a range leaves the non-leaf caches in place), installs a sweep filter entry where a sweep is needed, counts the fence
+1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills. When
+   it enters, it marks every walk context and every walk completion still waiting to enter whose
+   address space the fence covers. A fence of a range marks a walk only through the leaf it reads or
+   the guest-physical pages it translated, as the next paragraphs describe. Its clears of valid bits
+   take effect at the stage where fills set them, and younger lookups see them by bypass. It
+   invalidates the superpage array and the walk caches by match (a fence of a range leaves the
+   non-leaf caches in place), installs a sweep filter entry where a sweep is needed, counts the fence
    and acknowledges.
 2. L1s. Once every slice has acknowledged, every L1 invalidates by match, records the fence in its
    unanswered miss slots whose page it can reach and acknowledges.
@@ -362,15 +363,15 @@ address, A/D updates), the fence marks it if its blocks overlap the leaf page. A
 while no stage-1 read is outstanding and before the leaf is known does not mark the walk, because the
 walk reads its next PTE after the fence. A G-stage-only walk (vsatp Bare) is marked by address space.
 
-An address-specific HFENCE.GVMA marks a walk only if the walk has started the G-stage translation of
-a guest-physical page that the fence's blocks meet. A walk records each guest-physical address when
-its translation starts (a nested-TLB lookup, a G-stage walk, or a stage-1 walk-cache hit that yields a
+An address-specific HFENCE.GVMA marks a walk only if the walk has started the G-stage translation of a
+guest-physical page that the fence's blocks meet. A walk records each guest-physical address when its
+translation starts (a nested-TLB lookup, a G-stage walk, or a stage-1 walk-cache hit that yields a
 table's guest-physical address), in one of five slots, one for each VS-stage table level and one for
 the final address, and keeps them until it completes. A slot is compared at the size of its G-stage
 leaf once that leaf is read, and before then at the largest page the G stage can still return. A
-nested-TLB hit is compared at the leaf size the entry holds. A translation that starts in the cycle the fence enters is compared at once.
-A walk whose G stage is Bare is marked by VMID. A fence of all addresses marks every walk of the
-address spaces it covers.
+nested-TLB hit is compared at the leaf size the entry holds. A translation that starts in the cycle
+the fence enters is compared at once. A walk whose G stage is Bare is marked by VMID. A fence of all
+addresses marks every walk of the address spaces it covers.
 
 A walk completion waiting to enter is marked by an address SFENCE.VMA or HFENCE.VVMA when the fence's
 blocks overlap its leaf page (its VS-stage leaf at V=1), and by an address HFENCE.GVMA when they meet
@@ -499,20 +500,20 @@ report.
 
 Each hub adds one cycle on the way out and one on the way back in each phase, which is four cycles in
 all. An ASID-wide or VMID-wide fence differs only in its slice operation, which installs a filter
-entry and acknowledges without waiting for the sweep, so it takes the same time. The unit testbench
-``make test FILTER=unit_shootdown`` checks the total against one-cycle responders, and ``make test
-FILTER=top_perf_fence`` measures it at the top level under load.
+entry and acknowledges without waiting for the sweep, so it takes the same time. The shootdown
+unit tests (``make test FILTER=unit_shootdown``) check the total against one-cycle responders, and
+``make test FILTER=top_perf_fence`` measures it at the top level under load.
 
 Sweep engine
 ------------
 
 A sweep reads one set at a time, compares its ways with every active filter entry and clears the ways
-that match, at the stage where the pipeline clears and sets valid bits. The filter has four entries per slice.
-Each holds the fence's match criteria and the set where its sweep started, and retires when the sweep
-pointer has gone once around. While an entry is active, a hit in a set not yet swept for it, on a way
-that matches it, is blocked and handled as a miss. The slice acknowledges phase 1 when the entry is
-installed, not when the sweep ends. A sweep fence that finds the filter full clears every valid bit of
-the set-associative array and retires every entry.
+that match, at the stage where the pipeline clears and sets valid bits. The filter has four entries
+per slice. Each holds the fence's match criteria and the set where its sweep started, and retires when
+the sweep pointer has gone once around. While an entry is active, a hit in a set not yet swept for it,
+on a way that matches it, is blocked and handled as a miss. The slice acknowledges phase 1 when the
+entry is installed, not when the sweep ends. A sweep fence that finds the filter full clears every
+valid bit of the set-associative array and retires every entry.
 
 Ordering and progress
 ---------------------
