@@ -4,8 +4,142 @@ Test plan
 Desenzano-TLB is tested at two levels. Each unit that carries a hard protocol has a testbench of its
 own in ``dv/unit/``, and the whole block is tested by ``dv/tb/tb_top.sv`` with core BFMs, an AXI
 memory BFM, a PTE-editing agent and an APB BFM. Every response is checked by the scoreboard against
-the reference model, and bound checkers carry the concurrent assertions of every unit. You run a test
-with ``make test FILTER=name``.
+the reference model, and bound checkers carry the concurrent assertions of every unit.
+
+You run a test with ``make test FILTER=name``, where the filter is a regular expression matched
+against the start of the test names. A top-level test is named ``top_`` followed by its line name in
+``dv/tb/tests.txt``, and a unit test ``unit_``, the unit and its line name in
+``dv/unit/UNIT/tests.txt``. The ``+test`` plusarg of a top-level line selects the stimulus, so
+``top_perf_fence_serial_c1s1`` and ``top_live_serial_asid_c2s2`` both run ``+test=perf_fence_serial``.
+A line names one of the configurations of ``dv/tb/configs.txt``: ``default`` (eight cores, four
+slices), ``c1s1`` (one core, one slice), ``c2s2`` (two cores, two slices), and ``no_hyp``,
+``no_svadu``, ``no_napot`` and ``no_parity``, each with one build option removed at two cores and
+two slices.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Unit
+     - Tests
+   * - ``dv/unit/l1_tlb``
+     - ``dz_l1_tlb``
+     - ``unit_l1_tlb_seed1`` to ``seed3``. Each runs the directed cases (among them ``splinter``)
+       and 20,000 random operations on an ITLB, a DTLB and a reduced instance at once.
+   * - ``dv/unit/req_net``
+     - ``dz_req_net``
+     - ``unit_req_net_seed1`` to ``seed3``
+   * - ``dv/unit/l2_slice``
+     - ``dz_l2_slice``
+     - ``unit_l2_slice_seed1`` to ``seed3``. Each runs the directed cases (among them
+       ``merge_fault``, ``superpage_once``, ``fill_bypass``, ``fence_race``, ``parity``, ``sweep``,
+       ``fence_range``, ``epoch_refill``, ``marked_replay``, ``fence_starve``, ``address_marks``,
+       ``held_fences`` and ``sweep_race``), a random phase and a reset.
+   * - ``dv/unit/walker``
+     - ``dz_walker``
+     - ``unit_walker_single``, ``malformed``, ``permissions``, ``napot``, ``updates``, ``nested``,
+       ``guest``, ``caches``, ``marks``, ``reset``, ``random_1`` to ``random_3``, ``all_4``,
+       ``concurrent``, ``cache_roots``, ``cache_fences`` and ``fence_marks``
+   * - ``dv/unit/mem_port``
+     - ``dz_mem_port``
+     - ``unit_mem_port_seed1`` to ``seed3``
+   * - ``dv/unit/sweep``
+     - ``dz_sweep``
+     - ``unit_sweep_seed1`` to ``seed3``
+   * - ``dv/unit/shootdown``
+     - ``dz_shootdown`` with the fence tree
+     - ``unit_shootdown_seed1`` to ``seed3``
+   * - ``dv/unit/ctrl``
+     - ``dz_ctrl``
+     - ``unit_ctrl_seed1`` to ``seed3``
+   * - ``dv/unit/ref_model``
+     - reference model
+     - ``unit_ref_model_directed``
+   * - ``dv/unit/scoreboard``
+     - scoreboard
+     - ``unit_scoreboard_directed``, described under Random regression.
+
+Directed top-level tests
+------------------------
+
+These tests cover normal translation, the registers and the cases of the design review. Each checks
+every response with the scoreboard and compares the results it expects with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - What it does and checks
+     - Configurations
+   * - ``top_basic``
+     - Sv39 and Sv48 at V=0 with every page size on both sides, then the same requests again as L1
+       hits.
+     - default, c1s1, no_hyp, no_svadu, no_parity
+   * - ``top_bare_modes``
+     - Every combination of Bare, M mode and paged stages.
+     - default, c1s1, no_hyp
+   * - ``top_two_stage``
+     - Nested translation with every pairing of VS-stage and G-stage leaf sizes. On a build without
+       two-stage translation a V=1 request must get an access fault.
+     - default, c1s1, no_hyp
+   * - ``top_faults``
+     - Every fault cause at V=0 and, with two-stage translation, the faults of the two-stage walk.
+     - default, c1s1, no_hyp, no_svadu
+   * - ``top_napot``
+     - Svnapot 64 KiB pages.
+     - default, c1s1, no_napot
+   * - ``top_pbmt``
+     - Svpbmt types at one and two stages.
+     - default, c1s1
+   * - ``top_ad``
+     - Hardware A/D updates, and AtomicCompares that lose to the PTE agent, which sets A itself or
+       clears W under a store's D update.
+     - default, c1s1, no_svadu
+   * - ``top_merge``
+     - Misses of one core's two sides that meet on one page, with faulting primaries.
+     - default, c1s1
+   * - ``top_sum_mxr``
+     - SUM and MXR changes apply to entries already cached, without a fence.
+     - default, c1s1
+   * - ``top_ctx_switch``
+     - Context switches with requests in flight.
+     - default, c1s1
+   * - ``top_apb``
+     - ``DOMAIN`` writes with byte strobes, read-only and unmapped addresses, and the lookup, hit
+       and walk counters.
+     - every configuration except c2s2
+   * - ``top_reset``
+     - A reset in mid-traffic, then a request in the first cycle after reset.
+     - default, c1s1
+   * - ``top_fences``
+     - SFENCE.VMA by address, by ranges of 12 and 40 pages, by ASID and for all, and with two-stage
+       translation HFENCE.VVMA and HFENCE.GVMA by address, by ASID or VMID and for all. Each
+       fence follows a remap, and every core must then see the new mapping.
+     - default, c1s1
+   * - ``top_fence_splinter``
+     - A 2 MiB guest page on 4 KiB G-stage pages is read in two 4 KiB parts per slice from every
+       core's D side, remapped and fenced by an HFENCE.VVMA of the superpage base, once for one
+       ASID and once for all ASIDs. After done every part is read from the I side, which never held
+       it and so reads the L2, then from the D side, and some untouched parts are read too. Every
+       answer must be the new mapping.
+     - default, c1s1
+   * - ``top_asid_reuse_inflight``
+     - satp changes its root under the same ASID while a miss is in flight, followed by an
+       SFENCE.VMA of the ASID.
+     - default, c1s1
+   * - ``top_asid_domains``
+     - Two cores use one ASID for two roots in their default ASID domains.
+     - default
+   * - ``top_vsatp_bare_to_paged``
+     - vsatp changes from Bare to Sv48 with ASID 0, and the G-stage-only entry must not be used.
+     - default, c1s1
+   * - ``top_fence_waits_ad_update``
+     - An AtomicCompare is delayed 200 cycles while an HFENCE.GVMA runs, and done must follow it.
+     - default, c1s1
 
 Corner cases
 ------------
@@ -54,40 +188,28 @@ runs at the ``default`` and ``c1s1`` configurations.
        new context's. Both contexts are then translated again from the TLBs.
      - ``top_corner_ctx_inflight``, ``top_ctx_switch``, ``top_asid_reuse_inflight``
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Corner case
-     - Stimulus and check
-   * - ``fence_leaf_race``
-     - A fence lands between a walk's last PTE read and its fill.
-     - Memory answers in a fixed 20 cycles. A neighbouring page is walked first to warm the walk
-       caches, so at one slice each walk ends in one leaf read, while at four slices the neighbour
-       can hash to another slice and the walk reads every level. The memory model's log gives the
-       cycle of the last read's R beat (the G-stage leaf of the data's guest-physical address in
-       the guest variants, of the old or the new address after a VS leaf remap), and the leaf is
-       remapped and the fence accepted at every offset from 24 cycles before that beat to 24 cycles
-       after it, checked against the log. A fence that lands off its offset is retried with the
-       timing corrected. It runs for SFENCE.VMA by address and by ASID, for HFENCE.VVMA by address
-       after a VS leaf remap and for HFENCE.GVMA by address after a G-stage leaf remap, each on new
-       tables under its own ASID and VMID. The in-flight request must get exactly one response with either mapping, and
-       requests on both sides of the requesting core and on the issuing core after done must get the
-       new one.
-   * - ``fence_splinter``
-     - An address HFENCE.VVMA clears every splintered way of a 2 MiB VS-stage page.
-     - A 2 MiB guest page on 4 KiB G-stage pages is read in two 4 KiB parts per slice from every
-       core's D side, remapped and fenced by the superpage base, once for one ASID and once for all
-       ASIDs. After done every part is read from the I side, which never held it and so reads the
-       L2, then from the D side, and some untouched parts are read too. Every answer must be the new
-       mapping.
+``top_fence_leaf_race`` is a second test of the first corner case. Memory answers in a fixed 20
+cycles. A neighbouring page is walked first to warm the walk caches, so at one slice each walk ends
+in one leaf read, while at four slices the neighbour can hash to another slice and the walk reads
+every level. The memory model's log gives the cycle of the last read's R beat (the G-stage leaf of
+the data's guest-physical address in the guest variants, of the old or the new address after a VS
+leaf remap). The leaf is remapped and the fence accepted at every offset from 24 cycles before that
+beat to 24 cycles after it, checked against the log, and a fence that lands off its offset is
+retried with the timing corrected. The test runs for SFENCE.VMA by address and by ASID, for
+HFENCE.VVMA by address after a VS leaf remap and for HFENCE.GVMA by address after a G-stage leaf
+remap, each on new tables under its own ASID and VMID. The request in flight must get exactly one
+response with either mapping, and requests on both sides of the requesting core and on the issuing
+core after done must get the new one.
 
 Protocol model counterexamples
 ------------------------------
 
-Each counterexample found by the protocol models is retold as a directed top-level test, from the
-stimulus given in the protocol models document. The tests need two cores and two slices, so they run
-at the ``default`` configuration only, except the sweep race, which also runs at ``c1s1``.
+The tests below retell the counterexamples of the protocol models as directed top-level tests, from
+the stimulus given in the protocol models document (section Findings). They need two cores and two
+slices, so they run at the ``default`` configuration only, except the sweep race, which also runs at
+``c1s1``. Two findings of the fence precision rules are covered by the fence precision tests below.
+The G-stage page recorded when its leaf is consumed is retold by ``top_fence_gvma_leaf_inflight``,
+and the nested TLB cleared at 4 KiB by ``top_fence_gvma_superpage``.
 
 .. list-table::
    :header-rows: 1
@@ -135,8 +257,18 @@ at the ``default`` configuration only, except the sweep race, which also runs at
        the guard is seen at the fence port once it was restarted eight times, and that the guard is
        not seen before its eighth walk began, because the guard counts restarts and not fences. The
        guard is seen at the port when a core presents a fence while none of its own is in the block
-       and ``s_fence_ready`` stays low.
-     - ``top_starve_guard``
+       and ``s_fence_ready`` stays low. ``top_model_starve`` keeps one SFENCE.VMA of another page of
+       the miss's ASID queued on every other core, each presented once the previous one is done, for
+       as long as the miss on 150-cycle memory is outstanding, and checks the restart bound and the guard
+       in the same way.
+     - ``top_starve_guard``, ``top_model_starve``
+
+Five findings have a stimulus in the protocol models document but no directed test yet: the fence
+not recorded while a stage-1 read is outstanding (``no_outstanding_mark``), fences judged only while
+a miss has no walk (``held_only_judged``), the superpage leaf compared at 4 KiB (``leaf_size_4k``),
+the held miss judged by the newest fence only (``history_forgets``) and the G-stage translation of
+unknown size compared at 4 KiB (``gpa_size_4k``). Only their ``make model`` configurations check
+them.
 
 Fence precision
 ---------------
@@ -338,20 +470,67 @@ Knobs
 CI seeds
 ~~~~~~~~
 
-``make test`` runs the random lines of ``dv/tb/tests.txt``. These are ten seeds at the default
-build (eight cores, four slices) with 600 operations per core, of which one starts from random
-initial state, one has no fences, one has many fences, one has three resets and one has slow memory,
-and two seeds each at ``c1s1`` and at every build with a feature removed, with the default 1,500
-operations per core. ``make regress`` runs the longer list in ``dv/tb/regress.txt`` (50 seeds at the
-default build and ten at each other build, all with 1,500 operations per core) outside CI. The
-shorter CI seeds keep the conflict-set evictions in every slice, but only the longer seeds touch
-more 4 KiB pages than the L2 holds. Seeds that fail because of a design fault are listed in
-``dv/known_failing.txt``.
+``make test`` runs the random lines of ``dv/tb/tests.txt``. At the default build (eight cores, four
+slices) these are ten seeds with 600 operations per core (``top_random_1`` to ``top_random_10``), of
+which one starts from random initial state, one has no fences, one has many fences (8%), one has
+three resets and one has slow memory (up to 80 cycles), and ``top_random_nofence_xinit``, which
+runs 1,500 operations per core without fences from random initial state. At ``c1s1`` and at every
+build with a feature removed there are two seeds with the default 1,500 operations per core, the
+second with 6% fences. ``make regress`` runs the list in ``dv/tb/regress.txt`` outside CI, which
+is 50 seeds at the default build and ten at each other build, all with 1,500 operations per core.
+The 600-operation seeds keep the conflict-set evictions in every slice, but only the seeds with
+1,500 operations per core touch more 4 KiB pages than the L2 holds. Seeds that fail because of a
+design fault are listed in ``dv/known_failing.txt``.
+
+Instruction-set cross-check
+---------------------------
+
+``make isa`` checks the reference model against Spike on the same page-table images. The generator
+``dv/isa/gen_isa_cases.sv`` builds 324 single-stage and two-stage cases with the reference model and
+writes their images and the model's answers, which must equal the committed copies in
+``dv/tests/cases/`` (``dv/isa/run.sh --update`` rewrites them). A bare-metal program built with
+gcc-riscv64-unknown-elf runs every case on Spike (``--isa=rv64gch_svadu_svnapot_svpbmt``) and prints
+its trap. Each case must match the model in its trap cause, the data it reached and the trap value,
+and for a guest page fault in the guest-physical address (bits 49 to 2) and the implicit flag. A
+stale case file, a Spike exit other than zero and a case without a result each fail the run, which
+closes with ``isa: N passed, M failed``.
 
 Measurements
 ------------
 
-The fence figures are taken under the load that the requirements state for the loaded L2-hit
+These top-level tests measure the latency targets of the requirements in ``make test``. The README
+gives their figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it measures
+     - Configurations
+   * - ``top_perf_l1``
+     - L1 hit latency and the back-to-back hit rate on the I and D sides.
+     - default, c1s1
+   * - ``top_perf_hit_under_miss``
+     - Hit latency while four slow misses hold every miss slot of the side.
+     - default
+   * - ``top_perf_l2``
+     - The unloaded L2 hit. The D side fills the L2, and the I side then misses its L1 and hits the
+       L2.
+     - default, c1s1
+   * - ``top_perf_l2_load``
+     - The 99th percentile of L2 hits with every port missing once per 20 cycles, without fences.
+     - default
+   * - ``top_perf_walk``
+     - Walker overhead, the cycles from a PTE's R beat to the next AR of the same walk, in a
+       single-stage walk of four reads and a nested walk of 24 reads.
+     - default, c1s1
+   * - ``top_perf_fence``
+     - Three rounds of single-address, ASID-wide and VMID-wide fences from every core at once, of
+       pages and address spaces the load does not use, under the L2 load, against 32 and 300 cycles
+       beyond drain.
+     - default
+
+The fence figures of the live runs below are taken under the load that the requirements state for the loaded L2-hit
 latency. Half of the cores run ASID 1 on a working set of 384 host pages, and the other half run a
 guest with ASID 2 and VMID 5 on 384 guest pages. Every core is given ASID domain 0, so each working
 set is held once in the L2 and is larger than the L1s of the cores that share it. Each working set is
@@ -421,8 +600,8 @@ fence tests count on their own, and the run checks that all of them lie inside t
 guard figures are a report, not a target.
 
 Every live run checks the longest response time of any request against the interface
-specification's bound on a request's response time under fences (section Starvation guard). The
-bound is computed in one testbench function, ``response_bound``, as (R + 1) * Q * W cycles with
+specification's bound on a request's response time under fences (section Response time under
+fences). The bound is computed in one testbench function, ``response_bound``, as (R + 1) * Q * W cycles with
 R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1, STARVE_LIMIT = 8, Q = 9 and W = 28 * (L + 4), where L is
 the largest read latency given to the memory models in the run (70 cycles in these runs). That is
 5,389,272 cycles at eight cores and 2,256,408 at two. The log names the slowest request's port,
@@ -432,7 +611,7 @@ unanswered for 20,000 cycles is still reported by the scoreboard as a hang, long
 .. list-table::
    :header-rows: 1
 
-   * - Test
+   * - Stimulus (``+test``)
      - Fences
      - Targets
    * - ``perf_fence_burst``
@@ -461,7 +640,8 @@ At the default build ``dv/tb/perf_live.txt`` runs each kind as its own line
 (``perf_fence_burst_asid`` and so on), so that the long runs go in parallel. You run that list with
 ``make perf-live``, outside CI, because each of its runs takes a few hundred thousand to a few
 million cycles of the eight-core, four-slice build. The same list holds ``perf_fence_b2b`` and
-``fence_drain`` at the default build. CI runs their one-core, one-slice lines. The wide guest fences
+``fence_drain`` at the default build. CI runs ``top_perf_fence_serial_c1s1``,
+``top_perf_fence_b2b_c1s1`` and ``top_fence_drain_c1s1``. The wide guest fences
 are the slowest, because after each one the nested walks of the whole guest working set must refill
 the L2 before the next is issued.
 
@@ -478,15 +658,15 @@ under five minutes of one core.
 
    * - Test
      - Fences, 30 of each
-   * - ``live_serial_single_c2s2``
+   * - ``top_live_serial_single_c2s2``
      - SFENCE.VMA of a host page and HFENCE.VVMA of a guest page, in turn
-   * - ``live_serial_gpa_c2s2``
+   * - ``top_live_serial_gpa_c2s2``
      - HFENCE.GVMA of one guest-physical page
-   * - ``live_serial_asid_c2s2``
+   * - ``top_live_serial_asid_c2s2``
      - ASID-wide SFENCE.VMA of ASID 1
-   * - ``live_serial_vmid_c2s2``
+   * - ``top_live_serial_vmid_c2s2``
      - HFENCE.GVMA of VMID 5
-   * - ``live_serial_gvma_c2s2``
+   * - ``top_live_serial_gvma_c2s2``
      - HFENCE.GVMA of every VMID
 
 Each run lists every measured fence with its issue, acceptance and done cycles and the drain time
@@ -508,12 +688,13 @@ measured than ``--min-fences`` (100 by default). Use ``--min-fences 30`` for the
 Stress
 ------
 
-``fence_drain`` runs the load on cold pages only. Every port sends one request per 20 cycles, each
+``fence_drain`` (``top_fence_drain_c1s1`` in CI and ``top_fence_drain`` in ``make perf-live``)
+runs the load on cold pages only. Every port sends one request per 20 cycles, each
 to a page that has not been read before, with memory at 50 to 70 cycles, which offers more walks
 than the walkers serve, so requests queue up to the tag limit of every port. It presents rounds of
 fence bursts without waiting for them. In each round every core presents one fence of each kind
 that the build has, 60 to 160 cycles apart, and the rounds are 300 to 500 cycles apart (25 rounds
-by default, ``+rounds=N``). It then stops the load. Once every port has stopped, it bounds the
+by default, set by ``+rounds=N``, and four in the line of ``make perf-live``). It then stops the load. Once every port has stopped, it bounds the
 drain of every request and fence still open. The bound is 5,000 cycles plus the walker time that
 the busiest slice needs for every walk still owed, over its four walkers. Each open request is owed
 one walk, or three when a fence that covers its address space was accepted after it (its marked
