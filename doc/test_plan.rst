@@ -430,6 +430,9 @@ Besides the scoreboard, the test checks these points.
 Knobs
 ~~~~~
 
+Each knob is a plusarg of the random test, which you set in its line of ``dv/tb/tests.txt`` or
+``dv/tb/regress.txt`` (for example ``+fence_pct=8``).
+
 .. list-table::
    :header-rows: 1
 
@@ -688,27 +691,27 @@ measured than ``--min-fences`` (100 by default). Use ``--min-fences 30`` for the
 Stress
 ------
 
-``fence_drain`` (``top_fence_drain_c1s1`` in CI and ``top_fence_drain`` in ``make perf-live``)
-runs the load on cold pages only. Every port sends one request per 20 cycles, each
-to a page that has not been read before, with memory at 50 to 70 cycles, which offers more walks
-than the walkers serve, so requests queue up to the tag limit of every port. It presents rounds of
-fence bursts without waiting for them. In each round every core presents one fence of each kind
-that the build has, 60 to 160 cycles apart, and the rounds are 300 to 500 cycles apart (25 rounds
-by default, set by ``+rounds=N``, and four in the line of ``make perf-live``). It then stops the load. Once every port has stopped, it bounds the
-drain of every request and fence still open. The bound is 5,000 cycles plus the walker time that
-the busiest slice needs for every walk still owed, over its four walkers. Each open request is owed
-one walk, or three when a fence that covers its address space was accepted after it (its marked
-walk in flight, the slice's replay and the L1's resend), and two more for each open fence that
-covers its address space, up to the guard's eight restarts plus one per core. Each walk
-is counted as a full walk of its space (4 PTE reads for the host, 24 for the guest) at the memory
-model's longest latency plus the walker's 4 cycles per read. The test prints how many requests and
-fences are open every 1,000 cycles. If the bound passes, it lists the open requests of every port
-with the oldest one, the open fences and the cycle of the last response, and says deadlock when no
-response came for 3,000 cycles. The scoreboard checks every response with its usual 20,000-cycle
-time-out, and the remapped pages are read again at the end. The fence latencies of this run are
-printed without a target, because the load is not the one the requirements state. The run reports
-the starvation guard's episodes and checks the longest response against the response bound, as the
-measurement runs do.
+``fence_drain`` (``top_fence_drain_c1s1`` in CI and ``top_fence_drain`` in ``make perf-live``) runs
+the load on cold pages only. Every port sends one request per 20 cycles, each to a page that has not
+been read before, with memory at 50 to 70 cycles, which offers more walks than the walkers serve, so
+requests queue up to the tag limit of every port. It presents rounds of fence bursts without waiting
+for them. In each round every core presents one fence of each kind that the build has, 60 to 160
+cycles apart, and the rounds are 300 to 500 cycles apart (25 rounds by default, set by
+``+rounds=N``, and four in the line of ``make perf-live``). It then stops the load. Once every port
+has stopped, it bounds the drain of every request and fence still open. The bound is 5,000 cycles
+plus the walker time that the busiest slice needs for every walk still owed, over its four walkers.
+Each open request is owed one walk, or three when a fence that covers its address space was accepted
+after it (its marked walk in flight, the slice's replay and the L1's resend), and two more for each
+open fence that covers its address space, up to the guard's eight restarts plus one per core. Each
+walk is counted as a full walk of its space (4 PTE reads for the host, 24 for the guest) at the
+memory model's longest latency plus the walker's 4 cycles per read. The test prints how many
+requests and fences are open every 1,000 cycles. If the bound passes, it lists the open requests of
+every port with the oldest one, the open fences and the cycle of the last response, and says
+deadlock when no response came for 3,000 cycles. The scoreboard checks every response with its usual
+20,000-cycle time-out, and the remapped pages are read again at the end. The fence latencies of this
+run are printed without a target, because the load is not the one the requirements state. The run
+reports the starvation guard's episodes and checks the longest response against the response bound,
+as the measurement runs do.
 
 With ``+live_probe=N`` the probes of ``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and
 walk that stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles
@@ -732,7 +735,9 @@ written to ``build/cov/missed.txt``.
 The cover points are covergroups in modules under ``dv/cover/``, bound to the RTL modules named
 below, so they are sampled in every unit testbench and at the top level alike. Their bins are summed
 over all instances and all runs. Every bin of a cover point must reach the goal in the table, which
-``dv/cover/goals.txt`` holds for the check.
+``dv/cover/goals.txt`` holds for the check. A bin listed with its reason in
+``dv/cover/known_short.txt`` is reported as short without failing the check, and a listed bin that
+is no longer short fails it.
 
 .. list-table::
    :header-rows: 1
@@ -750,7 +755,7 @@ over all instances and all runs. Every bin of a cover point must reach the goal 
      - page fault at stage 1, access fault at stage 1 or G, guest-page fault at G, each at levels 0 to
        3, 16 bins
      - 1
-     - ``dz_walker``, at a walk step that completes with a fault
+     - ``dz_walk_step``, at a walk step that completes with a fault
    * - ``cg_fence_form.kind_by_form``
      - SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by all addresses, one page, a range of up to 16 pages
        and a longer range, 12 bins
