@@ -7,10 +7,6 @@ response channel. You also give each core a context channel, a fence channel and
 The block reads page tables in memory through one AXI4 master per L2 slice, and you configure and
 observe it through one APB4 slave.
 
-This document states what is seen at the ports and registers. It is the specification from which the
-block is verified. Where two requests can meet on one address or resource, it gives the outcome, or
-says that the order is free.
-
 Parameters
 ----------
 
@@ -428,7 +424,7 @@ When ``s_fence_done`` pulses:
 Fences from different cores are handled in the order they enter the block, and several can be in
 flight at once. The order of done pulses of different cores is free. A single-address fence completes
 within 32 cycles plus the slowest core's drain time, and an ASID-wide or VMID-wide fence within 300
-cycles plus that drain, under the load described in the README.
+cycles plus that drain, under the load that the test plan describes (section Measurements).
 
 On a build with ``HYP_EN=0``, HFENCE.VVMA and HFENCE.GVMA complete with their drain and invalidate
 nothing.
@@ -561,6 +557,31 @@ at most one transaction outstanding, so responses on different IDs can return in
 .. list-table::
    :header-rows: 1
 
+   * - Channel
+     - Signals (width per slice)
+     - Fixed values the block drives
+   * - AR
+     - ``arvalid``, ``arready``, ``arid`` (2), ``araddr`` (56), ``arlen`` (8), ``arsize`` (3),
+       ``arburst`` (2), ``arcache`` (4), ``arprot`` (3)
+     - ARLEN 0, ARSIZE 3, ARBURST INCR, ARCACHE 0b0011, ARPROT 0b011
+   * - R
+     - ``rvalid``, ``rready``, ``rid`` (2), ``rdata`` (64), ``rresp`` (2), ``rlast``
+     - RREADY high outside reset
+   * - AW
+     - ``awvalid``, ``awready``, ``awid`` (2), ``awaddr`` (56), ``awlen`` (8), ``awsize`` (3),
+       ``awburst`` (2), ``awcache`` (4), ``awprot`` (3), ``awatop`` (6)
+     - AWLEN 1, AWSIZE 3, AWCACHE 0b0011, AWPROT 0b011, AWATOP 0b110001, AWBURST INCR when the
+       address is 16-byte aligned and WRAP when it addresses the upper eight bytes
+   * - W
+     - ``wvalid``, ``wready``, ``wdata`` (64), ``wstrb`` (8), ``wlast``
+     - WSTRB all ones, the compare value in the first beat and the swap value in the second
+   * - B
+     - ``bvalid``, ``bready``, ``bid`` (2), ``bresp`` (2)
+     - BREADY high outside reset
+
+.. list-table::
+   :header-rows: 1
+
    * - Transaction
      - Form
    * - PTE read
@@ -581,7 +602,36 @@ reset) and honours ``s_apb_pstrb`` on writable registers. ``s_apb_pprot`` is ign
 unmapped address returns zero with ``s_apb_pslverr`` high. A write to an unmapped or read-only address
 is ignored with ``s_apb_pslverr`` high. An address whose two low bits are not zero is unmapped. Read
 data and ``s_apb_pslverr`` are sampled in the setup phase. ``CTRL`` and ``DOMAIN`` are written by
-strobe byte 0, and the ``PARITY_LOG`` clear needs strobe byte 3. The C header ``sw/dz_tlb_regs.h`` gives the same map.
+strobe byte 0, and the ``PARITY_LOG`` clear needs strobe byte 3. The C header ``sw/dz_tlb_regs.h``
+gives the same map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - 1 each
+     - in
+   * - ``s_apb_paddr``
+     - 12
+     - in
+   * - ``s_apb_pwdata``
+     - 32
+     - in
+   * - ``s_apb_pstrb``
+     - 4
+     - in
+   * - ``s_apb_pprot``
+     - 3
+     - in (ignored)
+   * - ``s_apb_prdata``
+     - 32
+     - out
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - 1 each
+     - out
 
 .. list-table::
    :header-rows: 1

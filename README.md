@@ -46,7 +46,7 @@ across the cluster in bounded time.
 | --- | --- |
 | doc/interface.rst | ports, protocols, registers, error cases and ordering rules |
 | doc/architecture.rst | units, pipelines and budgets |
-| doc/design_review.rst | failing cases found in the plan, their fixes and the tests that cover them |
+| doc/design_review.rst | failing cases found in the architecture before design work, their fixes and the tests that cover them |
 | doc/protocol_models.rst | the Rumur models of the fence, fill and drain protocol |
 | doc/test_plan.rst | directed, random and measurement tests, cover points and formal properties |
 | sw/dz_tlb_regs.h | register header for software |
@@ -60,6 +60,7 @@ across the cluster in bounded time.
 | model/ | Rumur protocol models |
 | syn/ | synthesis and layout configuration for ASAP7 |
 | scripts/ | build, test, coverage, mutant and flow-report scripts |
+| sw/ | register header for software |
 
 ## Using it
 
@@ -68,7 +69,7 @@ scripts use ccache when it is installed.
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every shipped build |
+| `make lint` | Verilator `-Wall` and slang on the default build and each build with one option removed |
 | `make test` | every unit and top-level test of dv/tb/tests.txt; ends with `test: N passed, M failed` |
 | `make coverage` | the same tests on builds with coverage, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt; CI runs it in place of `make test` |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
@@ -95,7 +96,8 @@ with its time, and the last lines give every stage's status. A failed stage fail
 
 ## Verification
 
-Every unit has a testbench of its own in dv/unit/, and the block is tested at the top level by
+Every unit has a testbench of its own in dv/unit/ (the fence hubs are tested in the shootdown
+testbench), and the block is tested at the top level by
 dv/tb/tb_top.sv with task-driven core BFMs, an AXI memory BFM with AtomicCompare, a PTE-editing second
 agent and an APB BFM. Expected values come from one transaction-level reference model
 (dv/model/dz_ref_pkg.sv), and a scoreboard checks every response against a walk of the page tables
@@ -119,9 +121,11 @@ The random test draws requests over seven address spaces (Sv48, Sv39, global pag
 Sv48x4, Sv39 over Sv39x4, G-stage only and VS-stage only) with every page size in both stages, more
 4 KiB pages than the L2 holds, AXI errors on VS-stage and G-stage PTE reads at every level, PTE edits
 racing AtomicCompares, APB traffic, fences and resets in mid-traffic, after which each core issues
-again the requests the reset discarded. CI runs ten seeds at eight cores and
-four slices and two on each other configuration; `make regress` runs 50 more at the default build and
-ten on each other. doc/test_plan.rst lists every test and its knobs.
+again the requests the reset discarded. CI runs eleven random runs at eight cores and four slices
+(ten seeds of 600 operations per core and one of 1,500 from random initial state without fences)
+and two seeds at one core and one slice and on each build with an option removed. `make regress`
+runs 50 more at the default build and ten on each other build. The test plan lists every test and
+its knobs.
 
 `make formal` runs bounded SymbiYosys proofs at small sizes on the L1 TLB and on one L2 slice: no
 response carries a translation covered by an acknowledged fence, including one from a walk in flight;
@@ -129,7 +133,7 @@ every response answers exactly one open request; and a request is answered withi
 the slice, or memory, answers within its own. Each proof states its depth, has reachability covers and
 a deliberate bug that makes it fail (`make formal-mutants`). The same properties run as concurrent SVA
 in every top-level simulation (dv/checkers/dz_l1_tlb_prop_chk.sv and dz_l2_slice_prop_chk.sv).
-doc/test_plan.rst gives each proof's engine, depth and assumptions.
+The test plan (section Formal properties) gives each proof's engine, depth and assumptions.
 
 The reference model is cross-checked against Spike on 324 single-stage and two-stage cases by
 `make isa` (dv/isa/). Spike comes from the PyPI package `spike`, which ships a simulator binary,
@@ -138,8 +142,8 @@ because Debian does not package Spike. The program is built with gcc-riscv64-unk
 The Rumur models in model/ check the fence, fill and drain protocol at two cores and two slices,
 including the leaf and guest-physical page rules of fences of a range and the precise staleness of
 held misses (`make model`, 16 configurations and 13 deliberate counterexamples, about 13 minutes,
-outside CI). doc/protocol_models.rst says what they found and what
-they leave out.
+outside CI). The protocol models document says what they found (section Findings) and what they
+leave out (section What the models leave out).
 
 `make gate` checks the synthesized netlist of the reduced build (rtl/builds/pnr.f). In Icarus, with
 the platform's cell models, the netlist starts from unknown state with its data inputs unknown and
@@ -208,7 +212,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
 | line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,337 of 2,339) | `make coverage` |
 | branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (619 of 624) | `make coverage` |
-| cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
+| cover points of the test plan | every bin at its goal | 13 of 15 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), and `two_stage`, `faults`, `ad`, `fences`, `fence_race`, `apb`, `reset` and `random` pass; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero; 67 cell types proven equal to their models; netlist conversion 75 s, Verilator 226 s, C++ 481 s, `basic` 1 s | `make gate` |
 
@@ -243,7 +247,7 @@ a machine loaded far beyond its cores and memory.
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 108 to 621 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,586 to 10,180 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full`, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
+| `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full` held, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
 | `make synth` has no figure for this release or the one before it, and the full block's synthesis time with the fence precision change is not known | on the release before this one a run lost two of its ABC processes to another job on a shared machine and was stopped after 2 h 30 min; the 32-entry stage-1 walk cache and the 64-entry nested TLB, whose entries compare pages by range since that release, are the largest modules that ABC maps (20 MB and 12 MB of RTLIL for one slice), and the walker alone at its full size was still in ABC after 50 to 80 minutes on the loaded machine. A run on this release was started at the lowest priority beside CI and had not finished when this release was made. The reduced build, with four- and eight-entry walk caches, synthesizes in 15 minutes |
 | the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
 | `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started. A second attempt on the release before this one, with three units at a time, was stopped after two hours at clock-tree synthesis (the L2 pipeline of each slice and the walker) on a machine loaded far beyond its cores and memory, and the other units were not reached |
@@ -251,5 +255,6 @@ a machine loaded far beyond its cores and memory.
 | `make gate` has not completed end to end, so its top-level gate runs have no result from the target itself | the C++ compile of the netlist testbench was killed for lack of memory once and stopped unfinished once on a machine loaded far beyond its cores and memory; the same converted netlist, built by hand with the same settings except `--assert` and `-O2`, passes `basic` and the eight other tests. No deliberate netlist fault has been shown to make the gate runs fail, and the netlist is that of the release before this one |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
-| the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | doc/protocol_models.rst says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
+| the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
+| five counterexamples of the protocol models have no directed test: `no_outstanding_mark`, `held_only_judged`, `leaf_size_4k`, `history_forgets` and `gpa_size_4k` (`make model`) | their stimuli are written out in the protocol models document (section Findings), but no top-level test applies them yet, so only their `make model` configurations check the rules they confirm |
 | `bash .ci/run` has not been timed on two cores | a run under `taskset -c 0,1` on a clean clone of the release before this one passed formal, lint, isa and elab (the last at 684 s) but had not finished building the coverage testbenches after 2 h 8 min and was stopped; the other six cores ran synthesis, layout and simulation builds that used all of the memory for most of that time, so the figure is not that of an idle two-core machine. Nearly all of the CPU time of CI is the C++ compile of the Verilator testbenches; this release only shares compiled objects between the mutant copies. On eight cores this release's run took 2,303 s after installing its packages, every stage passing, with a synthesis and `make perf-live` running at low priority beside it: coverage 1,576 s (1,434 s of it building the 17 testbenches, 138 s running the 157 tests, 156 passing and the one failure listed in dv/known_failing.txt), mutants 754 s (30 of 30 killed), formal 255 s (10 of 10), lint 275 s, isa 386 s and elab 467 s |
