@@ -380,7 +380,9 @@ SFENCE.VMA and HFENCE.VVMA. A walk that the fence leaves unmarked completes norm
 carries an epoch that counts the fence, which is safe because the fence covers none of the pages the
 walk has read through. Whether it fills still follows the epoch rule below.
 
-A marked walk fills neither the L2, the L1 nor the walk caches and issues no new A/D update. It
+A marked walk fills neither the L2, the L1 nor the walk caches and starts no A/D update after the
+step that marks it. An AtomicCompare it had already queued is still sent, and the done pulse waits
+for its answer. A compare that software has made stale fails and writes nothing. The walk
 answers nobody. Its primary request replays its lookup as a nofill request, walks privately from the
 root after the fence and is answered once, and its waiters replay as usual. A marked walk therefore
 never answers, and every answer of a slice is either a lookup or a walk that no earlier fence of its

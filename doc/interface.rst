@@ -700,9 +700,9 @@ gives the same map.
      - Bits [63:32] of counter k.
 
 The counters are, by k: 0 L1 lookups that needed a translation, 1 L1 hits, 2 walks started, 3 PTE
-reads, 4 A/D compares that lost and were retried, 5 fences accepted, 6 sweeps started. Read
-``COUNTER_LO`` and then ``COUNTER_HI``. The pair is not read atomically, so read HI again and repeat
-if it changed. An event in cycle t is visible to a read whose setup phase is in cycle t+2 or later. A
+reads, 4 A/D compares that lost and were retried, 5 fences accepted, 6 sweeps started. The pair
+is not read atomically, so read ``COUNTER_HI``, then ``COUNTER_LO``, then ``COUNTER_HI`` again, and
+read the pair again when the two HI values differ. An event in cycle t is visible to a read whose setup phase is in cycle t+2 or later. A
 ``COUNT_EN`` write applies to events from the next cycle on, and a ``COUNT_CLEAR`` drops every event up
 to its own cycle. ``COUNT_CLEAR`` also clears ``PARITY_COUNT``, which ``COUNT_EN`` does not gate. When
 several slices report a parity error in one cycle, the lowest slice is logged.

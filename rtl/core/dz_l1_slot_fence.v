@@ -102,15 +102,21 @@ module dz_l1_slot_fence #(
     end
   endfunction
 
+  // VPN bits inside a 16-page block and inside each superpage
+  localparam [`DZ_VPN_W-1:0] OFFSET_BLOCK = (1 << 4) - 1;
+  localparam [`DZ_VPN_W-1:0] OFFSET_2M = (1 << 9) - 1;
+  localparam [`DZ_VPN_W-1:0] OFFSET_1G = (1 << 18) - 1;
+  localparam [`DZ_VPN_W-1:0] OFFSET_512G = (1 << 27) - 1;
+
   // VPN bits inside the page of a class, at least a 16-page block, the unit of the fence range
   function automatic [`DZ_VPN_W-1:0] class_offset;
     input [CLASS_W-1:0] page_class;
     begin
       case (page_class)
-        CLASS_2M: class_offset = 38'h000_0000_01FF;
-        CLASS_1G: class_offset = 38'h000_0003_FFFF;
-        CLASS_512G: class_offset = 38'h000_07FF_FFFF;
-        default: class_offset = 38'h000_0000_000F;
+        CLASS_2M: class_offset = OFFSET_2M;
+        CLASS_1G: class_offset = OFFSET_1G;
+        CLASS_512G: class_offset = OFFSET_512G;
+        default: class_offset = OFFSET_BLOCK;
       endcase
     end
   endfunction
@@ -130,7 +136,7 @@ module dz_l1_slot_fence #(
       offset = class_offset(page_class);
       fence_reaches = (((vpn ^ first) & ~offset) == {`DZ_VPN_W{1'b0}}) ||
           (two_blocks && (((below ^ first) & ~offset) == {`DZ_VPN_W{1'b0}}) &&
-           ((first & offset) == (offset & ~38'hF)));
+           ((first & offset) == (offset & ~OFFSET_BLOCK)));
     end
   endfunction
 
