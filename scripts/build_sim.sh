@@ -31,7 +31,7 @@ fi
 
 # Verilate when the arguments changed or a source is newer than the model
 verilate() {
-  if [ -f "$bdir/V$top.mk" ] && [ "$(cat "$bdir/args" 2>/dev/null)" = "${args[*]}" ] &&
+  if [ -f "$bdir/V$top.mk" ] && [ "$(cat "$bdir/args" 2>/dev/null)" = "${args[*]} $opt" ] &&
     [ -z "$(find rtl dv -newer "$bdir/V$top.mk" -name '*.*v*' -print -quit)" ]; then
     return 0
   fi
@@ -39,7 +39,7 @@ verilate() {
   rm -f "$exe"
   verilator "${args[@]}" >"$bdir/verilate.log" 2>&1 ||
     { echo "build_sim: verilation of $top failed (see $bdir/verilate.log)"; tail -20 "$bdir/verilate.log"; return 1; }
-  echo "${args[*]}" >"$bdir/args"
+  echo "${args[*]} $opt" >"$bdir/args"
 }
 
 # Compile the generated C++ with the jobserver's jobs, or BUILD_JOBS outside one

@@ -168,7 +168,7 @@ def test_command(test):
         fields = line.split()
         if fields and test in (f"top_{fields[0]}", "top"):
             configs = (ROOT / "dv/tb/configs.txt").read_text().splitlines()
-            gargs = next((c.split()[1:] for c in configs if c.split()[:1] == [fields[1]]), [])
+            gargs = next((c.split()[2:] for c in configs if c.split()[:1] == [fields[1]]), [])
             return "tb_top", "dv/tb/files.f", gargs, fields[2:]
     return None
 

@@ -35,9 +35,9 @@ list=$out/test_jobs.txt
 if [ -f "$top_list" ]; then
   while read -r name config pargs; do
     case "$name" in '' | '#'*) continue ;; esac
-    gargs=$(grep "^$config " dv/tb/configs.txt | cut -d' ' -f2-)
-    [ -n "$gargs" ] || { echo "run_tests: configuration $config of $name is not in dv/tb/configs.txt"; exit 1; }
-    echo "top_$name|$out/top/$config|tb_top|dv/tb/files.f|$gargs|$pargs" >>"$list"
+    read -r _ opt gargs < <(grep "^$config " dv/tb/configs.txt)
+    [ -n "${gargs:-}" ] || { echo "run_tests: configuration $config of $name is not in dv/tb/configs.txt"; exit 1; }
+    echo "top_$name|$out/top/$config|tb_top|dv/tb/files.f|$gargs|$opt|$pargs" >>"$list"
   done < <(grep ' default ' "$top_list"; grep -v ' default ' "$top_list")
 fi
 
@@ -48,7 +48,7 @@ for dir in dv/unit/*/; do
   [ -f "$dir/files.f" ] && [ -f "$dir/tests.txt" ] || continue
   while read -r name pargs; do
     case "$name" in '' | '#'*) continue ;; esac
-    echo "unit_${unit}_$name|$out/unit/$unit|tb_$unit|${dir}files.f||$pargs" >>"$list"
+    echo "unit_${unit}_$name|$out/unit/$unit|tb_$unit|${dir}files.f||-O1|$pargs" >>"$list"
   done <"$dir/tests.txt"
 done
 
@@ -59,14 +59,14 @@ fi
 [ -s "$list" ] || { echo "run_tests: no test matches '$filter'"; echo "test: 0 passed, 1 failed"; exit 1; }
 
 # Build each testbench the tests need, once
-cut -d'|' -f2-5 "$list" | awk '!seen[$0]++' | sed "s#^#$root|#" >"$out/builds.txt"
+cut -d'|' -f2-6 "$list" | awk '!seen[$0]++' | sed "s#^#$root|#" >"$out/builds.txt"
 scripts/build_all.sh "$out/builds.txt"
 
 # Run the tests
 start=$(date +%s)
 echo "test: running $(wc -l <"$list") tests with $jobs jobs"
 tr '\n' '\0' <"$list" | xargs -0 -P "$jobs" -I{} bash -c '
-  IFS="|" read -r name bdir top flist gargs pargs <<<"{}"
+  IFS="|" read -r name bdir top flist gargs opt pargs <<<"{}"
   scripts/run_sim.sh "$name" "$bdir/V$top" "$pargs" "${TEST_SECONDS:-600}" >/dev/null 2>&1
   [ -f "$RESULTS_DIR/$name.res" ] || echo "FAIL $name (no result)" >"$RESULTS_DIR/$name.res"
   cat "$RESULTS_DIR/$name.res"

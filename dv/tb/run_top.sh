@@ -6,8 +6,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 config=$1 tests=$2 seed=${3:-1}
 shift $(($# < 3 ? $# : 3))
-gargs=$(grep "^$config " dv/tb/configs.txt | cut -d' ' -f2-)
-[ -n "$gargs" ] || { echo "run_top: configuration $config is not in dv/tb/configs.txt"; exit 1; }
+read -r _ opt gargs < <(grep "^$config " dv/tb/configs.txt)
+[ -n "${gargs:-}" ] || { echo "run_top: configuration $config is not in dv/tb/configs.txt"; exit 1; }
+export OPT_CXX=$opt
 bdir=build/top/$config
 
 # Build once per configuration, again when a source is newer
