@@ -52,7 +52,7 @@ Parameters
      - Superpage entries per slice.
    * - ``MSHR_ENTRIES``
      - 16
-     - Miss handler entries per slice.
+     - Miss handler entries per slice: 1 to 255. Elaboration stops on a value outside that range.
    * - ``S1WC_ENTRIES``, ``GWC_ENTRIES``, ``NTLB_ENTRIES``
      - 32, 32, 64
      - Stage-1 non-leaf cache, G-stage non-leaf cache and nested TLB entries per slice.

@@ -78,7 +78,7 @@ module dz_mshr_chk #(
   end
 
   initial begin
-    if (MSHR_ENTRIES != (1 << MSHR_W)) $fatal(1, "dz_mshr: MSHR_ENTRIES must be 2**MSHR_W");
+    if ((1 << MSHR_W) < MSHR_ENTRIES) $fatal(1, "dz_mshr: MSHR_W too narrow for MSHR_ENTRIES");
   end
 
   // Every waiter linked to a live primary

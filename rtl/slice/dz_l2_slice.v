@@ -127,7 +127,7 @@ module dz_l2_slice #(
 
 
   localparam integer WAYS = 4;
-  localparam integer MSHR_W = (MSHR_ENTRIES > 16) ? 5 : (MSHR_ENTRIES > 8) ? 4 : (MSHR_ENTRIES > 4) ? 3 : 2;
+  localparam integer MSHR_W = (MSHR_ENTRIES > 1) ? $clog2(MSHR_ENTRIES) : 1;
   localparam integer SP_INDEX_W = (SP_ENTRIES > 1) ? $clog2(SP_ENTRIES) : 1;
   localparam integer SLICE_BITS = (NUM_SLICES == 4) ? 2 : (NUM_SLICES == 2) ? 1 : 0;
   localparam integer TAG_W = `DZ_VPN_W - SLICE_BITS - SET_BITS;

@@ -121,12 +121,20 @@ module dz_mshr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [`DZ_MODE_W-1:0] MODE_BARE = `DZ_MODE_BARE;
+  localparam integer QUEUE_DEPTH = 1 << MSHR_W;
   localparam integer QUEUE_W = MSHR_W + 1;
   localparam [AGE_W-1:0] AGE_FULL = HISTORY[AGE_W-1:0];
 
   // Restart counts reach at most the limit plus one per fence held when the guard takes hold
   localparam integer RESTART_W = $clog2(STARVE_LIMIT + NUM_CORES + 1);
   localparam [RESTART_W-1:0] RESTART_LIMIT = STARVE_LIMIT[RESTART_W-1:0];
+
+  // Stop elaboration outside the specification's range or with an index too narrow
+  generate
+    if (MSHR_ENTRIES < 1 || MSHR_ENTRIES > 255 || (1 << MSHR_W) < MSHR_ENTRIES) begin : g_range
+      dz_mshr_entries_must_be_1_to_255_and_fit_mshr_w u_stop ();
+    end
+  endgenerate
 
   integer a;
   integer b;
@@ -136,35 +144,35 @@ module dz_mshr #(
   integer f;
 
   // Entry state and payload
-  reg [STATE_W-1:0] state_reg[MSHR_ENTRIES];
-  reg [STATE_W-1:0] state_next[MSHR_ENTRIES];
-  reg [MSHR_W-1:0] link_reg[MSHR_ENTRIES];
-  reg [MSHR_W-1:0] link_next[MSHR_ENTRIES];
-  reg [RESTART_W-1:0] restart_reg[MSHR_ENTRIES];
-  reg [RESTART_W-1:0] restart_next[MSHR_ENTRIES];
-  reg [`DZ_PORT_W-1:0] port_reg[MSHR_ENTRIES];
-  reg [`DZ_SLOT_W-1:0] slot_reg[MSHR_ENTRIES];
-  reg [`DZ_VPN_W-1:0] vpn_reg[MSHR_ENTRIES];
-  reg [`DZ_ACC_W-1:0] access_reg[MSHR_ENTRIES];
-  reg [`DZ_PRIV_W-1:0] priv_reg[MSHR_ENTRIES];
-  reg virt_reg[MSHR_ENTRIES];
-  reg [`DZ_SNAP_W-1:0] ctx_reg[MSHR_ENTRIES];
-  reg nofill_reg[MSHR_ENTRIES];
+  reg [STATE_W-1:0] state_reg[0:MSHR_ENTRIES-1];
+  reg [STATE_W-1:0] state_next[0:MSHR_ENTRIES-1];
+  reg [MSHR_W-1:0] link_reg[0:MSHR_ENTRIES-1];
+  reg [MSHR_W-1:0] link_next[0:MSHR_ENTRIES-1];
+  reg [RESTART_W-1:0] restart_reg[0:MSHR_ENTRIES-1];
+  reg [RESTART_W-1:0] restart_next[0:MSHR_ENTRIES-1];
+  reg [`DZ_PORT_W-1:0] port_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_SLOT_W-1:0] slot_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_VPN_W-1:0] vpn_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_ACC_W-1:0] access_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_PRIV_W-1:0] priv_reg[0:MSHR_ENTRIES-1];
+  reg virt_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_SNAP_W-1:0] ctx_reg[0:MSHR_ENTRIES-1];
+  reg nofill_reg[0:MSHR_ENTRIES-1];
 
   // Fences that entered after each miss's request epoch
   // age_reg counts them from the exact distance taken at allocation and saturates at the
   // history depth, so it never wraps however long the miss waits. stale_reg is set by one of
   // them that covers the miss at every address, or once the oldest of them has left the
   // history. cover_reg marks, by age, the address fences of its address space.
-  reg [AGE_W-1:0] age_reg[MSHR_ENTRIES];
-  reg [AGE_W-1:0] age_next[MSHR_ENTRIES];
-  reg stale_reg[MSHR_ENTRIES];
-  reg stale_next[MSHR_ENTRIES];
-  reg [HISTORY-1:0] cover_reg[MSHR_ENTRIES];
-  reg [HISTORY-1:0] cover_next[MSHR_ENTRIES];
+  reg [AGE_W-1:0] age_reg[0:MSHR_ENTRIES-1];
+  reg [AGE_W-1:0] age_next[0:MSHR_ENTRIES-1];
+  reg stale_reg[0:MSHR_ENTRIES-1];
+  reg stale_next[0:MSHR_ENTRIES-1];
+  reg [HISTORY-1:0] cover_reg[0:MSHR_ENTRIES-1];
+  reg [HISTORY-1:0] cover_next[0:MSHR_ENTRIES-1];
 
   // Walk start queue, oldest primary first
-  reg [MSHR_W-1:0] queue_reg[MSHR_ENTRIES];
+  reg [MSHR_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
   reg [QUEUE_W-1:0] queue_head_reg;
   reg [QUEUE_W-1:0] queue_head_next;
   reg [QUEUE_W-1:0] queue_tail_reg;
