@@ -299,6 +299,11 @@ module tb_l2_slice;
   int present_gap_pct = 0;
   int cur_id = -1;
   bit slot_busy[64];
+  int entry_owner[64];
+  int timed_q[$];
+  int timed_due = 0;
+  longint unsigned first_accept[int];
+  longint unsigned alloc_at[int];
   string test_name = "";
 
   function automatic void pass_check(bit ok, string what);
@@ -431,14 +436,23 @@ module tb_l2_slice;
     return 1'b0;
   endfunction
 
+  // Ingress entry of a request: its port and the low bit of its slot
+  function automatic int entry_of(int id);
+    return reqs_all[id].port * 2 + (reqs_all[id].slot % 2);
+  endfunction
+
   // Drive requests like the network: one presented, retried ones wait for a freed MSHR
+  // A request holds its ingress entry from its first presentation to its release, so two
+  // requests that share an entry are never in the slice together.
   always @(posedge clk) begin
     if (rst) begin
       req_valid <= 1'b0;
       cur_id = -1;
+      foreach (entry_owner[i]) entry_owner[i] = -1;
     end else begin
       if (req_valid && req_ready) begin
         reqs_all[cur_id].accept_cycle = cycle;
+        if (!first_accept.exists(cur_id)) first_accept[cur_id] = cycle;
         live[reqs_all[cur_id].port*4+reqs_all[cur_id].slot] = cur_id;
         taken_q.push_back(cur_id);
         cur_id = -1;
@@ -446,20 +460,54 @@ module tb_l2_slice;
       if (mshr_freed) begin
         while (retry_q.size() > 0) send_q.push_front(retry_q.pop_back());
       end
-      if (cur_id < 0 && send_q.size() > 0 && $urandom_range(99) >= present_gap_pct) begin
+
+      // Count walk completions taken into stage 1, each of which frees an MSHR a cycle later
+      if (dut.u_pipe.s_done_valid && dut.u_pipe.s_done_ready && !dut.u_pipe.s_done_marked &&
+          timed_q.size() > 0)
+        timed_due++;
+      if (timed_q.size() == 0) timed_due = 0;
+      if (cur_id < 0 && (send_q.size() > 0 || timed_q.size() > 0) && $urandom_range(
+              99
+          ) >= present_gap_pct) begin
         treq_t t;
-        cur_id = send_q.pop_front();
-        t = reqs_all[cur_id];
-        req_entry <= {t.port[`DZ_PORT_W-1:0], t.slot[0]};
-        req_port <= t.port[`DZ_PORT_W-1:0];
-        req_slot <= t.slot[`DZ_SLOT_W-1:0];
-        req_vpn <= t.req.va[12+:`DZ_VPN_W];
-        req_access <= t.req.access[`DZ_ACC_W-1:0];
-        req_priv <= t.req.priv[`DZ_PRIV_W-1:0];
-        req_virt <= t.req.virt;
-        req_ctx <= snapshot_bits(t.ctx, t.req.virt, t.domain);
-        req_nofill <= t.nofill;
-        req_epoch <= t.epoch[`DZ_EPOCH_W-1:0];
+        int pick;
+        bit timed;
+        pick  = -1;
+        timed = 1'b0;
+
+        // Present a timed request for every completion seen, ahead of every other request
+        if (timed_due > 0 && timed_q.size() > 0 && entry_owner[entry_of(timed_q[0])] < 0) begin
+          cur_id = timed_q.pop_front();
+          timed_due--;
+          timed = 1'b1;
+        end else begin
+          foreach (send_q[i]) begin
+            if (pick < 0 && (entry_owner[entry_of(
+                    send_q[i]
+                )] < 0 || entry_owner[entry_of(
+                    send_q[i]
+                )] == send_q[i]))
+              pick = i;
+          end
+          if (pick >= 0) begin
+            cur_id = send_q[pick];
+            send_q.delete(pick);
+          end
+        end
+        if (timed || pick >= 0) begin
+          entry_owner[entry_of(cur_id)] = cur_id;
+          t = reqs_all[cur_id];
+          req_entry <= {t.port[`DZ_PORT_W-1:0], t.slot[0]};
+          req_port <= t.port[`DZ_PORT_W-1:0];
+          req_slot <= t.slot[`DZ_SLOT_W-1:0];
+          req_vpn <= t.req.va[12+:`DZ_VPN_W];
+          req_access <= t.req.access[`DZ_ACC_W-1:0];
+          req_priv <= t.req.priv[`DZ_PRIV_W-1:0];
+          req_virt <= t.req.virt;
+          req_ctx <= snapshot_bits(t.ctx, t.req.virt, t.domain);
+          req_nofill <= t.nofill;
+          req_epoch <= t.epoch[`DZ_EPOCH_W-1:0];
+        end
       end
       req_valid <= cur_id >= 0;
     end
@@ -472,6 +520,11 @@ module tb_l2_slice;
       if (event_walk) walk_count++;
       if (event_parity) parity_count++;
       if (dut.u_pipe.alloc_valid && dut.u_pipe.alloc_waiter) merge_count++;
+      if (dut.u_pipe.alloc_valid && live.exists(
+              int'(dut.u_pipe.alloc_port) * 4 + int'(dut.u_pipe.alloc_slot)
+          )) begin
+        alloc_at[live[int'(dut.u_pipe.alloc_port)*4+int'(dut.u_pipe.alloc_slot)]] = cycle;
+      end
       if (fence_ack) begin
         fences_all[fences_acked].ack_cycle = cycle;
         fences_acked++;
@@ -487,6 +540,7 @@ module tb_l2_slice;
                          {reqs_all[id].port[`DZ_PORT_W-1:0], reqs_all[id].slot[0]},
               "disposition entry");
           pass_check(cycle - reqs_all[id].accept_cycle inside {2, 3}, "disposition timing");
+          if (release_valid && entry_owner[entry_of(id)] == id) entry_owner[entry_of(id)] = -1;
           if (retry_valid) begin
             retry_count++;
             reqs_all[id].retries++;
@@ -651,6 +705,8 @@ module tb_l2_slice;
     fences_all.delete();
     fences_acked = 0;
     foreach (slot_busy[i]) slot_busy[i] = 1'b0;
+    foreach (entry_owner[i]) entry_owner[i] = -1;
+    timed_q.delete();
     rst <= 1'b0;
     @(posedge clk);
   endtask
