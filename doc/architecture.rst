@@ -209,7 +209,8 @@ Request network
 Each slice has two ingress entries for each of the 16 ports, and each port has a credit counter for
 each slice. A credit returns when its entry leaves, which is when the request has been answered from
 the L2 or has taken an MSHR. Each slice picks the oldest eligible entry with an age matrix. An entry
-that missed while every MSHR was busy is not eligible until an MSHR frees. The slice is selected by
+that the slice refused an MSHR is not eligible until the slice reports that an MSHR may be open to it
+(``s_mshr_freed``). The slice is selected by
 VPN[1:0] XOR VPN[11:10] XOR VPN[13:12] of the 4 KiB page (fewer bits for fewer slices), and the set
 index is the eight VPN bits above the slice bits. A superpage can therefore be cached in every slice.
 Each slice owns one return bus to all 16 L1s. A response names its port and miss slot and is written
@@ -274,6 +275,18 @@ entry serves it, because the ASID matches or the entry is global, and otherwise 
 completion enters the pipeline as one fill-and-respond operation for its primary requester. A valid
 leaf with A set is filled even when the primary's own permission check failed, so that merged
 requesters can hit. A walk that ends in an invalid PTE or an access fault fills nothing.
+
+A miss that finds no MSHR open is refused, and its ingress entry waits in the network. The miss
+handler lists the ingress entries of refused misses in the order of their first refusal, one slot
+per entry of the slice. While the list holds an entry, a free MSHR is open only to the first of
+them, and a miss that has not been refused is refused too and joins the end. Without this, a newer
+miss picked in the cycle in which an MSHR frees, before the waiting entries are eligible again, takes
+that MSHR, and a waiting miss can lose every one. The network picks the oldest eligible entry, so
+first refusals come in age order and the list is oldest first. An entry leaves the list when a later
+pass of its miss hits or takes an MSHR. The slice pulses ``s_mshr_freed`` when an MSHR frees, and also
+when the first listed entry leaves while an MSHR stays free, so that the next one is woken. The
+compares read the list and the compare stage's entry number from registers, and the lookup result
+only gates the update.
 
 Each MSHR entry counts its restarts, the times its request is replayed because a fence marked the
 walk it depended on. A primary whose walk ends marked and every waiter on that walk count one
@@ -519,7 +532,9 @@ Ordering and progress
 
 Requests flow from L1 to slice to memory, and every return path into a reserved slot has no
 backpressure, so there is no cycle of waits. A miss that finds every MSHR busy stays in its ingress
-entry, and hits from other entries pass it. Merged and marked requests replay through the ordinary
+entry, and hits from other entries pass it. It takes an MSHR before every miss of its slice that was
+refused after it or not at all, so between its first refusal and its own MSHR at most one miss of
+each other ingress entry of the slice takes one. Merged and marked requests replay through the ordinary
 path. Fences make progress because their pipeline operation has top priority and never waits on the
 filter. A miss makes progress because the starvation guard holds new fences off once one L1 slot or one
 slice MSHR entry has been restarted eight times.

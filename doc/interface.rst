@@ -548,7 +548,9 @@ Where requests meet
      - Applied in the order they were accepted. When two are accepted in one cycle the order between
        them is free. The window of a translation starts at the fence's acceptance.
    * - All MSHRs of a slice busy
-     - Misses wait in the network. Hits from other requests keep passing them.
+     - Misses wait in the network. Hits from other requests keep passing them. Once a miss has
+       waited, every MSHR that frees goes to the waiting misses of that slice, oldest first, before
+       any miss that has not waited takes one.
 
 Memory interface
 ----------------

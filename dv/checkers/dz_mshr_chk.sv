@@ -21,6 +21,8 @@ module dz_mshr_chk #(
     input logic alloc_write,
     input logic alloc_valid,
     input logic free_any,
+    input logic [`DZ_PORT_W:0] alloc_entry,
+    input logic alloc_miss,
     input logic requeue_valid,
     input logic [MSHR_W-1:0] requeue_index,
     input logic release_valid,
@@ -206,13 +208,66 @@ module dz_mshr_chk #(
   a_age_and_stale :
   assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> aging_wrong == '0);
 
-  // One freed pulse per cycle that frees
+  // Reference order of the misses refused an MSHR, from the outcomes of the compare stage
+  // A request that missed and took no MSHR is refused and joins the end once. It leaves when a
+  // later pass hits or takes an MSHR.
+  localparam integer ENTRY_W = `DZ_PORT_W + 1;
+  localparam integer REF_DEPTH = 1 << ENTRY_W;
+  logic [ENTRY_W-1:0] ref_refused[REF_DEPTH];
+  int ref_count;
+  int ref_position;
+  int free_count;
+  logic refused_now;
+  logic first_leaves;
+  logic wake_due;
+  always_comb begin
+    ref_position = -1;
+    for (int i = 0; i < REF_DEPTH; i++) begin
+      if (i < ref_count && ref_refused[i] == alloc_entry && ref_position < 0) ref_position = i;
+    end
+    free_count = 0;
+    for (int i = 0; i < MSHR_ENTRIES; i++) if (state_reg[i] == STATE_FREE) free_count++;
+    refused_now = alloc_write && alloc_miss && !alloc_valid;
+    first_leaves = alloc_write && !refused_now && ref_position == 0;
+    wake_due = first_leaves && (free_count - int'(alloc_valid)) > 0;
+  end
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ref_count <= 0;
+    end else if (refused_now && ref_position < 0 && ref_count < REF_DEPTH) begin
+      ref_refused[ref_count] <= alloc_entry;
+      ref_count <= ref_count + 1;
+    end else if (alloc_write && !refused_now && ref_position >= 0) begin
+      for (int i = 0; i < REF_DEPTH - 1; i++) begin
+        if (i >= ref_position) ref_refused[i] <= ref_refused[i+1];
+      end
+      ref_count <= ref_count - 1;
+    end
+  end
+
+  // While a miss is refused, a free MSHR goes only to the one refused first
+  a_refused_first :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |->
+      (ref_count == 0 || ref_position == 0));
+
+  // The first refused miss, or any miss while none is refused, takes a free MSHR
+  a_first_takes_free :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_write && alloc_miss && free_count > 0 && (ref_count == 0 || ref_position == 0) |->
+      alloc_valid);
+
+  // Every ingress entry of the slice fits the order
+  a_refused_fits :
+  assert property (@(posedge clk) disable iff (rst) refused_now && ref_position < 0 |->
+      ref_count < 4 * NUM_CORES);
+
+  // One freed pulse per cycle that frees, or in which the first refused miss leaves an MSHR free
   a_freed_pulse :
   assert property (@(posedge clk) disable iff (rst)
-      (finish_valid && !finish_marked) || release_valid |=> freed);
+      (finish_valid && !finish_marked) || release_valid || wake_due |=> freed);
   a_freed_only :
   assert property (@(posedge clk) disable iff (rst) freed |-> $past(
-      (finish_valid && !finish_marked) || release_valid
+      (finish_valid && !finish_marked) || release_valid || wake_due
   ));
 
 endmodule

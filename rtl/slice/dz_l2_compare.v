@@ -124,6 +124,8 @@ module dz_l2_compare #(
 
     // Miss handler: updates
     output wire                  alloc_write,
+    output wire [  `DZ_PORT_W:0] alloc_entry,
+    output wire                  alloc_miss,
     output wire                  alloc_valid,
     output wire                  alloc_waiter,
     output wire [    MSHR_W-1:0] alloc_link,
@@ -435,6 +437,8 @@ module dz_l2_compare #(
   assign search_self = p2_mshr;
 
   assign alloc_write = is_req;
+  assign alloc_entry = p2_entry;
+  assign alloc_miss = req_miss;
   assign alloc_valid = req_miss && free_any;
   assign alloc_waiter = merge;
   assign alloc_link = search_merge_index;

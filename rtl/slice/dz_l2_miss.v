@@ -30,6 +30,8 @@ module dz_l2_miss #(
     output wire                    search_merge,
     output wire [      MSHR_W-1:0] search_merge_index,
     output wire                    free_any,
+    input  wire [    `DZ_PORT_W:0] alloc_entry,
+    input  wire                    alloc_miss,
 
     // New entry from a request that missed
     input wire                  alloc_write,
@@ -219,6 +221,8 @@ module dz_l2_miss #(
       .search_merge      (search_merge),
       .search_merge_index(search_merge_index),
       .free_any          (free_any),
+      .alloc_entry       (alloc_entry),
+      .alloc_miss        (alloc_miss),
       .alloc_write       (alloc_write),
       .alloc_valid       (alloc_valid),
       .alloc_waiter      (alloc_waiter),

@@ -137,6 +137,8 @@ module dz_l2_pipe #(
 
     // Miss handler: updates
     output wire                  alloc_write,
+    output wire [  `DZ_PORT_W:0] alloc_entry,
+    output wire                  alloc_miss,
     output wire                  alloc_valid,
     output wire                  alloc_waiter,
     output wire [    MSHR_W-1:0] alloc_link,
@@ -439,6 +441,8 @@ module dz_l2_pipe #(
       .search_merge_index(search_merge_index),
       .free_any(free_any),
       .alloc_write(alloc_write),
+      .alloc_entry(alloc_entry),
+      .alloc_miss(alloc_miss),
       .alloc_valid(alloc_valid),
       .alloc_waiter(alloc_waiter),
       .alloc_link(alloc_link),

@@ -170,6 +170,8 @@ module dz_l2_slice #(
   wire [MSHR_W-1:0] search_merge_index;
   wire free_any;
   wire alloc_write;
+  wire [`DZ_PORT_W:0] alloc_entry;
+  wire alloc_miss;
   wire alloc_valid;
   wire alloc_waiter;
   wire [MSHR_W-1:0] alloc_link;
@@ -365,6 +367,8 @@ module dz_l2_slice #(
       .search_merge_index(search_merge_index),
       .free_any          (free_any),
       .alloc_write       (alloc_write),
+      .alloc_entry       (alloc_entry),
+      .alloc_miss        (alloc_miss),
       .alloc_valid       (alloc_valid),
       .alloc_waiter      (alloc_waiter),
       .alloc_link        (alloc_link),
@@ -445,6 +449,8 @@ module dz_l2_slice #(
       .search_merge_index(search_merge_index),
       .free_any          (free_any),
       .alloc_write       (alloc_write),
+      .alloc_entry       (alloc_entry),
+      .alloc_miss        (alloc_miss),
       .alloc_valid       (alloc_valid),
       .alloc_waiter      (alloc_waiter),
       .alloc_link        (alloc_link),

@@ -34,6 +34,10 @@ module dz_mshr #(
     output wire [      MSHR_W-1:0] search_merge_index,
     output wire                    free_any,
 
+    // Ingress entry of the request in the compare stage, and whether it missed
+    input wire [`DZ_PORT_W:0] alloc_entry,
+    input wire                alloc_miss,
+
     // New entry from a request that missed, its payload written for every request
     input wire                  alloc_write,
     input wire                  alloc_valid,
@@ -125,6 +129,10 @@ module dz_mshr #(
   localparam integer QUEUE_W = MSHR_W + 1;
   localparam [AGE_W-1:0] AGE_FULL = HISTORY[AGE_W-1:0];
 
+  // Ingress entries that can hold a refused miss: two sides per core, two entries per side
+  localparam integer ENTRY_W = `DZ_PORT_W + 1;
+  localparam integer REFUSED_DEPTH = 4 * NUM_CORES;
+
   // Restart counts reach at most the limit plus one per fence held when the guard takes hold
   localparam integer RESTART_W = $clog2(STARVE_LIMIT + NUM_CORES + 1);
   localparam [RESTART_W-1:0] RESTART_LIMIT = STARVE_LIMIT[RESTART_W-1:0];
@@ -142,6 +150,8 @@ module dz_mshr #(
   integer d;
   integer e;
   integer f;
+  integer g;
+  integer h;
 
   // Entry state and payload
   reg [STATE_W-1:0] state_reg[0:MSHR_ENTRIES-1];
@@ -182,6 +192,12 @@ module dz_mshr #(
   reg [MSHR_W-1:0] replay_ptr_reg;
   reg [MSHR_W-1:0] replay_ptr_next;
 
+  // Misses refused an MSHR, in the order of their first refusal, oldest in slot 0
+  reg [ENTRY_W-1:0] refused_reg[0:REFUSED_DEPTH-1];
+  reg [ENTRY_W-1:0] refused_next[0:REFUSED_DEPTH-1];
+  reg [REFUSED_DEPTH-1:0] refused_valid_reg;
+  reg [REFUSED_DEPTH-1:0] refused_valid_next;
+
   reg freed_reg;
   reg freed_next;
   reg starve_reg;
@@ -215,17 +231,64 @@ module dz_mshr #(
     end
   end
 
-  // Find free entry
+  // Find free entry, and whether a second one is free
   reg free_found;
+  reg free_second;
   reg [MSHR_W-1:0] free_index;
   always @(*) begin
-    free_found = 1'b0;
-    free_index = {MSHR_W{1'b0}};
+    free_found  = 1'b0;
+    free_second = 1'b0;
+    free_index  = {MSHR_W{1'b0}};
     for (b = MSHR_ENTRIES - 1; b >= 0; b = b - 1) begin
       if (state_reg[b] == STATE_FREE) begin
-        free_found = 1'b1;
-        free_index = b[MSHR_W-1:0];
+        free_second = free_found;
+        free_found  = 1'b1;
+        free_index  = b[MSHR_W-1:0];
       end
+    end
+  end
+
+  // Open a free entry only to the oldest refused miss, or to any miss while none is refused
+  // A newer miss picked before a refused one is woken would otherwise take the entry that freed
+  // for it, so the refused miss could lose every free. The compares read registers only.
+  reg [REFUSED_DEPTH-1:0] refused_match;
+  reg [REFUSED_DEPTH-1:0] refused_shift;
+  reg refused_seen;
+  always @(*) begin
+    refused_seen = 1'b0;
+    for (g = 0; g < REFUSED_DEPTH; g = g + 1) begin
+      refused_match[g] = refused_valid_reg[g] && refused_reg[g] == alloc_entry;
+      refused_seen = refused_seen || refused_match[g];
+      refused_shift[g] = refused_seen;
+    end
+  end
+  wire refused_known = |refused_match;
+  wire refused_head = refused_match[0];
+  wire alloc_open = free_found && (!refused_valid_reg[0] || refused_head);
+  wire alloc_refuse = alloc_write && alloc_miss && !alloc_open;
+  wire refused_leave = alloc_write && !alloc_refuse && refused_known;
+  wire refused_push = alloc_refuse && !refused_known && !refused_valid_reg[REFUSED_DEPTH-1];
+  wire [REFUSED_DEPTH-1:0] refused_tail = ~refused_valid_reg &
+      {refused_valid_reg[REFUSED_DEPTH-2:0], 1'b1};
+
+  // Keep the refused misses in order, removing the one that leaves and appending a new one
+  always @(*) begin
+    for (h = 0; h < REFUSED_DEPTH; h = h + 1) begin
+      refused_next[h] = refused_reg[h];
+      refused_valid_next[h] = refused_valid_reg[h];
+      if (refused_push && refused_tail[h]) begin
+        refused_next[h] = alloc_entry;
+        refused_valid_next[h] = 1'b1;
+      end
+    end
+    if (refused_leave) begin
+      for (h = 0; h < REFUSED_DEPTH - 1; h = h + 1) begin
+        if (refused_shift[h]) begin
+          refused_next[h] = refused_reg[h+1];
+          refused_valid_next[h] = refused_valid_reg[h+1];
+        end
+      end
+      refused_valid_next[REFUSED_DEPTH-1] = 1'b0;
     end
   end
 
@@ -376,7 +439,10 @@ module dz_mshr #(
     queue_head_next = queue_head_reg + {{QUEUE_W - 1{1'b0}}, start_fire};
     queue_tail_next = queue_tail_reg + {{QUEUE_W - 1{1'b0}}, queue_push};
     replay_ptr_next = replay_fire ? replay_index + 1'b1 : replay_ptr_reg;
-    freed_next = (finish_valid && !finish_marked) || release_valid;
+
+    // Wake the refused misses also when the oldest leaves and an entry stays free for the next
+    freed_next = (finish_valid && !finish_marked) || release_valid ||
+        (refused_leave && refused_head && (alloc_valid ? free_second : free_found));
   end
 
   // Control registers
@@ -387,6 +453,10 @@ module dz_mshr #(
         link_reg[e] <= {MSHR_W{1'b0}};
         restart_reg[e] <= {RESTART_W{1'b0}};
       end
+      for (e = 0; e < REFUSED_DEPTH; e = e + 1) begin
+        refused_reg[e] <= {ENTRY_W{1'b0}};
+      end
+      refused_valid_reg <= {REFUSED_DEPTH{1'b0}};
       queue_head_reg <= {QUEUE_W{1'b0}};
       queue_tail_reg <= {QUEUE_W{1'b0}};
       replay_ptr_reg <= {MSHR_W{1'b0}};
@@ -398,6 +468,10 @@ module dz_mshr #(
         link_reg[e] <= link_next[e];
         restart_reg[e] <= restart_next[e];
       end
+      for (e = 0; e < REFUSED_DEPTH; e = e + 1) begin
+        refused_reg[e] <= refused_next[e];
+      end
+      refused_valid_reg <= refused_valid_next;
       queue_head_reg <= queue_head_next;
       queue_tail_reg <= queue_tail_next;
       replay_ptr_reg <= replay_ptr_next;
@@ -439,7 +513,7 @@ module dz_mshr #(
 
   assign search_merge = merge_found;
   assign search_merge_index = merge_index;
-  assign free_any = free_found;
+  assign free_any = alloc_open;
 
   assign m_replay_valid = replay_found && !rst;
   assign m_replay_index = replay_index;

@@ -1468,6 +1468,105 @@ task automatic test_held_fences();
   end
 endtask
 
+// A miss that waited for an MSHR takes one before every miss that arrives after it
+// Fresh misses are timed to reach the compare stage just as each MSHR frees, ahead of the waiting
+// miss. Expected from the interface specification: once a miss has waited, freed MSHRs go to the
+// waiting misses oldest first (section Where requests meet), and a miss waits for at most Q = 9
+// walks of W = 28 (L + 4) cycles before its walk starts (section Response time under fences).
+task automatic test_refused_order();
+  int BOUND_QUEUE = 9;
+  int BOUND_WALK_ACCESSES = 28;
+  int BOUND_ACCESS_OVERHEAD = 4;
+  int LATENCY = 40;
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 21), 0, 0);
+  longint unsigned bound = BOUND_QUEUE * BOUND_WALK_ACCESSES * (LATENCY + BOUND_ACCESS_OVERHEAD);
+  longint unsigned deadline;
+  longint unsigned wait_cycles_seen;
+  int target;
+  int later[$];
+  int overtaken = 0;
+  int guard = 0;
+  bit busy;
+  test_name = "refused_order";
+  $display("tb_l2_slice: running %s", test_name);
+  axi_cfg[SLICE_ID].r_latency_min = LATENCY;
+  axi_cfg[SLICE_ID].r_latency_max = LATENCY;
+
+  // Occupy every MSHR with walks of distinct pages
+  for (int i = 0; i < MSHRS; i++) begin
+    longint unsigned va = fresh_va(64'h1000);
+    void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+    void'(send(i / 2, i % 2, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  end
+  do begin
+    @(posedge clk);
+    guard++;
+    busy = 1'b1;
+    for (int i = 0; i < MSHRS; i++) if (dut.u_miss.u_mshr.state_reg[i] == 0) busy = 1'b0;
+  end while (!busy && guard < 1000);
+  pass_check(busy, "every MSHR busy");
+
+  // Send one miss that finds them all busy
+  begin
+    longint unsigned va = fresh_va(64'h1000);
+    void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+    target = send(15, 3, va, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+  end
+  guard = 0;
+  while (reqs_all[target].retries == 0 && guard < 1000) begin
+    @(posedge clk);
+    guard++;
+  end
+  pass_check(reqs_all[target].retries > 0, "the miss was refused an MSHR");
+  deadline = first_accept[target] + bound;
+  $display("tb_l2_slice: %s refused at cycle %0d, bound %0d cycles", test_name, cycle, bound);
+
+  // Keep timed fresh misses ready until it is answered or its bound has passed
+  while (!reqs_all[target].answered && cycle < deadline) begin
+    if (timed_q.size() < 4) begin
+      int port = -1;
+      int slot = -1;
+
+      // Take a slot of ports 8 to 14 whose ingress entry no request holds or waits for
+      for (int key = 32; key < 60 && port < 0; key++) begin
+        bit taken = slot_busy[key] || entry_owner[(key / 4) * 2 + key % 2] >= 0;
+        foreach (timed_q[i]) if (entry_of(timed_q[i]) == (key / 4) * 2 + key % 2) taken = 1'b1;
+        if (!taken) begin
+          port = key / 4;
+          slot = key % 4;
+        end
+      end
+      if (port >= 0) begin
+        int id;
+        longint unsigned va = fresh_va(64'h1000);
+        void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+        id = send(port, slot, va, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+        void'(send_q.pop_back());
+        timed_q.push_back(id);
+        later.push_back(id);
+      end
+    end
+    @(posedge clk);
+  end
+  while (timed_q.size() > 0) send_q.push_back(timed_q.pop_front());
+  wait_cycles_seen = reqs_all[target].answered ?
+      reqs_all[target].answer_cycle - first_accept[target] : cycle - first_accept[target];
+  $display("tb_l2_slice: %s %0d later misses sent, answered %0d after %0d cycles", test_name,
+           later.size(), reqs_all[target].answered, wait_cycles_seen);
+  pass_check(reqs_all[target].answered && wait_cycles_seen <= bound, $sformatf(
+             "refused miss answered within %0d cycles (%0d)", bound, wait_cycles_seen));
+  foreach (later[i]) begin
+    if (alloc_at.exists(later[i]) &&
+        (!alloc_at.exists(target) || alloc_at[later[i]] < alloc_at[target]))
+      overtaken++;
+  end
+  pass_check(overtaken == 0, $sformatf(
+             "no miss sent after the refusal took an MSHR before it (%0d did)", overtaken));
+  drain();
+  settle_memory();
+endtask
+
 task automatic run_tests(string only);
   if (only == "" || only == "basic") test_basic();
   if (only == "" || only == "merge_fault") test_merge_fault();
@@ -1476,6 +1575,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "fill_bypass") test_fill_bypass();
   if (only == "" || only == "fence_race") test_fence_race();
   if (only == "" || only == "slow_memory") test_slow_memory();
+  if (only == "" || only == "refused_order") test_refused_order();
   if (only == "" || only == "parity") test_parity();
   if (only == "" || only == "sweep") test_sweep();
   if (only == "" || only == "fence_range") test_fence_range();
