@@ -48,7 +48,7 @@ Parameters
      - Superpage entries per slice.
    * - ``MSHR_ENTRIES``
      - 16
-     - Miss handler entries per slice.
+     - Miss handler entries per slice: 1 to 255. Elaboration stops on a value outside that range.
    * - ``S1WC_ENTRIES``, ``GWC_ENTRIES``, ``NTLB_ENTRIES``
      - 32, 32, 64
      - Stage-1 non-leaf cache, G-stage non-leaf cache and nested TLB entries per slice.
@@ -544,7 +544,9 @@ Where requests meet
      - Applied in the order they were accepted. When two are accepted in one cycle the order between
        them is free. The window of a translation starts at the fence's acceptance.
    * - All MSHRs of a slice busy
-     - Misses wait in the network. Hits from other requests keep passing them.
+     - Misses wait in the network. Hits from other requests keep passing them. Once a miss has
+       waited, every MSHR that frees goes to the waiting misses of that slice, oldest first, before
+       any miss that has not waited takes one.
 
 Memory interface
 ----------------

@@ -34,6 +34,10 @@ module dz_mshr #(
     output wire [      MSHR_W-1:0] search_merge_index,
     output wire                    free_any,
 
+    // Ingress entry of the request in the compare stage, and whether it missed
+    input wire [`DZ_PORT_W:0] alloc_entry,
+    input wire                alloc_miss,
+
     // New entry from a request that missed, its payload written for every request
     input wire                  alloc_write,
     input wire                  alloc_valid,
@@ -121,12 +125,24 @@ module dz_mshr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [`DZ_MODE_W-1:0] MODE_BARE = `DZ_MODE_BARE;
+  localparam integer QUEUE_DEPTH = 1 << MSHR_W;
   localparam integer QUEUE_W = MSHR_W + 1;
   localparam [AGE_W-1:0] AGE_FULL = HISTORY[AGE_W-1:0];
+
+  // Ingress entries that can hold a refused miss: two sides per core, two entries per side
+  localparam integer ENTRY_W = `DZ_PORT_W + 1;
+  localparam integer REFUSED_DEPTH = 4 * NUM_CORES;
 
   // Restart counts reach at most the limit plus one per fence held when the guard takes hold
   localparam integer RESTART_W = $clog2(STARVE_LIMIT + NUM_CORES + 1);
   localparam [RESTART_W-1:0] RESTART_LIMIT = STARVE_LIMIT[RESTART_W-1:0];
+
+  // Stop elaboration outside the specification's range or with an index too narrow
+  generate
+    if (MSHR_ENTRIES < 1 || MSHR_ENTRIES > 255 || (1 << MSHR_W) < MSHR_ENTRIES) begin : g_range
+      dz_mshr_entries_must_be_1_to_255_and_fit_mshr_w u_stop ();
+    end
+  endgenerate
 
   integer a;
   integer b;
@@ -134,37 +150,39 @@ module dz_mshr #(
   integer d;
   integer e;
   integer f;
+  integer g;
+  integer h;
 
   // Entry state and payload
-  reg [STATE_W-1:0] state_reg[MSHR_ENTRIES];
-  reg [STATE_W-1:0] state_next[MSHR_ENTRIES];
-  reg [MSHR_W-1:0] link_reg[MSHR_ENTRIES];
-  reg [MSHR_W-1:0] link_next[MSHR_ENTRIES];
-  reg [RESTART_W-1:0] restart_reg[MSHR_ENTRIES];
-  reg [RESTART_W-1:0] restart_next[MSHR_ENTRIES];
-  reg [`DZ_PORT_W-1:0] port_reg[MSHR_ENTRIES];
-  reg [`DZ_SLOT_W-1:0] slot_reg[MSHR_ENTRIES];
-  reg [`DZ_VPN_W-1:0] vpn_reg[MSHR_ENTRIES];
-  reg [`DZ_ACC_W-1:0] access_reg[MSHR_ENTRIES];
-  reg [`DZ_PRIV_W-1:0] priv_reg[MSHR_ENTRIES];
-  reg virt_reg[MSHR_ENTRIES];
-  reg [`DZ_SNAP_W-1:0] ctx_reg[MSHR_ENTRIES];
-  reg nofill_reg[MSHR_ENTRIES];
+  reg [STATE_W-1:0] state_reg[0:MSHR_ENTRIES-1];
+  reg [STATE_W-1:0] state_next[0:MSHR_ENTRIES-1];
+  reg [MSHR_W-1:0] link_reg[0:MSHR_ENTRIES-1];
+  reg [MSHR_W-1:0] link_next[0:MSHR_ENTRIES-1];
+  reg [RESTART_W-1:0] restart_reg[0:MSHR_ENTRIES-1];
+  reg [RESTART_W-1:0] restart_next[0:MSHR_ENTRIES-1];
+  reg [`DZ_PORT_W-1:0] port_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_SLOT_W-1:0] slot_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_VPN_W-1:0] vpn_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_ACC_W-1:0] access_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_PRIV_W-1:0] priv_reg[0:MSHR_ENTRIES-1];
+  reg virt_reg[0:MSHR_ENTRIES-1];
+  reg [`DZ_SNAP_W-1:0] ctx_reg[0:MSHR_ENTRIES-1];
+  reg nofill_reg[0:MSHR_ENTRIES-1];
 
   // Fences that entered after each miss's request epoch
   // age_reg counts them from the exact distance taken at allocation and saturates at the
   // history depth, so it never wraps however long the miss waits. stale_reg is set by one of
   // them that covers the miss at every address, or once the oldest of them has left the
   // history. cover_reg marks, by age, the address fences of its address space.
-  reg [AGE_W-1:0] age_reg[MSHR_ENTRIES];
-  reg [AGE_W-1:0] age_next[MSHR_ENTRIES];
-  reg stale_reg[MSHR_ENTRIES];
-  reg stale_next[MSHR_ENTRIES];
-  reg [HISTORY-1:0] cover_reg[MSHR_ENTRIES];
-  reg [HISTORY-1:0] cover_next[MSHR_ENTRIES];
+  reg [AGE_W-1:0] age_reg[0:MSHR_ENTRIES-1];
+  reg [AGE_W-1:0] age_next[0:MSHR_ENTRIES-1];
+  reg stale_reg[0:MSHR_ENTRIES-1];
+  reg stale_next[0:MSHR_ENTRIES-1];
+  reg [HISTORY-1:0] cover_reg[0:MSHR_ENTRIES-1];
+  reg [HISTORY-1:0] cover_next[0:MSHR_ENTRIES-1];
 
   // Walk start queue, oldest primary first
-  reg [MSHR_W-1:0] queue_reg[MSHR_ENTRIES];
+  reg [MSHR_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
   reg [QUEUE_W-1:0] queue_head_reg;
   reg [QUEUE_W-1:0] queue_head_next;
   reg [QUEUE_W-1:0] queue_tail_reg;
@@ -173,6 +191,12 @@ module dz_mshr #(
   // Replay round-robin pointer
   reg [MSHR_W-1:0] replay_ptr_reg;
   reg [MSHR_W-1:0] replay_ptr_next;
+
+  // Misses refused an MSHR, in the order of their first refusal, oldest in slot 0
+  reg [ENTRY_W-1:0] refused_reg[0:REFUSED_DEPTH-1];
+  reg [ENTRY_W-1:0] refused_next[0:REFUSED_DEPTH-1];
+  reg [REFUSED_DEPTH-1:0] refused_valid_reg;
+  reg [REFUSED_DEPTH-1:0] refused_valid_next;
 
   reg freed_reg;
   reg freed_next;
@@ -207,17 +231,64 @@ module dz_mshr #(
     end
   end
 
-  // Find free entry
+  // Find free entry, and whether a second one is free
   reg free_found;
+  reg free_second;
   reg [MSHR_W-1:0] free_index;
   always @(*) begin
-    free_found = 1'b0;
-    free_index = {MSHR_W{1'b0}};
+    free_found  = 1'b0;
+    free_second = 1'b0;
+    free_index  = {MSHR_W{1'b0}};
     for (b = MSHR_ENTRIES - 1; b >= 0; b = b - 1) begin
       if (state_reg[b] == STATE_FREE) begin
-        free_found = 1'b1;
-        free_index = b[MSHR_W-1:0];
+        free_second = free_found;
+        free_found  = 1'b1;
+        free_index  = b[MSHR_W-1:0];
       end
+    end
+  end
+
+  // Open a free entry only to the oldest refused miss, or to any miss while none is refused
+  // A newer miss picked before a refused one is woken would otherwise take the entry that freed
+  // for it, so the refused miss could lose every free. The compares read registers only.
+  reg [REFUSED_DEPTH-1:0] refused_match;
+  reg [REFUSED_DEPTH-1:0] refused_shift;
+  reg refused_seen;
+  always @(*) begin
+    refused_seen = 1'b0;
+    for (g = 0; g < REFUSED_DEPTH; g = g + 1) begin
+      refused_match[g] = refused_valid_reg[g] && refused_reg[g] == alloc_entry;
+      refused_seen = refused_seen || refused_match[g];
+      refused_shift[g] = refused_seen;
+    end
+  end
+  wire refused_known = |refused_match;
+  wire refused_head = refused_match[0];
+  wire alloc_open = free_found && (!refused_valid_reg[0] || refused_head);
+  wire alloc_refuse = alloc_write && alloc_miss && !alloc_open;
+  wire refused_leave = alloc_write && !alloc_refuse && refused_known;
+  wire refused_push = alloc_refuse && !refused_known && !refused_valid_reg[REFUSED_DEPTH-1];
+  wire [REFUSED_DEPTH-1:0] refused_tail = ~refused_valid_reg &
+      {refused_valid_reg[REFUSED_DEPTH-2:0], 1'b1};
+
+  // Keep the refused misses in order, removing the one that leaves and appending a new one
+  always @(*) begin
+    for (h = 0; h < REFUSED_DEPTH; h = h + 1) begin
+      refused_next[h] = refused_reg[h];
+      refused_valid_next[h] = refused_valid_reg[h];
+      if (refused_push && refused_tail[h]) begin
+        refused_next[h] = alloc_entry;
+        refused_valid_next[h] = 1'b1;
+      end
+    end
+    if (refused_leave) begin
+      for (h = 0; h < REFUSED_DEPTH - 1; h = h + 1) begin
+        if (refused_shift[h]) begin
+          refused_next[h] = refused_reg[h+1];
+          refused_valid_next[h] = refused_valid_reg[h+1];
+        end
+      end
+      refused_valid_next[REFUSED_DEPTH-1] = 1'b0;
     end
   end
 
@@ -368,7 +439,10 @@ module dz_mshr #(
     queue_head_next = queue_head_reg + {{QUEUE_W - 1{1'b0}}, start_fire};
     queue_tail_next = queue_tail_reg + {{QUEUE_W - 1{1'b0}}, queue_push};
     replay_ptr_next = replay_fire ? replay_index + 1'b1 : replay_ptr_reg;
-    freed_next = (finish_valid && !finish_marked) || release_valid;
+
+    // Wake the refused misses also when the oldest leaves and an entry stays free for the next
+    freed_next = (finish_valid && !finish_marked) || release_valid ||
+        (refused_leave && refused_head && (alloc_valid ? free_second : free_found));
   end
 
   // Control registers
@@ -379,6 +453,10 @@ module dz_mshr #(
         link_reg[e] <= {MSHR_W{1'b0}};
         restart_reg[e] <= {RESTART_W{1'b0}};
       end
+      for (e = 0; e < REFUSED_DEPTH; e = e + 1) begin
+        refused_reg[e] <= {ENTRY_W{1'b0}};
+      end
+      refused_valid_reg <= {REFUSED_DEPTH{1'b0}};
       queue_head_reg <= {QUEUE_W{1'b0}};
       queue_tail_reg <= {QUEUE_W{1'b0}};
       replay_ptr_reg <= {MSHR_W{1'b0}};
@@ -390,6 +468,10 @@ module dz_mshr #(
         link_reg[e] <= link_next[e];
         restart_reg[e] <= restart_next[e];
       end
+      for (e = 0; e < REFUSED_DEPTH; e = e + 1) begin
+        refused_reg[e] <= refused_next[e];
+      end
+      refused_valid_reg <= refused_valid_next;
       queue_head_reg <= queue_head_next;
       queue_tail_reg <= queue_tail_next;
       replay_ptr_reg <= replay_ptr_next;
@@ -431,7 +513,7 @@ module dz_mshr #(
 
   assign search_merge = merge_found;
   assign search_merge_index = merge_index;
-  assign free_any = free_found;
+  assign free_any = alloc_open;
 
   assign m_replay_valid = replay_found && !rst;
   assign m_replay_index = replay_index;
