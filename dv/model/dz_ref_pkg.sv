@@ -494,8 +494,7 @@ package dz_ref_pkg;
   function automatic ref_rsp_t ref_translate(ref_req_t req, ref_ctx_t ctx, ref_build_t build,
                                              longint unsigned cycle, ref_trace trace);
     cycle_q_t no_plan;
-    trace.set_plan(cycle, no_plan);
-    return ref_walk(req, ctx, build, trace);
+    return ref_translate_reads(req, ctx, build, cycle, no_plan, trace);
   endfunction
 
   // Translate a request with its PTE reads at planned cycles
