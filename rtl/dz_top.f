@@ -36,6 +36,7 @@ rtl/walk/dz_pte_check.v
 rtl/walk/dz_walk_cache.v
 rtl/walk/dz_walk_context.v
 rtl/walk/dz_walk_gpa_record.v
+rtl/walk/dz_walk_result.v
 rtl/walk/dz_walk_lookup.v
 rtl/walk/dz_walk_step.v
 rtl/walk/dz_walker.v

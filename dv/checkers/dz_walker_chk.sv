@@ -55,9 +55,9 @@ module dz_walker_chk #(
     input wire step_valid,
     input wire [1:0] step_ctx,
     input wire step_marked,
-    input wire [2:0] step_action,
+    input wire [`DZ_WALK_ACTION_W-1:0] step_action,
     input wire step_gstage,
-    input wire [1:0] step_purpose,
+    input wire [`DZ_WALK_PURPOSE_W-1:0] step_purpose,
     input wire [1:0] step_s1_level,
     input wire step_s1_leaf,
     input wire step_g_table,
@@ -209,11 +209,6 @@ module dz_walker_chk #(
   else $error("walker: unknown control output");
 
   // Fence marking rule, checked against a shadow of each walk's stage-1 and G-stage progress
-  localparam logic [2:0] ACTION_READ = 3'd0;
-  localparam logic [2:0] ACTION_TRANSLATE = 3'd3;
-  localparam logic [2:0] ACTION_S1_START = 3'd4;
-  localparam logic [1:0] PURPOSE_PTE = 2'd0;
-
   logic [`DZ_VPN_W-1:0] shadow_vpn[IDS];
   logic [1:0] shadow_level[IDS];
   logic shadow_virt[IDS];
@@ -260,10 +255,10 @@ module dz_walker_chk #(
   endfunction
 
   function automatic logic starts_stage1_read();
-    return !step_marked && (((step_action == ACTION_READ) && !step_gstage) ||
-                            ((step_action == ACTION_S1_START) && !step_g_paged) ||
-                            ((step_action == ACTION_TRANSLATE) && ntlb_use &&
-                             (step_purpose == PURPOSE_PTE)));
+    return !step_marked && (((step_action == `DZ_WALK_ACTION_READ) && !step_gstage) ||
+                            ((step_action == `DZ_WALK_ACTION_S1_START) && !step_g_paged) ||
+                            ((step_action == `DZ_WALK_ACTION_TRANSLATE) && ntlb_use &&
+                             (step_purpose == `DZ_WALK_PURPOSE_PTE)));
   endfunction
 
   always @(posedge clk) begin
@@ -291,15 +286,16 @@ module dz_walker_chk #(
           shadow_g_started[id] <= 1'b0;
           shadow_g_walk[id] <= 1'b0;
         end else if (step_for(id)) begin
-          shadow_level[id] <= (step_action == ACTION_S1_START) ? start_level : step_s1_level;
+          shadow_level[id] <= (step_action == `DZ_WALK_ACTION_S1_START) ? start_level :
+              step_s1_level;
           shadow_s1_wait[id] <= starts_stage1_read();
           shadow_held[id] <= 1'b0;
           if (starts_stage1_read()) shadow_leaf[id] <= 1'b0;
           else if (step_s1_leaf) shadow_leaf[id] <= 1'b1;
-          if ((step_action == ACTION_TRANSLATE) ||
-              ((step_action == ACTION_S1_START) && step_g_paged))
+          if ((step_action == `DZ_WALK_ACTION_TRANSLATE) ||
+              ((step_action == `DZ_WALK_ACTION_S1_START) && step_g_paged))
             shadow_g_started[id] <= 1'b1;
-          if ((step_action == ACTION_TRANSLATE) && !ntlb_use) begin
+          if ((step_action == `DZ_WALK_ACTION_TRANSLATE) && !ntlb_use) begin
             shadow_g_walk[id]  <= 1'b1;
             shadow_g_block[id] <= step_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W+4];
           end else if (!step_g_table) begin

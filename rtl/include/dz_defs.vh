@@ -164,6 +164,26 @@
 `define DZ_L2_OP_REQ 3'd3
 `define DZ_L2_OP_SWEEP 3'd4
 
+// Walk step events
+`define DZ_WALK_EVENT_W 2
+`define DZ_WALK_EVENT_START 2'd0
+`define DZ_WALK_EVENT_PTE 2'd1
+`define DZ_WALK_EVENT_TRANSLATE 2'd2
+
+// Walk step actions
+`define DZ_WALK_ACTION_W 3
+`define DZ_WALK_ACTION_READ 3'd0
+`define DZ_WALK_ACTION_ATOMIC 3'd1
+`define DZ_WALK_ACTION_DONE 3'd2
+`define DZ_WALK_ACTION_TRANSLATE 3'd3
+`define DZ_WALK_ACTION_S1_START 3'd4
+
+// Purposes of a G-stage translation
+`define DZ_WALK_PURPOSE_W 2
+`define DZ_WALK_PURPOSE_PTE 2'd0
+`define DZ_WALK_PURPOSE_UPDATE 2'd1
+`define DZ_WALK_PURPOSE_FINAL 2'd2
+
 // Fence epoch carried with every miss
 `define DZ_EPOCH_W 5
 

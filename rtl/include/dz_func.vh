@@ -73,3 +73,43 @@ function automatic [`DZ_VPN_W-1:0] dz_block_span;
     endcase
   end
 endfunction
+
+// Page size of a leaf at a page-table level
+function automatic [`DZ_SIZE_W-1:0] dz_level_size;
+  input [1:0] level;
+  input napot;
+  begin
+    case (level)
+      2'd1: dz_level_size = `DZ_SIZE_2M;
+      2'd2: dz_level_size = `DZ_SIZE_1G;
+      2'd3: dz_level_size = `DZ_SIZE_512G;
+      default: dz_level_size = napot ? `DZ_SIZE_64K : `DZ_SIZE_4K;
+    endcase
+  end
+endfunction
+
+// Return 1 when a page, with the span bits ignored, lies in either 16-page block of a fence
+function automatic dz_block_meets;
+  input [`DZ_VPN_W-1:0] page;
+  input [`DZ_VPN_W-1:0] span;
+  input [`DZ_VPN_W-1:4] first;
+  input [`DZ_VPN_W-1:4] last;
+  begin
+    dz_block_meets = (((page ^ {first, 4'd0}) & ~span) == {`DZ_VPN_W{1'b0}}) ||
+        (((page ^ {last, 4'd0}) & ~span) == {`DZ_VPN_W{1'b0}});
+  end
+endfunction
+
+// Nine-bit table index of a page at a level
+function automatic [8:0] dz_table_index;
+  input [35:0] page;
+  input [1:0] level;
+  begin
+    case (level)
+      2'd1: dz_table_index = page[17:9];
+      2'd2: dz_table_index = page[26:18];
+      2'd3: dz_table_index = page[35:27];
+      default: dz_table_index = page[8:0];
+    endcase
+  end
+endfunction

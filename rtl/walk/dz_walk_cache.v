@@ -60,18 +60,6 @@ module dz_walk_cache #(
     end
   endfunction
 
-  // Return 1 when a page of a size overlaps either 16-page block of the range
-  function automatic range_overlap;
-    input [`DZ_VPN_W-1:0] page;
-    input [`DZ_SIZE_W-1:0] size;
-    input [`DZ_VPN_W-1:4] first;
-    input [`DZ_VPN_W-1:4] last;
-    begin
-      range_overlap = (((page ^ {first, 4'd0}) & ~dz_block_span(size)) == {`DZ_VPN_W{1'b0}}) ||
-          (((page ^ {last, 4'd0}) & ~dz_block_span(size)) == {`DZ_VPN_W{1'b0}});
-    end
-  endfunction
-
   // Return 1 when a key matches the invalidation in every group it must match
   // Each group is compared whole before its care bit gates it, so the care bits fan out to one
   // gate per entry.
@@ -87,6 +75,23 @@ module dz_walk_cache #(
             (((key ^ invalidate_tag) & GROUP_BITS[group*TAG_W+:TAG_W]) != {TAG_W{1'b0}}))
           key_matches = 1'b0;
       end
+    end
+  endfunction
+
+  // Return 1 when the invalidation covers a key, and with a range a page at its size
+  function automatic fence_covers;
+    input valid;
+    input [TAG_W-1:0] key;
+    input [`DZ_VPN_W-1:0] page;
+    input [`DZ_SIZE_W-1:0] size;
+    input [TAG_W-1:0] invalidate_tag;
+    input [GROUPS-1:0] care;
+    input range;
+    input [`DZ_VPN_W-1:4] first;
+    input [`DZ_VPN_W-1:4] last;
+    begin
+      fence_covers = valid && key_matches(key, invalidate_tag, care) &&
+          ((RANGE_EN == 0) || !range || dz_block_meets(page, dz_block_span(size), first, last));
     end
   endfunction
 
@@ -231,33 +236,48 @@ module dz_walk_cache #(
   // Match entries against the invalidation, as they stand after this cycle's fill
   // A fill writes its payload whether or not it is dropped, so the slot it selects is matched
   // on the fill's key.
-  wire fill_covered = s_invalidate_valid && key_matches(
-      s_tag, s_invalidate_tag, s_invalidate_care
-  ) && ((RANGE_EN == 0) || !s_invalidate_range || range_overlap(
-      fill_page, s_fill_size, s_invalidate_first, s_invalidate_last
-  ));
+  wire fill_covered = fence_covers(
+      s_invalidate_valid,
+      s_tag,
+      fill_page,
+      s_fill_size,
+      s_invalidate_tag,
+      s_invalidate_care,
+      s_invalidate_range,
+      s_invalidate_first,
+      s_invalidate_last
+  );
   reg [ENTRIES-1:0] entry_covered;
   reg [ENTRIES-1:0] hide_next;
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      entry_covered[entry] = s_invalidate_valid && key_matches(
-        tag_reg[entry], s_invalidate_tag, s_invalidate_care
-      ) && ((RANGE_EN == 0) || !s_invalidate_range || range_overlap(
+      entry_covered[entry] = fence_covers(
+        s_invalidate_valid,
+        tag_reg[entry],
         page_reg[entry],
         entry_sizes[entry*`DZ_SIZE_W+:`DZ_SIZE_W],
+        s_invalidate_tag,
+        s_invalidate_care,
+        s_invalidate_range,
         s_invalidate_first,
         s_invalidate_last
-      ));
+      );
       hide_next[entry] = (s_fill_valid && fill_select[entry]) ? fill_covered : entry_covered[entry];
     end
   end
 
   // Drop a fill that is cancelled or that the invalidation of this cycle covers
-  wire fill_killed = invalidate_valid_reg && key_matches(
-      s_tag, invalidate_tag_reg, invalidate_care_reg
-  ) && ((RANGE_EN == 0) || !invalidate_range_reg || range_overlap(
-      fill_page, s_fill_size, invalidate_first_reg, invalidate_last_reg
-  ));
+  wire fill_killed = fence_covers(
+      invalidate_valid_reg,
+      s_tag,
+      fill_page,
+      s_fill_size,
+      invalidate_tag_reg,
+      invalidate_care_reg,
+      invalidate_range_reg,
+      invalidate_first_reg,
+      invalidate_last_reg
+  );
   wire fill_write = s_fill_valid && !s_fill_cancel && !fill_killed;
 
   // Update valid bits

@@ -28,52 +28,52 @@ module dz_walk_context #(
     output reg [3:0] finished,
 
     // Step entry and the context it reads
-    input  wire                  step_select,
-    input  wire [           1:0] step_index,
-    input  wire [           1:0] step_pick,
-    input  wire                  read_bypass,
-    output wire [           1:0] pick_event,
-    output wire [  `DZ_XLEN-1:0] pick_pte,
-    output wire                  pick_err,
-    output wire                  pick_gstage,
-    output wire [ `DZ_VPN_W-1:0] pick_vpn,
-    output wire [ `DZ_ACC_W-1:0] pick_access,
-    output wire [`DZ_PRIV_W-1:0] pick_priv,
-    output wire                  pick_virt,
-    output wire                  pick_nofill,
-    output wire [`DZ_SNAP_W-1:0] pick_snapshot,
-    output wire [           1:0] pick_s1_level,
-    output wire [  `DZ_XLEN-1:0] pick_s1_pte,
-    output wire [  `DZ_PA_W-1:0] pick_s1_addr,
-    output wire                  pick_s1_global,
-    output wire [           1:0] pick_g_level,
-    output wire [  `DZ_PA_W-1:0] pick_g_gpa,
-    output wire [           1:0] pick_g_purpose,
-    output wire [  `DZ_PA_W-1:0] pick_addr,
+    input  wire                          step_select,
+    input  wire [                   1:0] step_index,
+    input  wire [                   1:0] step_pick,
+    input  wire                          read_bypass,
+    output wire [  `DZ_WALK_EVENT_W-1:0] pick_event,
+    output wire [          `DZ_XLEN-1:0] pick_pte,
+    output wire                          pick_err,
+    output wire                          pick_gstage,
+    output wire [         `DZ_VPN_W-1:0] pick_vpn,
+    output wire [         `DZ_ACC_W-1:0] pick_access,
+    output wire [        `DZ_PRIV_W-1:0] pick_priv,
+    output wire                          pick_virt,
+    output wire                          pick_nofill,
+    output wire [        `DZ_SNAP_W-1:0] pick_snapshot,
+    output wire [                   1:0] pick_s1_level,
+    output wire [          `DZ_XLEN-1:0] pick_s1_pte,
+    output wire [          `DZ_PA_W-1:0] pick_s1_addr,
+    output wire                          pick_s1_global,
+    output wire [                   1:0] pick_g_level,
+    output wire [          `DZ_PA_W-1:0] pick_g_gpa,
+    output wire [`DZ_WALK_PURPOSE_W-1:0] pick_g_purpose,
+    output wire [          `DZ_PA_W-1:0] pick_addr,
 
     // Step result
-    input wire                   step_valid,
-    input wire [            1:0] step_ctx,
-    input wire                   step_marked,
-    input wire [            2:0] step_action,
-    input wire                   step_gstage,
-    input wire [   `DZ_PA_W-1:0] step_addr,
-    input wire [   `DZ_XLEN-1:0] step_compare,
-    input wire [   `DZ_XLEN-1:0] step_swap,
-    input wire [   `DZ_PA_W-1:0] step_gpa,
-    input wire [            1:0] step_purpose,
-    input wire [            1:0] step_s1_level,
-    input wire [   `DZ_XLEN-1:0] step_s1_pte,
-    input wire [   `DZ_PA_W-1:0] step_s1_addr,
-    input wire                   step_s1_global,
-    input wire [            1:0] step_g_level,
-    input wire [`DZ_FAULT_W-1:0] step_fault,
-    input wire [  `DZ_GPA_W-1:0] step_fault_gpa,
-    input wire                   step_implicit,
-    input wire                   step_fill,
-    input wire                   step_nofill,
-    input wire                   step_g_paged,
-    input wire                   step_s1_leaf,
+    input wire                          step_valid,
+    input wire [                   1:0] step_ctx,
+    input wire                          step_marked,
+    input wire [ `DZ_WALK_ACTION_W-1:0] step_action,
+    input wire                          step_gstage,
+    input wire [          `DZ_PA_W-1:0] step_addr,
+    input wire [          `DZ_XLEN-1:0] step_compare,
+    input wire [          `DZ_XLEN-1:0] step_swap,
+    input wire [          `DZ_PA_W-1:0] step_gpa,
+    input wire [`DZ_WALK_PURPOSE_W-1:0] step_purpose,
+    input wire [                   1:0] step_s1_level,
+    input wire [          `DZ_XLEN-1:0] step_s1_pte,
+    input wire [          `DZ_PA_W-1:0] step_s1_addr,
+    input wire                          step_s1_global,
+    input wire [                   1:0] step_g_level,
+    input wire [       `DZ_FAULT_W-1:0] step_fault,
+    input wire [         `DZ_GPA_W-1:0] step_fault_gpa,
+    input wire                          step_implicit,
+    input wire                          step_fill,
+    input wire                          step_nofill,
+    input wire                          step_g_paged,
+    input wire                          step_s1_leaf,
 
     // Walk cache results
     input wire [            1:0] start_level,
@@ -158,35 +158,18 @@ module dz_walk_context #(
   localparam [2:0] PHASE_ATOMIC_WAIT = 3'd6;
   localparam [2:0] PHASE_DONE = 3'd7;
 
-  // Events, actions and G-stage purposes, shared with the walk step
-  localparam [1:0] EVENT_START = 2'd0;
-  localparam [1:0] EVENT_PTE = 2'd1;
-  localparam [1:0] EVENT_TRANSLATE = 2'd2;
-  localparam [2:0] ACTION_READ = 3'd0;
-  localparam [2:0] ACTION_ATOMIC = 3'd1;
-  localparam [2:0] ACTION_TRANSLATE = 3'd3;
-  localparam [2:0] ACTION_S1_START = 3'd4;
-  localparam [1:0] PURPOSE_PTE = 2'd0;
-  localparam [1:0] PURPOSE_UPDATE = 2'd1;
-
   // The shared functions read only some of their inputs
   /* verilator lint_off UNUSEDSIGNAL */
   `include "dz_func.vh"
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // VPN bits inside a 16-page block and inside the larger pages
-  localparam [`DZ_VPN_W-1:0] SPAN_BLOCK = {{(`DZ_VPN_W - 4) {1'b0}}, 4'hF};
-  localparam [`DZ_VPN_W-1:0] SPAN_2M = {{(`DZ_VPN_W - 9) {1'b0}}, 9'h1FF};
-  localparam [`DZ_VPN_W-1:0] SPAN_1G = {{(`DZ_VPN_W - 18) {1'b0}}, 18'h3_FFFF};
-  localparam [`DZ_VPN_W-1:0] SPAN_512G = {{(`DZ_VPN_W - 27) {1'b0}}, 27'h7FF_FFFF};
 
   integer i;
 
   // Context state
   reg [2:0] phase_reg[0:CONTEXTS-1];
   reg [2:0] phase_next[0:CONTEXTS-1];
-  reg [1:0] event_reg[0:CONTEXTS-1];
-  reg [1:0] event_next[0:CONTEXTS-1];
+  reg [`DZ_WALK_EVENT_W-1:0] event_reg[0:CONTEXTS-1];
+  reg [`DZ_WALK_EVENT_W-1:0] event_next[0:CONTEXTS-1];
   reg marked_reg[0:CONTEXTS-1];
   reg marked_next[0:CONTEXTS-1];
   reg [ORDINAL_W-1:0] ordinal_reg[0:CONTEXTS-1];
@@ -202,19 +185,12 @@ module dz_walk_context #(
 
   // Walk request
   reg [MSHR_W-1:0] mshr_reg[0:CONTEXTS-1];
-  reg [MSHR_W-1:0] mshr_next[0:CONTEXTS-1];
   reg [`DZ_VPN_W-1:0] vpn_reg[0:CONTEXTS-1];
-  reg [`DZ_VPN_W-1:0] vpn_next[0:CONTEXTS-1];
   reg [`DZ_ACC_W-1:0] access_reg[0:CONTEXTS-1];
-  reg [`DZ_ACC_W-1:0] access_next[0:CONTEXTS-1];
   reg [`DZ_PRIV_W-1:0] priv_reg[0:CONTEXTS-1];
-  reg [`DZ_PRIV_W-1:0] priv_next[0:CONTEXTS-1];
   reg virt_reg[0:CONTEXTS-1];
-  reg virt_next[0:CONTEXTS-1];
   reg nofill_reg[0:CONTEXTS-1];
-  reg nofill_next[0:CONTEXTS-1];
   reg [`DZ_SNAP_W-1:0] snapshot_reg[0:CONTEXTS-1];
-  reg [`DZ_SNAP_W-1:0] snapshot_next[0:CONTEXTS-1];
 
   // Walk position
   reg [`DZ_XLEN-1:0] pte_reg[0:CONTEXTS-1];
@@ -235,38 +211,14 @@ module dz_walk_context #(
   reg [1:0] g_level_next[0:CONTEXTS-1];
   reg [`DZ_PA_W-1:0] g_gpa_reg[0:CONTEXTS-1];
   reg [`DZ_PA_W-1:0] g_gpa_next[0:CONTEXTS-1];
-  reg [1:0] g_purpose_reg[0:CONTEXTS-1];
-  reg [1:0] g_purpose_next[0:CONTEXTS-1];
+  reg [`DZ_WALK_PURPOSE_W-1:0] g_purpose_reg[0:CONTEXTS-1];
+  reg [`DZ_WALK_PURPOSE_W-1:0] g_purpose_next[0:CONTEXTS-1];
   reg [`DZ_PA_W-1:0] addr_reg[0:CONTEXTS-1];
   reg [`DZ_PA_W-1:0] addr_next[0:CONTEXTS-1];
   reg [`DZ_XLEN-1:0] compare_reg[0:CONTEXTS-1];
   reg [`DZ_XLEN-1:0] compare_next[0:CONTEXTS-1];
   reg [`DZ_XLEN-1:0] swap_reg[0:CONTEXTS-1];
   reg [`DZ_XLEN-1:0] swap_next[0:CONTEXTS-1];
-
-  // Held completion
-  reg [`DZ_FAULT_W-1:0] fault_reg[0:CONTEXTS-1];
-  reg [`DZ_FAULT_W-1:0] fault_next[0:CONTEXTS-1];
-  reg [`DZ_GPA_W-1:0] gpa_reg[0:CONTEXTS-1];
-  reg [`DZ_GPA_W-1:0] gpa_next[0:CONTEXTS-1];
-  reg implicit_reg[0:CONTEXTS-1];
-  reg implicit_next[0:CONTEXTS-1];
-  reg fill_reg[0:CONTEXTS-1];
-  reg fill_next[0:CONTEXTS-1];
-  reg [`DZ_PPN_W-1:0] ppn_reg[0:CONTEXTS-1];
-  reg [`DZ_PPN_W-1:0] ppn_next[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] size_reg[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] size_next[0:CONTEXTS-1];
-  reg [`DZ_PBMT_W-1:0] pbmt_reg[0:CONTEXTS-1];
-  reg [`DZ_PBMT_W-1:0] pbmt_next[0:CONTEXTS-1];
-  reg global_reg[0:CONTEXTS-1];
-  reg global_next[0:CONTEXTS-1];
-  reg [`DZ_PERM_W-1:0] perm_reg[0:CONTEXTS-1];
-  reg [`DZ_PERM_W-1:0] perm_next[0:CONTEXTS-1];
-  reg [`DZ_GPERM_W-1:0] gperm_reg[0:CONTEXTS-1];
-  reg [`DZ_GPERM_W-1:0] gperm_next[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] s1_size_reg[0:CONTEXTS-1];
-  reg [`DZ_SIZE_W-1:0] s1_size_next[0:CONTEXTS-1];
 
   // Phase flags
   reg [CONTEXTS-1:0] atomic_busy;
@@ -307,34 +259,60 @@ module dz_walk_context #(
   assign atomic_compare = compare_reg[atomic_index];
   assign atomic_swap = swap_reg[atomic_index];
 
-  // Find the span of VPN bits of a page at a stage-1 level
-  function automatic [`DZ_VPN_W-1:0] level_span;
-    input [1:0] level;
-    begin
-      case (level)
-        2'd0: level_span = SPAN_BLOCK;
-        2'd1: level_span = SPAN_2M;
-        2'd2: level_span = SPAN_1G;
-        default: level_span = SPAN_512G;
-      endcase
-    end
-  endfunction
+  // Held results
+  reg finish_valid;
+  reg [`DZ_FAULT_W-1:0] finish_fault;
+  reg finish_fill;
+  wire [CONTEXTS-1:0] faulted;
+  wire [CONTEXTS*`DZ_SIZE_W-1:0] held_size;
+  wire [CONTEXTS*`DZ_SIZE_W-1:0] held_s1_size;
 
+  dz_walk_result #(
+      .CONTEXTS(CONTEXTS)
+  ) u_result (
+      .clk           (clk),
+      .write_valid   (finish_valid),
+      .write_index   (step_ctx),
+      .write_fault   (finish_fault),
+      .write_gpa     (step_fault_gpa),
+      .write_implicit(step_implicit),
+      .write_fill    (finish_fill),
+      .write_ppn     (final_ppn),
+      .write_size    (final_size),
+      .write_pbmt    (final_pbmt),
+      .write_global  (final_global),
+      .write_perm    (final_perm),
+      .write_gperm   (final_gperm),
+      .write_s1_size (final_s1_size),
+      .done_index    (done_index),
+      .done_fault    (done_fault),
+      .done_gpa      (done_gpa),
+      .done_implicit (done_implicit),
+      .done_fill     (done_fill),
+      .done_ppn      (done_ppn),
+      .done_size     (done_size),
+      .done_pbmt     (done_pbmt),
+      .done_global   (done_global),
+      .done_perm     (done_perm),
+      .done_gperm    (done_gperm),
+      .done_s1_size  (done_s1_size),
+      .faulted       (faulted),
+      .held_size     (held_size),
+      .held_s1_size  (held_s1_size)
+  );
 
   // Compare each walk's page with the fence's two 16-page blocks
   // The page is the one the outstanding stage-1 read returns if it is a leaf, the leaf once it is
   // known, or the completed page.
-  wire [`DZ_VPN_W-1:0] mark_first_vpn = {s_mark_first, 4'd0};
-  wire [`DZ_VPN_W-1:0] mark_last_vpn = {s_mark_last, 4'd0};
-  reg  [`DZ_VPN_W-1:0] page_span;
-  reg  [ CONTEXTS-1:0] page_hit;
+  reg [`DZ_SIZE_W-1:0] page_size;
+  reg [  CONTEXTS-1:0] page_hit;
   always @* begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
-      page_span = level_span(s1_level_reg[i]);
+      page_size = dz_level_size(s1_level_reg[i], 1'b0);
       if (phase_reg[i] == PHASE_DONE)
-        page_span = dz_block_span(virt_reg[i] ? s1_size_reg[i] : size_reg[i]);
-      page_hit[i] = (((vpn_reg[i] ^ mark_first_vpn) & ~page_span) == 0) ||
-          (((vpn_reg[i] ^ mark_last_vpn) & ~page_span) == 0);
+        page_size = virt_reg[i] ? held_s1_size[i*`DZ_SIZE_W+:`DZ_SIZE_W] :
+            held_size[i*`DZ_SIZE_W+:`DZ_SIZE_W];
+      page_hit[i] = dz_block_meets(vpn_reg[i], dz_block_span(page_size), s_mark_first, s_mark_last);
     end
   end
 
@@ -364,21 +342,21 @@ module dz_walk_context #(
       context_s1_paged = (context_s1_mode == `DZ_MODE_SV39) || (context_s1_mode == `DZ_MODE_SV48);
       context_g_paged = virt_reg[i] &&
           ((context_g_mode == `DZ_MODE_SV39) || (context_g_mode == `DZ_MODE_SV48));
-      case (s_mark_type)
-        `DZ_FENCE_SFENCE:
-        space_hit[i] = !virt_reg[i] && (s_mark_asid_all || (s_mark_asid == context_asid));
-        `DZ_FENCE_HVVMA:
-        space_hit[i] = virt_reg[i] && (s_mark_vmid == context_vmid) &&
-            (s_mark_asid_all || (s_mark_asid == context_asid));
-        `DZ_FENCE_HGVMA:
-        space_hit[i] = virt_reg[i] && (s_mark_vmid_all || (s_mark_vmid == context_vmid));
-        default: space_hit[i] = 1'b0;
-      endcase
-      space_hit[i] = space_hit[i] && s_mark_valid && !idle[i];
+      space_hit[i] = s_mark_valid && !idle[i] && dz_fence_space(
+        s_mark_type,
+        s_mark_asid,
+        s_mark_asid_all,
+        s_mark_vmid,
+        s_mark_vmid_all,
+        virt_reg[i],
+        1'b0,
+        context_asid,
+        context_vmid
+      );
 
       // Mark a completed fault, or a walk with no stage-1 walk, by address space
       if (phase_reg[i] == PHASE_DONE) begin
-        leaf_rule[i] = (fault_reg[i] != `DZ_FAULT_NONE) || page_hit[i];
+        leaf_rule[i] = faulted[i] || page_hit[i];
       end else begin
         leaf_rule[i] = !context_s1_paged || (leaf_known_reg[i] && page_hit[i]);
       end
@@ -403,17 +381,6 @@ module dz_walk_context #(
 
   // Read the held completion
   assign done_mshr = mshr_reg[done_index];
-  assign done_fault = fault_reg[done_index];
-  assign done_gpa = gpa_reg[done_index];
-  assign done_implicit = implicit_reg[done_index];
-  assign done_fill = fill_reg[done_index];
-  assign done_ppn = ppn_reg[done_index];
-  assign done_size = size_reg[done_index];
-  assign done_pbmt = pbmt_reg[done_index];
-  assign done_global = global_reg[done_index];
-  assign done_perm = perm_reg[done_index];
-  assign done_gperm = gperm_reg[done_index];
-  assign done_s1_size = s1_size_reg[done_index];
 
   // Settle fences in order once their marked atomics have returned
   reg [ORDINAL_W-1:0] ordinal_distance;
@@ -441,17 +408,9 @@ module dz_walk_context #(
     input fill;
     begin
       phase_next[index] = PHASE_DONE;
-      fault_next[index] = fault;
-      gpa_next[index] = step_fault_gpa;
-      implicit_next[index] = step_implicit;
-      fill_next[index] = fill && !step_nofill;
-      ppn_next[index] = final_ppn;
-      size_next[index] = final_size;
-      pbmt_next[index] = final_pbmt;
-      global_next[index] = final_global;
-      perm_next[index] = final_perm;
-      gperm_next[index] = final_gperm;
-      s1_size_next[index] = final_s1_size;
+      finish_valid = 1'b1;
+      finish_fault = fault;
+      finish_fill = fill && !step_nofill;
     end
   endtask
 
@@ -460,6 +419,9 @@ module dz_walk_context #(
 
   // Next context state
   always @* begin
+    finish_valid = 1'b0;
+    finish_fault = `DZ_FAULT_NONE;
+    finish_fill  = 1'b0;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       phase_next[i] = phase_reg[i];
       event_next[i] = event_reg[i];
@@ -469,13 +431,6 @@ module dz_walk_context #(
       leaf_known_next[i] = leaf_known_reg[i];
       leaf_hit_next[i] = leaf_hit_reg[i];
       leaf_ordinal_next[i] = leaf_ordinal_reg[i];
-      mshr_next[i] = mshr_reg[i];
-      vpn_next[i] = vpn_reg[i];
-      access_next[i] = access_reg[i];
-      priv_next[i] = priv_reg[i];
-      virt_next[i] = virt_reg[i];
-      nofill_next[i] = nofill_reg[i];
-      snapshot_next[i] = snapshot_reg[i];
       pte_next[i] = pte_reg[i];
       err_next[i] = err_reg[i];
       gstage_next[i] = gstage_reg[i];
@@ -489,33 +444,15 @@ module dz_walk_context #(
       addr_next[i] = addr_reg[i];
       compare_next[i] = compare_reg[i];
       swap_next[i] = swap_reg[i];
-      fault_next[i] = fault_reg[i];
-      gpa_next[i] = gpa_reg[i];
-      implicit_next[i] = implicit_reg[i];
-      fill_next[i] = fill_reg[i];
-      ppn_next[i] = ppn_reg[i];
-      size_next[i] = size_reg[i];
-      pbmt_next[i] = pbmt_reg[i];
-      global_next[i] = global_reg[i];
-      perm_next[i] = perm_reg[i];
-      gperm_next[i] = gperm_reg[i];
-      s1_size_next[i] = s1_size_reg[i];
 
       // Accept a new walk
       if (start_fire && (start_index == i[1:0])) begin
         phase_next[i] = PHASE_QUEUED;
-        event_next[i] = EVENT_START;
+        event_next[i] = `DZ_WALK_EVENT_START;
         marked_next[i] = 1'b0;
         s1_wait_next[i] = 1'b0;
         leaf_known_next[i] = 1'b0;
         leaf_hit_next[i] = 1'b0;
-        mshr_next[i] = start_mshr;
-        vpn_next[i] = start_vpn;
-        access_next[i] = start_access;
-        priv_next[i] = start_priv;
-        virt_next[i] = start_virt;
-        nofill_next[i] = start_nofill;
-        snapshot_next[i] = start_ctx;
         s1_global_next[i] = 1'b0;
       end
 
@@ -536,28 +473,28 @@ module dz_walk_context #(
           finish(i[1:0], step_fault, 1'b0);
         end else begin
           case (step_action)
-            ACTION_READ: begin
+            `DZ_WALK_ACTION_READ: begin
               phase_next[i]  = PHASE_READ;
               gstage_next[i] = step_gstage;
               addr_next[i]   = step_addr;
               if (!step_gstage) stage1_read(i[1:0]);
             end
-            ACTION_ATOMIC: begin
+            `DZ_WALK_ACTION_ATOMIC: begin
               phase_next[i] = PHASE_ATOMIC;
               gstage_next[i] = step_gstage;
               addr_next[i] = step_addr;
               compare_next[i] = step_compare;
               swap_next[i] = step_swap;
             end
-            ACTION_S1_START: begin
+            `DZ_WALK_ACTION_S1_START: begin
               s1_level_next[i]  = start_level;
               s1_addr_next[i]   = start_addr;
               s1_global_next[i] = start_global;
               if (step_g_paged) begin
                 phase_next[i] = PHASE_QUEUED;
-                event_next[i] = EVENT_TRANSLATE;
+                event_next[i] = `DZ_WALK_EVENT_TRANSLATE;
                 g_gpa_next[i] = start_addr;
-                g_purpose_next[i] = PURPOSE_PTE;
+                g_purpose_next[i] = `DZ_WALK_PURPOSE_PTE;
               end else begin
                 phase_next[i]  = PHASE_READ;
                 gstage_next[i] = 1'b0;
@@ -565,16 +502,16 @@ module dz_walk_context #(
                 stage1_read(i[1:0]);
               end
             end
-            ACTION_TRANSLATE: begin
+            `DZ_WALK_ACTION_TRANSLATE: begin
               g_gpa_next[i] = step_gpa;
               g_purpose_next[i] = step_purpose;
               if (ntlb_use) begin
                 gstage_next[i] = 1'b0;
                 addr_next[i]   = ntlb_addr;
-                if (step_purpose == PURPOSE_PTE) begin
+                if (step_purpose == `DZ_WALK_PURPOSE_PTE) begin
                   phase_next[i] = PHASE_READ;
                   stage1_read(i[1:0]);
-                end else if (step_purpose == PURPOSE_UPDATE) begin
+                end else if (step_purpose == `DZ_WALK_PURPOSE_UPDATE) begin
                   phase_next[i] = PHASE_ATOMIC;
                   compare_next[i] = step_compare;
                   swap_next[i] = step_swap;
@@ -602,13 +539,13 @@ module dz_walk_context #(
       // Capture PTE data
       if (s_rdrsp_valid && (s_rdrsp_id == i[1:0])) begin
         phase_next[i] = read_bypass ? PHASE_STEP : PHASE_QUEUED;
-        event_next[i] = EVENT_PTE;
+        event_next[i] = `DZ_WALK_EVENT_PTE;
         pte_next[i]   = s_rdrsp_data;
         err_next[i]   = s_rdrsp_err;
       end
       if (s_amorsp_valid && (s_amorsp_id == i[1:0])) begin
         phase_next[i] = PHASE_QUEUED;
-        event_next[i] = EVENT_PTE;
+        event_next[i] = `DZ_WALK_EVENT_PTE;
         pte_next[i]   = (s_amorsp_err || atomic_lost) ? s_amorsp_data : swap_reg[i];
         err_next[i]   = s_amorsp_err;
       end
@@ -630,6 +567,19 @@ module dz_walk_context #(
         phase_next[i]  = PHASE_IDLE;
         marked_next[i] = 1'b0;
       end
+    end
+  end
+
+  // Capture the walk request, which holds until the walk is released
+  always @(posedge clk) begin
+    if (start_fire) begin
+      mshr_reg[start_index] <= start_mshr;
+      vpn_reg[start_index] <= start_vpn;
+      access_reg[start_index] <= start_access;
+      priv_reg[start_index] <= start_priv;
+      virt_reg[start_index] <= start_virt;
+      nofill_reg[start_index] <= start_nofill;
+      snapshot_reg[start_index] <= start_ctx;
     end
   end
 
@@ -656,13 +606,6 @@ module dz_walk_context #(
       event_reg[i] <= event_next[i];
       ordinal_reg[i] <= ordinal_next[i];
       leaf_ordinal_reg[i] <= leaf_ordinal_next[i];
-      mshr_reg[i] <= mshr_next[i];
-      vpn_reg[i] <= vpn_next[i];
-      access_reg[i] <= access_next[i];
-      priv_reg[i] <= priv_next[i];
-      virt_reg[i] <= virt_next[i];
-      nofill_reg[i] <= nofill_next[i];
-      snapshot_reg[i] <= snapshot_next[i];
       pte_reg[i] <= pte_next[i];
       err_reg[i] <= err_next[i];
       gstage_reg[i] <= gstage_next[i];
@@ -676,17 +619,6 @@ module dz_walk_context #(
       addr_reg[i] <= addr_next[i];
       compare_reg[i] <= compare_next[i];
       swap_reg[i] <= swap_next[i];
-      fault_reg[i] <= fault_next[i];
-      gpa_reg[i] <= gpa_next[i];
-      implicit_reg[i] <= implicit_next[i];
-      fill_reg[i] <= fill_next[i];
-      ppn_reg[i] <= ppn_next[i];
-      size_reg[i] <= size_next[i];
-      pbmt_reg[i] <= pbmt_next[i];
-      global_reg[i] <= global_next[i];
-      perm_reg[i] <= perm_next[i];
-      gperm_reg[i] <= gperm_next[i];
-      s1_size_reg[i] <= s1_size_next[i];
     end
   end
 

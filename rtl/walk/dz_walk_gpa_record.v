@@ -13,8 +13,8 @@ module dz_walk_gpa_record (
     // Step result
     input wire                              step_valid,
     input wire [                       1:0] step_ctx,
-    input wire [                       2:0] step_action,
-    input wire [                       1:0] step_purpose,
+    input wire [     `DZ_WALK_ACTION_W-1:0] step_action,
+    input wire [    `DZ_WALK_PURPOSE_W-1:0] step_purpose,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] step_block,
     input wire [                       1:0] step_s1_level,
     input wire                              step_g_sv48,
@@ -44,16 +44,16 @@ module dz_walk_gpa_record (
   localparam [2:0] SLOT_FINAL = 3'd4;
   localparam integer BLOCK_W = `DZ_VPN_W - 4;
 
-  // Actions and G-stage purposes, shared with the walk step
-  localparam [2:0] ACTION_TRANSLATE = 3'd3;
-  localparam [2:0] ACTION_S1_START = 3'd4;
-  localparam [1:0] PURPOSE_FINAL = 2'd2;
-
   // Spans: the G-stage leaf levels, with 4 KiB and 64 KiB pages inside one 16-page block
   localparam [1:0] SPAN_BLOCK = 2'd0;
   localparam [1:0] SPAN_2M = 2'd1;
   localparam [1:0] SPAN_1G = 2'd2;
   localparam [1:0] SPAN_512G = 2'd3;
+
+  // The shared functions read only some of their inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer i;
   integer s;
@@ -93,34 +93,21 @@ module dz_walk_gpa_record (
     end
   endfunction
 
-  // Mask the block bits inside a span
-  function automatic [BLOCK_W-1:0] span_mask;
-    input [1:0] span;
-    begin
-      case (span)
-        SPAN_2M:   span_mask = {{(BLOCK_W - 5) {1'b0}}, 5'h1F};
-        SPAN_1G:   span_mask = {{(BLOCK_W - 14) {1'b0}}, 14'h3FFF};
-        SPAN_512G: span_mask = {{(BLOCK_W - 23) {1'b0}}, 23'h7F_FFFF};
-        default:   span_mask = {BLOCK_W{1'b0}};
-      endcase
-    end
-  endfunction
-
   // Return 1 when either fence block lies in the span around a block
   function automatic overlaps;
     input [BLOCK_W-1:0] block;
     input [1:0] span;
     begin
-      overlaps = (((block ^ s_mark_first) & ~span_mask(span)) == {BLOCK_W{1'b0}}) ||
-          (((block ^ s_mark_last) & ~span_mask(span)) == {BLOCK_W{1'b0}});
+      overlaps = dz_block_meets({block, 4'd0}, dz_block_span(dz_level_size(span, 1'b0)),
+                                s_mark_first, s_mark_last);
     end
   endfunction
 
   // Largest G-stage leaf of the walk's mode
   wire [1:0] mode_span = step_g_sv48 ? SPAN_512G : SPAN_1G;
-  wire translate_step = step_valid && (step_action == ACTION_TRANSLATE);
+  wire translate_step = step_valid && (step_action == `DZ_WALK_ACTION_TRANSLATE);
   wire [2:0] start_slot = {1'b0, start_level};
-  wire [2:0] translate_slot = (step_purpose == PURPOSE_FINAL) ? SLOT_FINAL : {1'b0, step_s1_level};
+  wire [2:0] translate_slot = (step_purpose == `DZ_WALK_PURPOSE_FINAL) ? SLOT_FINAL : {1'b0, step_s1_level};
 
   // Compare the fence with every recorded page
   // A translation starting in this cycle used the caches as they were before the fence, so its
@@ -156,7 +143,7 @@ module dz_walk_gpa_record (
 
       if (step_valid && (step_ctx == i[1:0])) begin
         // Record a VS-stage table taken from the stage-1 walk cache or the root
-        if ((step_action == ACTION_S1_START) && step_g_paged) begin
+        if ((step_action == `DZ_WALK_ACTION_S1_START) && step_g_paged) begin
           slot_valid_next[i][start_slot] = 1'b1;
           slot_done_next[i][start_slot]  = 1'b0;
           slot_block_next[i][start_slot] = start_block;
@@ -167,7 +154,7 @@ module dz_walk_gpa_record (
         // Record a page when its G-stage translation starts
         // A slot translated again for an A/D update keeps its earlier leaf size as a floor,
         // because the walk has used both translations.
-        if (step_action == ACTION_TRANSLATE) begin
+        if (step_action == `DZ_WALK_ACTION_TRANSLATE) begin
           floor = (slot_valid_reg[i][translate_slot] && slot_done_reg[i][translate_slot]) ? wider(
               slot_floor_reg[i][translate_slot], slot_span_reg[i][translate_slot]) : SPAN_BLOCK;
           current_next[i] = translate_slot;

@@ -25,40 +25,40 @@ module dz_walk_lookup #(
     input wire [       `DZ_VPN_W-1:4] s_mark_last,
 
     // Registered step result
-    input wire                   s_fill_request,
-    input wire                   s_fill_allowed,
-    input wire [            2:0] s_action,
-    input wire [            1:0] s_purpose,
-    input wire [  `DZ_ACC_W-1:0] s_access,
-    input wire                   s_mxr,
-    input wire                   s_nofill,
-    input wire [  `DZ_VPN_W-1:0] s_vpn,
-    input wire [  `DZ_GPA_W-1:0] s_gpa,
-    input wire [   S1_TAG_W-1:0] s_s1_tag,
-    input wire [    G_TAG_W-1:0] s_g_tag,
-    input wire [  `DZ_PPN_W-1:0] s_s1_root,
-    input wire [  `DZ_PPN_W-3:0] s_g_root,
-    input wire                   s_s1_sv48,
-    input wire                   s_g_sv48,
-    input wire                   s_g_paged,
-    input wire                   s_s1wc_fill,
-    input wire [            1:0] s_s1wc_level,
-    input wire [    `DZ_PPN_W:0] s_s1wc_data,
-    input wire                   s_gwc_fill,
-    input wire [            1:0] s_gwc_level,
-    input wire [  `DZ_PPN_W-1:0] s_gwc_data,
-    input wire                   s_ntlb_fill,
-    input wire                   s_s1_present,
-    input wire [  `DZ_PPN_W-1:0] s_s1_ppn,
-    input wire [ `DZ_SIZE_W-1:0] s_s1_size,
-    input wire [ `DZ_PBMT_W-1:0] s_s1_pbmt,
-    input wire [ `DZ_PERM_W-1:0] s_s1_perm,
-    input wire                   s_s1_leaf_global,
-    input wire                   s_g_present,
-    input wire [  `DZ_PPN_W-1:0] s_g_ppn,
-    input wire [ `DZ_SIZE_W-1:0] s_g_size,
-    input wire [ `DZ_PBMT_W-1:0] s_g_pbmt,
-    input wire [`DZ_GPERM_W-1:0] s_g_gperm,
+    input wire                          s_fill_request,
+    input wire                          s_fill_allowed,
+    input wire [ `DZ_WALK_ACTION_W-1:0] s_action,
+    input wire [`DZ_WALK_PURPOSE_W-1:0] s_purpose,
+    input wire [         `DZ_ACC_W-1:0] s_access,
+    input wire                          s_mxr,
+    input wire                          s_nofill,
+    input wire [         `DZ_VPN_W-1:0] s_vpn,
+    input wire [         `DZ_GPA_W-1:0] s_gpa,
+    input wire [          S1_TAG_W-1:0] s_s1_tag,
+    input wire [           G_TAG_W-1:0] s_g_tag,
+    input wire [         `DZ_PPN_W-1:0] s_s1_root,
+    input wire [         `DZ_PPN_W-3:0] s_g_root,
+    input wire                          s_s1_sv48,
+    input wire                          s_g_sv48,
+    input wire                          s_g_paged,
+    input wire                          s_s1wc_fill,
+    input wire [                   1:0] s_s1wc_level,
+    input wire [           `DZ_PPN_W:0] s_s1wc_data,
+    input wire                          s_gwc_fill,
+    input wire [                   1:0] s_gwc_level,
+    input wire [         `DZ_PPN_W-1:0] s_gwc_data,
+    input wire                          s_ntlb_fill,
+    input wire                          s_s1_present,
+    input wire [         `DZ_PPN_W-1:0] s_s1_ppn,
+    input wire [        `DZ_SIZE_W-1:0] s_s1_size,
+    input wire [        `DZ_PBMT_W-1:0] s_s1_pbmt,
+    input wire [        `DZ_PERM_W-1:0] s_s1_perm,
+    input wire                          s_s1_leaf_global,
+    input wire                          s_g_present,
+    input wire [         `DZ_PPN_W-1:0] s_g_ppn,
+    input wire [        `DZ_SIZE_W-1:0] s_g_size,
+    input wire [        `DZ_PBMT_W-1:0] s_g_pbmt,
+    input wire [       `DZ_GPERM_W-1:0] s_g_gperm,
 
     // Where the walk goes next
     output wire [           1:0] m_start_level,
@@ -89,7 +89,6 @@ module dz_walk_lookup #(
   localparam integer G_KEY_W = G_TAG_W + G_ROOT_W;
   localparam integer S1WC_DATA_W = `DZ_PPN_W + 1;
   localparam integer NTLB_DATA_W = `DZ_PBMT_W + `DZ_GPERM_W + `DZ_PPN_W;
-  localparam [2:0] ACTION_TRANSLATE = 3'd3;
 
   // Key fields that a fence compares: V, VMID and ASID of a stage-1 key, VMID of a G-stage key
   localparam integer S1_GROUPS = 3;
@@ -104,22 +103,11 @@ module dz_walk_lookup #(
   localparam [S1_GROUPS*S1_KEY_W-1:0] S1_GROUP_BITS = {S1_ASID_BITS, S1_VMID_BITS, S1_V_BITS};
   localparam integer G_GROUPS = 1;
   localparam [G_KEY_W-1:0] G_GROUP_BITS = {{`DZ_VMID_W{1'b1}}, {(G_KEY_W - `DZ_VMID_W) {1'b0}}};
-  localparam [1:0] PURPOSE_PTE = 2'd0;
-  localparam [1:0] PURPOSE_UPDATE = 2'd1;
 
-  // Nine-bit table index of a page at a level
-  function automatic [8:0] table_index;
-    input [35:0] page;
-    input [1:0] level;
-    begin
-      case (level)
-        2'd1: table_index = page[17:9];
-        2'd2: table_index = page[26:18];
-        2'd3: table_index = page[35:27];
-        default: table_index = page[8:0];
-      endcase
-    end
-  endfunction
+  // The shared functions read only some of their inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [`DZ_VPN_W-1:0] gpn = s_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
   wire [S1_KEY_W-1:0] s1_key = {s_s1_tag, s_s1_root, s_g_paged, s_g_sv48, s_g_root};
@@ -307,7 +295,7 @@ module dz_walk_lookup #(
   assign m_start_level = s1wc_use ? s1wc_level - 2'd1 : s1_root_level;
   wire [`DZ_PPN_W-1:0] start_table = s1wc_use ? s1wc_data[`DZ_PPN_W-1:0] : s_s1_root;
   assign m_start_global = s1wc_use && s1wc_data[`DZ_PPN_W];
-  assign m_start_addr   = {start_table, table_index(s_vpn[35:0], m_start_level), 3'b000};
+  assign m_start_addr   = {start_table, dz_table_index(s_vpn[35:0], m_start_level), 3'b000};
 
   // Check nested TLB permission for the purpose
   wire [`DZ_PBMT_W-1:0] ntlb_pbmt = ntlb_data[NTLB_DATA_W-1-:`DZ_PBMT_W];
@@ -315,9 +303,9 @@ module dz_walk_lookup #(
   wire [`DZ_PPN_W-1:0] ntlb_ppn = ntlb_data[`DZ_PPN_W-1:0];
   reg ntlb_permitted;
   always @* begin
-    if (s_purpose == PURPOSE_PTE) begin
+    if (s_purpose == `DZ_WALK_PURPOSE_PTE) begin
       ntlb_permitted = ntlb_gperm[`DZ_GPERM_R] || (s_mxr && ntlb_gperm[`DZ_GPERM_X]);
-    end else if (s_purpose == PURPOSE_UPDATE) begin
+    end else if (s_purpose == `DZ_WALK_PURPOSE_UPDATE) begin
       ntlb_permitted = ntlb_gperm[`DZ_GPERM_W_BIT] && ntlb_gperm[`DZ_GPERM_D];
     end else begin
       case (s_access)
@@ -338,12 +326,12 @@ module dz_walk_lookup #(
   wire [1:0] g_root_level = s_g_sv48 ? 2'd3 : 2'd2;
   assign m_g_walk_level = gwc_use ? gwc_level - 2'd1 : g_root_level;
   wire [10:0] g_root_index = s_g_sv48 ? gpn[37:27] : gpn[28:18];
-  assign m_g_walk_addr = gwc_use ? {gwc_data, table_index(
+  assign m_g_walk_addr = gwc_use ? {gwc_data, dz_table_index(
       gpn[35:0], m_g_walk_level
   ), 3'b000} : {s_g_root, g_root_index, 3'b000};
 
   // Combine stage results for a completion
-  wire finish_from_ntlb = (s_action == ACTION_TRANSLATE);
+  wire finish_from_ntlb = (s_action == `DZ_WALK_ACTION_TRANSLATE);
   wire combine_g = finish_from_ntlb || s_g_present;
   wire [`DZ_PPN_W-1:0] combine_g_ppn = finish_from_ntlb ? ntlb_ppn : s_g_ppn;
   wire [`DZ_SIZE_W-1:0] combine_g_size = finish_from_ntlb ? ntlb_size : s_g_size;

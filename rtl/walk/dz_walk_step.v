@@ -13,122 +13,87 @@ module dz_walk_step #(
     input wire rst,
 
     // Selected walk context and its event
-    input wire                  s_valid,
-    input wire [           1:0] s_index,
-    input wire [           1:0] s_event,
-    input wire [  `DZ_XLEN-1:0] s_pte,
-    input wire                  s_err,
-    input wire                  s_gstage,
-    input wire [ `DZ_VPN_W-1:0] s_vpn,
-    input wire [ `DZ_ACC_W-1:0] s_access,
-    input wire [`DZ_PRIV_W-1:0] s_priv,
-    input wire                  s_virt,
-    input wire                  s_nofill,
+    input wire                          s_valid,
+    input wire [                   1:0] s_index,
+    input wire [  `DZ_WALK_EVENT_W-1:0] s_event,
+    input wire [          `DZ_XLEN-1:0] s_pte,
+    input wire                          s_err,
+    input wire                          s_gstage,
+    input wire [         `DZ_VPN_W-1:0] s_vpn,
+    input wire [         `DZ_ACC_W-1:0] s_access,
+    input wire [        `DZ_PRIV_W-1:0] s_priv,
+    input wire                          s_virt,
+    input wire                          s_nofill,
     // hgatp bits 59:58 are reserved and its PPN bits 1:0 read as zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`DZ_SNAP_W-1:0] s_snapshot,
+    input wire [        `DZ_SNAP_W-1:0] s_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [           1:0] s_s1_level,
-    input wire [  `DZ_XLEN-1:0] s_s1_pte,
-    input wire [  `DZ_PA_W-1:0] s_s1_addr,
-    input wire                  s_s1_global,
-    input wire [           1:0] s_g_level,
-    input wire [  `DZ_PA_W-1:0] s_g_gpa,
-    input wire [           1:0] s_g_purpose,
-    input wire [  `DZ_PA_W-1:0] s_addr,
+    input wire [                   1:0] s_s1_level,
+    input wire [          `DZ_XLEN-1:0] s_s1_pte,
+    input wire [          `DZ_PA_W-1:0] s_s1_addr,
+    input wire                          s_s1_global,
+    input wire [                   1:0] s_g_level,
+    input wire [          `DZ_PA_W-1:0] s_g_gpa,
+    input wire [`DZ_WALK_PURPOSE_W-1:0] s_g_purpose,
+    input wire [          `DZ_PA_W-1:0] s_addr,
 
     // Registered step result
-    output reg                   m_valid,
-    output reg [            1:0] m_index,
-    output reg [            2:0] m_action,
-    output reg                   m_gstage,
-    output reg [   `DZ_PA_W-1:0] m_addr,
-    output reg [   `DZ_XLEN-1:0] m_compare,
-    output reg [   `DZ_XLEN-1:0] m_swap,
-    output reg [   `DZ_PA_W-1:0] m_gpa,
-    output reg [            1:0] m_purpose,
-    output reg [            1:0] m_s1_level,
-    output reg [   `DZ_XLEN-1:0] m_s1_pte,
-    output reg [   `DZ_PA_W-1:0] m_s1_addr,
-    output reg                   m_s1_global,
-    output reg [            1:0] m_g_level,
-    output reg [`DZ_FAULT_W-1:0] m_fault,
-    output reg [  `DZ_GPA_W-1:0] m_fault_gpa,
-    output reg                   m_implicit,
-    output reg                   m_fill,
-    output reg                   m_s1_present,
-    output reg [  `DZ_PPN_W-1:0] m_s1_ppn,
-    output reg [ `DZ_SIZE_W-1:0] m_s1_size,
-    output reg [ `DZ_PBMT_W-1:0] m_s1_pbmt,
-    output reg [ `DZ_PERM_W-1:0] m_s1_perm,
-    output reg                   m_s1_leaf_global,
-    output reg                   m_g_present,
-    output reg [  `DZ_PPN_W-1:0] m_g_ppn,
-    output reg [ `DZ_SIZE_W-1:0] m_g_size,
-    output reg [ `DZ_PBMT_W-1:0] m_g_pbmt,
-    output reg [`DZ_GPERM_W-1:0] m_g_gperm,
-    output reg                   m_s1wc_fill,
-    output reg [            1:0] m_s1wc_level,
-    output reg [    `DZ_PPN_W:0] m_s1wc_data,
-    output reg                   m_gwc_fill,
-    output reg [            1:0] m_gwc_level,
-    output reg [  `DZ_PPN_W-1:0] m_gwc_data,
-    output reg                   m_ntlb_fill,
-    output reg [  `DZ_VPN_W-1:0] m_vpn,
-    output reg [   S1_TAG_W-1:0] m_s1_tag,
-    output reg [    G_TAG_W-1:0] m_g_tag,
-    output reg [  `DZ_PPN_W-1:0] m_s1_root,
-    output reg [  `DZ_PPN_W-3:0] m_g_root,
-    output reg                   m_s1_sv48,
-    output reg                   m_g_sv48,
-    output reg                   m_g_paged,
-    output reg [  `DZ_ACC_W-1:0] m_access,
-    output reg                   m_mxr,
-    output reg                   m_nofill,
-    output reg                   m_s1_leaf,
-    output reg                   m_g_table,
-    output reg                   m_g_leaf
+    output wire                          m_valid,
+    output wire [                   1:0] m_index,
+    output wire [ `DZ_WALK_ACTION_W-1:0] m_action,
+    output wire                          m_gstage,
+    output wire [          `DZ_PA_W-1:0] m_addr,
+    output wire [          `DZ_XLEN-1:0] m_compare,
+    output wire [          `DZ_XLEN-1:0] m_swap,
+    output wire [          `DZ_PA_W-1:0] m_gpa,
+    output wire [`DZ_WALK_PURPOSE_W-1:0] m_purpose,
+    output wire [                   1:0] m_s1_level,
+    output wire [          `DZ_XLEN-1:0] m_s1_pte,
+    output wire [          `DZ_PA_W-1:0] m_s1_addr,
+    output wire                          m_s1_global,
+    output wire [                   1:0] m_g_level,
+    output wire [       `DZ_FAULT_W-1:0] m_fault,
+    output wire [         `DZ_GPA_W-1:0] m_fault_gpa,
+    output wire                          m_implicit,
+    output wire                          m_fill,
+    output wire                          m_s1_present,
+    output wire [         `DZ_PPN_W-1:0] m_s1_ppn,
+    output wire [        `DZ_SIZE_W-1:0] m_s1_size,
+    output wire [        `DZ_PBMT_W-1:0] m_s1_pbmt,
+    output wire [        `DZ_PERM_W-1:0] m_s1_perm,
+    output wire                          m_s1_leaf_global,
+    output wire                          m_g_present,
+    output wire [         `DZ_PPN_W-1:0] m_g_ppn,
+    output wire [        `DZ_SIZE_W-1:0] m_g_size,
+    output wire [        `DZ_PBMT_W-1:0] m_g_pbmt,
+    output wire [       `DZ_GPERM_W-1:0] m_g_gperm,
+    output wire                          m_s1wc_fill,
+    output wire [                   1:0] m_s1wc_level,
+    output wire [           `DZ_PPN_W:0] m_s1wc_data,
+    output wire                          m_gwc_fill,
+    output wire [                   1:0] m_gwc_level,
+    output wire [         `DZ_PPN_W-1:0] m_gwc_data,
+    output wire                          m_ntlb_fill,
+    output wire [         `DZ_VPN_W-1:0] m_vpn,
+    output wire [          S1_TAG_W-1:0] m_s1_tag,
+    output wire [           G_TAG_W-1:0] m_g_tag,
+    output wire [         `DZ_PPN_W-1:0] m_s1_root,
+    output wire [         `DZ_PPN_W-3:0] m_g_root,
+    output wire                          m_s1_sv48,
+    output wire                          m_g_sv48,
+    output wire                          m_g_paged,
+    output wire [         `DZ_ACC_W-1:0] m_access,
+    output wire                          m_mxr,
+    output wire                          m_nofill,
+    output wire                          m_s1_leaf,
+    output wire                          m_g_table,
+    output wire                          m_g_leaf
 );
 
-  // Events, actions and G-stage purposes, shared with the walker
-  localparam [1:0] EVENT_START = 2'd0;
-  localparam [1:0] EVENT_PTE = 2'd1;
-  localparam [1:0] EVENT_TRANSLATE = 2'd2;
-  localparam [2:0] ACTION_READ = 3'd0;
-  localparam [2:0] ACTION_ATOMIC = 3'd1;
-  localparam [2:0] ACTION_DONE = 3'd2;
-  localparam [2:0] ACTION_TRANSLATE = 3'd3;
-  localparam [2:0] ACTION_S1_START = 3'd4;
-  localparam [1:0] PURPOSE_PTE = 2'd0;
-  localparam [1:0] PURPOSE_UPDATE = 2'd1;
-  localparam [1:0] PURPOSE_FINAL = 2'd2;
-
-  // Nine-bit table index of a page at a level
-  function automatic [8:0] table_index;
-    input [35:0] page;
-    input [1:0] level;
-    begin
-      case (level)
-        2'd1: table_index = page[17:9];
-        2'd2: table_index = page[26:18];
-        2'd3: table_index = page[35:27];
-        default: table_index = page[8:0];
-      endcase
-    end
-  endfunction
-
-  function automatic [`DZ_SIZE_W-1:0] level_size;
-    input [1:0] level;
-    input napot;
-    begin
-      case (level)
-        2'd1: level_size = `DZ_SIZE_2M;
-        2'd2: level_size = `DZ_SIZE_1G;
-        2'd3: level_size = `DZ_SIZE_512G;
-        default: level_size = napot ? `DZ_SIZE_64K : `DZ_SIZE_4K;
-      endcase
-    end
-  endfunction
+  // The shared functions read only some of their inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Context fields
   wire [`DZ_XLEN-1:0] s1_atp = s_snapshot[`DZ_SNAP_S1_ATP_HI:`DZ_SNAP_S1_ATP_LO];
@@ -157,14 +122,14 @@ module dz_walk_step #(
   wire [G_TAG_W-1:0] g_tag = {vmid, domain, g_sv48};
 
   // Select check inputs by stage
-  wire g_event = (s_event == EVENT_PTE) && s_gstage;
-  wire s1_event = (s_event == EVENT_PTE) && !s_gstage;
+  wire g_event = (s_event == `DZ_WALK_EVENT_PTE) && s_gstage;
+  wire s1_event = (s_event == `DZ_WALK_EVENT_PTE) && !s_gstage;
   wire [35:0] gpn = s_g_gpa[47:`DZ_OFFSET_W];
   reg [`DZ_ACC_W-1:0] g_access;
   always @* begin
     case (s_g_purpose)
-      PURPOSE_PTE: g_access = `DZ_ACC_LOAD;
-      PURPOSE_UPDATE: g_access = `DZ_ACC_STORE;
+      `DZ_WALK_PURPOSE_PTE: g_access = `DZ_ACC_LOAD;
+      `DZ_WALK_PURPOSE_UPDATE: g_access = `DZ_ACC_STORE;
       default: g_access = s_access;
     endcase
   end
@@ -209,8 +174,8 @@ module dz_walk_step #(
   wire [`DZ_PPN_W-1:0] pte_ppn = s_pte[`DZ_PTE_PPN_HI:`DZ_PTE_PPN_LO];
   wire [1:0] s1_next_level = s_s1_level - 2'd1;
   wire [1:0] g_next_level = s_g_level - 2'd1;
-  wire [`DZ_PA_W-1:0] s1_next_addr = {pte_ppn, table_index(s_vpn[35:0], s1_next_level), 3'b000};
-  wire [`DZ_PA_W-1:0] g_next_addr = {pte_ppn, table_index(gpn, g_next_level), 3'b000};
+  wire [`DZ_PA_W-1:0] s1_next_addr = {pte_ppn, dz_table_index(s_vpn[35:0], s1_next_level), 3'b000};
+  wire [`DZ_PA_W-1:0] g_next_addr = {pte_ppn, dz_table_index(gpn, g_next_level), 3'b000};
   wire [`DZ_PA_W-1:0] host_addr = {check_granule, s_g_gpa[`DZ_OFFSET_W-1:0]};
   wire [`DZ_PA_W-1:0] final_gpa = {check_granule, {`DZ_OFFSET_W{1'b0}}};
   wire [`DZ_PA_W-1:0] bare_gpa = {{(`DZ_PA_W - `DZ_GPA_W) {1'b0}}, s_vpn, {`DZ_OFFSET_W{1'b0}}};
@@ -226,44 +191,44 @@ module dz_walk_step #(
   endfunction
 
   // Decide next action
-  reg [2:0] action;
-  reg gstage;
-  reg [`DZ_PA_W-1:0] addr;
-  reg [`DZ_XLEN-1:0] compare;
-  reg [`DZ_XLEN-1:0] swap;
-  reg [`DZ_PA_W-1:0] gpa;
-  reg [1:0] purpose;
-  reg [1:0] s1_level;
-  reg [`DZ_XLEN-1:0] s1_pte;
-  reg [`DZ_PA_W-1:0] s1_addr;
-  reg s1_global;
-  reg [1:0] g_level;
-  reg [`DZ_FAULT_W-1:0] fault;
-  reg [`DZ_GPA_W-1:0] fault_gpa;
-  reg implicit;
-  reg fill;
-  reg s1_present;
-  reg [`DZ_PPN_W-1:0] s1_ppn;
-  reg [`DZ_SIZE_W-1:0] s1_size;
-  reg s1wc_fill;
-  reg gwc_fill;
-  reg ntlb_fill;
+  reg [`DZ_WALK_ACTION_W-1:0] action_next;
+  reg gstage_next;
+  reg [`DZ_PA_W-1:0] addr_next;
+  reg [`DZ_XLEN-1:0] compare_next;
+  reg [`DZ_XLEN-1:0] swap_next;
+  reg [`DZ_PA_W-1:0] gpa_next;
+  reg [`DZ_WALK_PURPOSE_W-1:0] purpose_next;
+  reg [1:0] s1_level_next;
+  reg [`DZ_XLEN-1:0] s1_pte_next;
+  reg [`DZ_PA_W-1:0] s1_addr_next;
+  reg s1_global_next;
+  reg [1:0] g_level_next;
+  reg [`DZ_FAULT_W-1:0] fault_next;
+  reg [`DZ_GPA_W-1:0] fault_gpa_next;
+  reg implicit_next;
+  reg fill_next;
+  reg s1_present_next;
+  reg [`DZ_PPN_W-1:0] s1_ppn_next;
+  reg [`DZ_SIZE_W-1:0] s1_size_next;
+  reg s1wc_fill_next;
+  reg gwc_fill_next;
+  reg ntlb_fill_next;
 
   // Request a G-stage translation, or fault when the address is out of range
   task automatic translate;
     input [`DZ_PA_W-1:0] target;
-    input [1:0] target_purpose;
+    input [`DZ_WALK_PURPOSE_W-1:0] target_purpose;
     begin
-      gpa = target;
-      purpose = target_purpose;
+      gpa_next = target;
+      purpose_next = target_purpose;
       if (gpa_out_of_range(target[`DZ_PA_W-1:41], g_sv48)) begin
-        action = ACTION_DONE;
-        fault = `DZ_FAULT_GUEST;
-        implicit = (target_purpose != PURPOSE_FINAL);
-        fault_gpa = implicit ? target[`DZ_GPA_W-1:0] :
+        action_next = `DZ_WALK_ACTION_DONE;
+        fault_next = `DZ_FAULT_GUEST;
+        implicit_next = (target_purpose != `DZ_WALK_PURPOSE_FINAL);
+        fault_gpa_next = implicit_next ? target[`DZ_GPA_W-1:0] :
             {target[`DZ_GPA_W-1:`DZ_OFFSET_W], {`DZ_OFFSET_W{1'b0}}};
       end else begin
-        action = ACTION_TRANSLATE;
+        action_next = `DZ_WALK_ACTION_TRANSLATE;
       end
     end
   endtask
@@ -272,92 +237,92 @@ module dz_walk_step #(
   task automatic guest_fault;
     input fill_allowed;
     begin
-      action = ACTION_DONE;
-      fault = `DZ_FAULT_GUEST;
-      implicit = (s_g_purpose != PURPOSE_FINAL);
-      fault_gpa = implicit ? s_g_gpa[`DZ_GPA_W-1:0] :
+      action_next = `DZ_WALK_ACTION_DONE;
+      fault_next = `DZ_FAULT_GUEST;
+      implicit_next = (s_g_purpose != `DZ_WALK_PURPOSE_FINAL);
+      fault_gpa_next = implicit_next ? s_g_gpa[`DZ_GPA_W-1:0] :
           {s_g_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W], {`DZ_OFFSET_W{1'b0}}};
-      fill = fill_allowed;
+      fill_next = fill_allowed;
     end
   endtask
 
   always @* begin
-    action = ACTION_DONE;
-    gstage = 1'b0;
-    addr = s_addr;
-    compare = s1_leaf;
-    swap = s1_leaf_updated;
-    gpa = s_g_gpa;
-    purpose = s_g_purpose;
-    s1_level = s_s1_level;
-    s1_pte = s_s1_pte;
-    s1_addr = s_s1_addr;
-    s1_global = s_s1_global;
-    g_level = s_g_level;
-    fault = `DZ_FAULT_NONE;
-    fault_gpa = {`DZ_GPA_W{1'b0}};
-    implicit = 1'b0;
-    fill = 1'b0;
-    s1_present = s1_paged;
-    s1_ppn = check_granule;
-    s1_size = s1_event ? check_size : level_size(s_s1_level, s_s1_pte[`DZ_PTE_N]);
-    s1wc_fill = 1'b0;
-    gwc_fill = 1'b0;
-    ntlb_fill = 1'b0;
+    action_next = `DZ_WALK_ACTION_DONE;
+    gstage_next = 1'b0;
+    addr_next = s_addr;
+    compare_next = s1_leaf;
+    swap_next = s1_leaf_updated;
+    gpa_next = s_g_gpa;
+    purpose_next = s_g_purpose;
+    s1_level_next = s_s1_level;
+    s1_pte_next = s_s1_pte;
+    s1_addr_next = s_s1_addr;
+    s1_global_next = s_s1_global;
+    g_level_next = s_g_level;
+    fault_next = `DZ_FAULT_NONE;
+    fault_gpa_next = {`DZ_GPA_W{1'b0}};
+    implicit_next = 1'b0;
+    fill_next = 1'b0;
+    s1_present_next = s1_paged;
+    s1_ppn_next = check_granule;
+    s1_size_next = s1_event ? check_size : dz_level_size(s_s1_level, s_s1_pte[`DZ_PTE_N]);
+    s1wc_fill_next = 1'b0;
+    gwc_fill_next = 1'b0;
+    ntlb_fill_next = 1'b0;
 
     case (s_event)
-      EVENT_START: begin
+      `DZ_WALK_EVENT_START: begin
         if (s_virt && (HYP_EN == 0)) begin
-          fault = `DZ_FAULT_ACCESS;
+          fault_next = `DZ_FAULT_ACCESS;
         end else if (!s1_paged && !g_paged) begin
-          s1_present = 1'b1;
-          s1_ppn = {{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, s_vpn};
-          s1_size = `DZ_SIZE_4K;
+          s1_present_next = 1'b1;
+          s1_ppn_next = {{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, s_vpn};
+          s1_size_next = `DZ_SIZE_4K;
         end else if (!s1_paged) begin
-          translate(bare_gpa, PURPOSE_FINAL);
+          translate(bare_gpa, `DZ_WALK_PURPOSE_FINAL);
         end else begin
-          action = ACTION_S1_START;
+          action_next = `DZ_WALK_ACTION_S1_START;
         end
       end
 
-      EVENT_TRANSLATE: begin
+      `DZ_WALK_EVENT_TRANSLATE: begin
         translate(s_g_gpa, s_g_purpose);
       end
 
       default: begin
         if (s_err) begin
-          fault = `DZ_FAULT_ACCESS;
+          fault_next = `DZ_FAULT_ACCESS;
         end else if (!s_gstage) begin
           // Stage-1 PTE
           if (check_malformed) begin
-            fault = `DZ_FAULT_PAGE;
+            fault_next = `DZ_FAULT_PAGE;
           end else if (!check_leaf) begin
-            s1wc_fill = 1'b1;
-            s1_level  = s1_next_level;
-            s1_addr   = s1_next_addr;
-            s1_global = s_s1_global | s_pte[`DZ_PTE_G];
+            s1wc_fill_next = 1'b1;
+            s1_level_next  = s1_next_level;
+            s1_addr_next   = s1_next_addr;
+            s1_global_next = s_s1_global | s_pte[`DZ_PTE_G];
             if (g_paged) begin
-              translate(s1_next_addr, PURPOSE_PTE);
+              translate(s1_next_addr, `DZ_WALK_PURPOSE_PTE);
             end else begin
-              action = ACTION_READ;
-              addr   = s1_next_addr;
+              action_next = `DZ_WALK_ACTION_READ;
+              addr_next   = s1_next_addr;
             end
           end else begin
-            s1_pte = s_pte;
+            s1_pte_next = s_pte;
             if (!check_permitted || (check_need_update && !s1_adue)) begin
-              fault = `DZ_FAULT_PAGE;
-              fill  = check_accessed && !g_paged;
+              fault_next = `DZ_FAULT_PAGE;
+              fill_next  = check_accessed && !g_paged;
             end else if (check_need_update) begin
               if (g_paged) begin
-                translate(s_s1_addr, PURPOSE_UPDATE);
+                translate(s_s1_addr, `DZ_WALK_PURPOSE_UPDATE);
               end else begin
-                action = ACTION_ATOMIC;
-                addr   = s_s1_addr;
+                action_next = `DZ_WALK_ACTION_ATOMIC;
+                addr_next   = s_s1_addr;
               end
             end else if (g_paged) begin
-              translate(final_gpa, PURPOSE_FINAL);
+              translate(final_gpa, `DZ_WALK_PURPOSE_FINAL);
             end else begin
-              fill = 1'b1;
+              fill_next = 1'b1;
             end
           end
         end else begin
@@ -365,33 +330,34 @@ module dz_walk_step #(
           if (check_malformed) begin
             guest_fault(1'b0);
           end else if (!check_leaf) begin
-            gwc_fill = 1'b1;
-            g_level = g_next_level;
-            action = ACTION_READ;
-            gstage = 1'b1;
-            addr = g_next_addr;
+            gwc_fill_next = 1'b1;
+            g_level_next = g_next_level;
+            action_next = `DZ_WALK_ACTION_READ;
+            gstage_next = 1'b1;
+            addr_next = g_next_addr;
           end else if (!check_permitted || (check_need_update && !g_adue)) begin
             // Fill only where the entry's G-stage bits repeat the failure. They hold no U bit,
             // so a leaf with U clear would let a later access of another type hit.
-            guest_fault((s_g_purpose == PURPOSE_FINAL) && check_accessed && s_pte[`DZ_PTE_U]);
+            guest_fault(
+                (s_g_purpose == `DZ_WALK_PURPOSE_FINAL) && check_accessed && s_pte[`DZ_PTE_U]);
           end else if (check_need_update) begin
-            action = ACTION_ATOMIC;
-            gstage = 1'b1;
-            compare = s_pte;
-            swap = check_updated;
+            action_next = `DZ_WALK_ACTION_ATOMIC;
+            gstage_next = 1'b1;
+            compare_next = s_pte;
+            swap_next = check_updated;
           end else begin
-            ntlb_fill = 1'b1;
+            ntlb_fill_next = 1'b1;
             case (s_g_purpose)
-              PURPOSE_PTE: begin
-                action = ACTION_READ;
-                addr   = host_addr;
+              `DZ_WALK_PURPOSE_PTE: begin
+                action_next = `DZ_WALK_ACTION_READ;
+                addr_next   = host_addr;
               end
-              PURPOSE_UPDATE: begin
-                action = ACTION_ATOMIC;
-                addr   = host_addr;
+              `DZ_WALK_PURPOSE_UPDATE: begin
+                action_next = `DZ_WALK_ACTION_ATOMIC;
+                addr_next   = host_addr;
               end
               default: begin
-                fill = 1'b1;
+                fill_next = 1'b1;
               end
             endcase
           end
@@ -400,73 +366,176 @@ module dz_walk_step #(
     endcase
   end
 
+  // Step result registers
+  reg valid_reg;
+  reg [1:0] index_reg;
+  reg [`DZ_WALK_ACTION_W-1:0] action_reg;
+  reg gstage_reg;
+  reg [`DZ_PA_W-1:0] addr_reg;
+  reg [`DZ_XLEN-1:0] compare_reg;
+  reg [`DZ_XLEN-1:0] swap_reg;
+  reg [`DZ_PA_W-1:0] gpa_reg;
+  reg [`DZ_WALK_PURPOSE_W-1:0] purpose_reg;
+  reg [1:0] s1_level_reg;
+  reg [`DZ_XLEN-1:0] s1_pte_reg;
+  reg [`DZ_PA_W-1:0] s1_addr_reg;
+  reg s1_global_reg;
+  reg [1:0] g_level_reg;
+  reg [`DZ_FAULT_W-1:0] fault_reg;
+  reg [`DZ_GPA_W-1:0] fault_gpa_reg;
+  reg implicit_reg;
+  reg fill_reg;
+  reg s1_present_reg;
+  reg [`DZ_PPN_W-1:0] s1_ppn_reg;
+  reg [`DZ_SIZE_W-1:0] s1_size_reg;
+  reg [`DZ_PBMT_W-1:0] s1_pbmt_reg;
+  reg [`DZ_PERM_W-1:0] s1_perm_reg;
+  reg s1_leaf_global_reg;
+  reg g_present_reg;
+  reg [`DZ_PPN_W-1:0] g_ppn_reg;
+  reg [`DZ_SIZE_W-1:0] g_size_reg;
+  reg [`DZ_PBMT_W-1:0] g_pbmt_reg;
+  reg [`DZ_GPERM_W-1:0] g_gperm_reg;
+  reg s1wc_fill_reg;
+  reg [1:0] s1wc_level_reg;
+  reg [`DZ_PPN_W:0] s1wc_data_reg;
+  reg gwc_fill_reg;
+  reg [1:0] gwc_level_reg;
+  reg [`DZ_PPN_W-1:0] gwc_data_reg;
+  reg ntlb_fill_reg;
+  reg [`DZ_VPN_W-1:0] vpn_reg;
+  reg [S1_TAG_W-1:0] s1_tag_reg;
+  reg [G_TAG_W-1:0] g_tag_reg;
+  reg [`DZ_PPN_W-1:0] s1_root_reg;
+  reg [`DZ_PPN_W-3:0] g_root_reg;
+  reg s1_sv48_reg;
+  reg g_sv48_reg;
+  reg g_paged_reg;
+  reg [`DZ_ACC_W-1:0] access_reg;
+  reg mxr_reg;
+  reg nofill_reg;
+  reg s1_leaf_reg;
+  reg g_table_reg;
+  reg g_leaf_reg;
+
   // Register step result
   always @(posedge clk) begin
     if (rst) begin
-      m_valid <= 1'b0;
+      valid_reg <= 1'b0;
     end else begin
-      m_valid <= s_valid;
+      valid_reg <= s_valid;
     end
   end
 
   always @(posedge clk) begin
     if (s_valid) begin
-      m_index <= s_index;
-      m_action <= action;
-      m_gstage <= gstage;
-      m_addr <= addr;
-      m_compare <= compare;
-      m_swap <= swap;
-      m_gpa <= gpa;
-      m_purpose <= purpose;
-      m_s1_level <= s1_level;
-      m_s1_pte <= s1_pte;
-      m_s1_addr <= s1_addr;
-      m_s1_global <= s1_global;
-      m_g_level <= g_level;
-      m_fault <= fault;
-      m_fault_gpa <= fault_gpa;
-      m_implicit <= implicit;
-      m_fill <= fill;
-      m_s1_present <= s1_present;
-      m_s1_ppn <= s1_ppn;
-      m_s1_size <= s1_size;
-      m_s1_pbmt <= s1_leaf[`DZ_PTE_PBMT_HI:`DZ_PTE_PBMT_LO];
-      m_s1_perm <= {
+      index_reg <= s_index;
+      action_reg <= action_next;
+      gstage_reg <= gstage_next;
+      addr_reg <= addr_next;
+      compare_reg <= compare_next;
+      swap_reg <= swap_next;
+      gpa_reg <= gpa_next;
+      purpose_reg <= purpose_next;
+      s1_level_reg <= s1_level_next;
+      s1_pte_reg <= s1_pte_next;
+      s1_addr_reg <= s1_addr_next;
+      s1_global_reg <= s1_global_next;
+      g_level_reg <= g_level_next;
+      fault_reg <= fault_next;
+      fault_gpa_reg <= fault_gpa_next;
+      implicit_reg <= implicit_next;
+      fill_reg <= fill_next;
+      s1_present_reg <= s1_present_next;
+      s1_ppn_reg <= s1_ppn_next;
+      s1_size_reg <= s1_size_next;
+      s1_pbmt_reg <= s1_leaf[`DZ_PTE_PBMT_HI:`DZ_PTE_PBMT_LO];
+      s1_perm_reg <= {
         s1_leaf[`DZ_PTE_D],
         s1_leaf[`DZ_PTE_U],
         s1_leaf[`DZ_PTE_X],
         s1_leaf[`DZ_PTE_W],
         s1_leaf[`DZ_PTE_R]
       };
-      m_s1_leaf_global <= s_s1_global | s1_leaf[`DZ_PTE_G];
-      m_g_present <= g_paged;
-      m_g_ppn <= check_granule;
-      m_g_size <= check_size;
-      m_g_pbmt <= s_pte[`DZ_PTE_PBMT_HI:`DZ_PTE_PBMT_LO];
-      m_g_gperm <= {s_pte[`DZ_PTE_D], s_pte[`DZ_PTE_X], s_pte[`DZ_PTE_W], s_pte[`DZ_PTE_R]};
-      m_s1wc_fill <= s1wc_fill;
-      m_s1wc_level <= s_s1_level;
-      m_s1wc_data <= {s_s1_global | s_pte[`DZ_PTE_G], pte_ppn};
-      m_gwc_fill <= gwc_fill;
-      m_gwc_level <= s_g_level;
-      m_gwc_data <= pte_ppn;
-      m_ntlb_fill <= ntlb_fill;
-      m_vpn <= s_vpn;
-      m_s1_tag <= s1_tag;
-      m_g_tag <= g_tag;
-      m_s1_root <= s1_atp[`DZ_ATP_PPN_HI:`DZ_ATP_PPN_LO];
-      m_g_root <= g_root;
-      m_s1_sv48 <= s1_sv48;
-      m_g_sv48 <= g_sv48;
-      m_g_paged <= g_paged;
-      m_access <= s_access;
-      m_mxr <= mxr;
-      m_nofill <= s_nofill;
-      m_s1_leaf <= s1_event && pte_usable && check_leaf;
-      m_g_table <= g_event && pte_usable && !check_leaf;
-      m_g_leaf <= g_event && pte_usable && check_leaf;
+      s1_leaf_global_reg <= s_s1_global | s1_leaf[`DZ_PTE_G];
+      g_present_reg <= g_paged;
+      g_ppn_reg <= check_granule;
+      g_size_reg <= check_size;
+      g_pbmt_reg <= s_pte[`DZ_PTE_PBMT_HI:`DZ_PTE_PBMT_LO];
+      g_gperm_reg <= {s_pte[`DZ_PTE_D], s_pte[`DZ_PTE_X], s_pte[`DZ_PTE_W], s_pte[`DZ_PTE_R]};
+      s1wc_fill_reg <= s1wc_fill_next;
+      s1wc_level_reg <= s_s1_level;
+      s1wc_data_reg <= {s_s1_global | s_pte[`DZ_PTE_G], pte_ppn};
+      gwc_fill_reg <= gwc_fill_next;
+      gwc_level_reg <= s_g_level;
+      gwc_data_reg <= pte_ppn;
+      ntlb_fill_reg <= ntlb_fill_next;
+      vpn_reg <= s_vpn;
+      s1_tag_reg <= s1_tag;
+      g_tag_reg <= g_tag;
+      s1_root_reg <= s1_atp[`DZ_ATP_PPN_HI:`DZ_ATP_PPN_LO];
+      g_root_reg <= g_root;
+      s1_sv48_reg <= s1_sv48;
+      g_sv48_reg <= g_sv48;
+      g_paged_reg <= g_paged;
+      access_reg <= s_access;
+      mxr_reg <= mxr;
+      nofill_reg <= s_nofill;
+      s1_leaf_reg <= s1_event && pte_usable && check_leaf;
+      g_table_reg <= g_event && pte_usable && !check_leaf;
+      g_leaf_reg <= g_event && pte_usable && check_leaf;
     end
   end
+
+  assign m_valid = valid_reg;
+  assign m_index = index_reg;
+  assign m_action = action_reg;
+  assign m_gstage = gstage_reg;
+  assign m_addr = addr_reg;
+  assign m_compare = compare_reg;
+  assign m_swap = swap_reg;
+  assign m_gpa = gpa_reg;
+  assign m_purpose = purpose_reg;
+  assign m_s1_level = s1_level_reg;
+  assign m_s1_pte = s1_pte_reg;
+  assign m_s1_addr = s1_addr_reg;
+  assign m_s1_global = s1_global_reg;
+  assign m_g_level = g_level_reg;
+  assign m_fault = fault_reg;
+  assign m_fault_gpa = fault_gpa_reg;
+  assign m_implicit = implicit_reg;
+  assign m_fill = fill_reg;
+  assign m_s1_present = s1_present_reg;
+  assign m_s1_ppn = s1_ppn_reg;
+  assign m_s1_size = s1_size_reg;
+  assign m_s1_pbmt = s1_pbmt_reg;
+  assign m_s1_perm = s1_perm_reg;
+  assign m_s1_leaf_global = s1_leaf_global_reg;
+  assign m_g_present = g_present_reg;
+  assign m_g_ppn = g_ppn_reg;
+  assign m_g_size = g_size_reg;
+  assign m_g_pbmt = g_pbmt_reg;
+  assign m_g_gperm = g_gperm_reg;
+  assign m_s1wc_fill = s1wc_fill_reg;
+  assign m_s1wc_level = s1wc_level_reg;
+  assign m_s1wc_data = s1wc_data_reg;
+  assign m_gwc_fill = gwc_fill_reg;
+  assign m_gwc_level = gwc_level_reg;
+  assign m_gwc_data = gwc_data_reg;
+  assign m_ntlb_fill = ntlb_fill_reg;
+  assign m_vpn = vpn_reg;
+  assign m_s1_tag = s1_tag_reg;
+  assign m_g_tag = g_tag_reg;
+  assign m_s1_root = s1_root_reg;
+  assign m_g_root = g_root_reg;
+  assign m_s1_sv48 = s1_sv48_reg;
+  assign m_g_sv48 = g_sv48_reg;
+  assign m_g_paged = g_paged_reg;
+  assign m_access = access_reg;
+  assign m_mxr = mxr_reg;
+  assign m_nofill = nofill_reg;
+  assign m_s1_leaf = s1_leaf_reg;
+  assign m_g_table = g_table_reg;
+  assign m_g_leaf = g_leaf_reg;
 
 endmodule

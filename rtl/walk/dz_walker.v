@@ -92,9 +92,6 @@ module dz_walker #(
   localparam integer G_TAG_W = `DZ_VMID_W + `DZ_DOMAIN_W + 1;
   localparam integer S1WC_DATA_W = `DZ_PPN_W + 1;
 
-  // Event of a PTE stepped in its arrival cycle
-  localparam [1:0] EVENT_PTE = 2'd1;
-
   integer k;
 
   // Arbitration and fence bookkeeping
@@ -121,7 +118,7 @@ module dz_walker #(
   wire [CONTEXTS-1:0] marked;
   wire settle_blocked;
   wire atomic_lost;
-  wire [1:0] pick_event;
+  wire [`DZ_WALK_EVENT_W-1:0] pick_event;
   wire [`DZ_XLEN-1:0] pick_pte;
   wire pick_err;
   wire pick_gstage;
@@ -137,7 +134,7 @@ module dz_walker #(
   wire pick_s1_global;
   wire [1:0] pick_g_level;
   wire [`DZ_PA_W-1:0] pick_g_gpa;
-  wire [1:0] pick_g_purpose;
+  wire [`DZ_WALK_PURPOSE_W-1:0] pick_g_purpose;
   wire [`DZ_PA_W-1:0] pick_addr;
   wire held_fill;
 
@@ -207,56 +204,56 @@ module dz_walker #(
   assign s_mark_settle = !rst && (mark_count_reg != settle_count_reg) && !settle_blocked;
 
   // Step stage
-  wire                   step_valid;
-  wire [            1:0] step_ctx;
-  wire [            2:0] step_action;
-  wire                   step_gstage;
-  wire [   `DZ_PA_W-1:0] step_addr;
-  wire [   `DZ_XLEN-1:0] step_compare;
-  wire [   `DZ_XLEN-1:0] step_swap;
-  wire [   `DZ_PA_W-1:0] step_gpa;
-  wire [            1:0] step_purpose;
-  wire [            1:0] step_s1_level;
-  wire [   `DZ_XLEN-1:0] step_s1_pte;
-  wire [   `DZ_PA_W-1:0] step_s1_addr;
-  wire                   step_s1_global;
-  wire [            1:0] step_g_level;
-  wire [`DZ_FAULT_W-1:0] step_fault;
-  wire [  `DZ_GPA_W-1:0] step_fault_gpa;
-  wire                   step_implicit;
-  wire                   step_fill;
-  wire                   step_s1_present;
-  wire [  `DZ_PPN_W-1:0] step_s1_ppn;
-  wire [ `DZ_SIZE_W-1:0] step_s1_size;
-  wire [ `DZ_PBMT_W-1:0] step_s1_pbmt;
-  wire [ `DZ_PERM_W-1:0] step_s1_perm;
-  wire                   step_s1_leaf_global;
-  wire                   step_g_present;
-  wire [  `DZ_PPN_W-1:0] step_g_ppn;
-  wire [ `DZ_SIZE_W-1:0] step_g_size;
-  wire [ `DZ_PBMT_W-1:0] step_g_pbmt;
-  wire [`DZ_GPERM_W-1:0] step_g_gperm;
-  wire                   step_s1wc_fill;
-  wire [            1:0] step_s1wc_level;
-  wire [S1WC_DATA_W-1:0] step_s1wc_data;
-  wire                   step_gwc_fill;
-  wire [            1:0] step_gwc_level;
-  wire [  `DZ_PPN_W-1:0] step_gwc_data;
-  wire                   step_ntlb_fill;
-  wire [  `DZ_VPN_W-1:0] step_vpn;
-  wire [   S1_TAG_W-1:0] step_s1_tag;
-  wire [    G_TAG_W-1:0] step_g_tag;
-  wire [  `DZ_PPN_W-1:0] step_s1_root;
-  wire [  `DZ_PPN_W-3:0] step_g_root;
-  wire                   step_s1_sv48;
-  wire                   step_g_sv48;
-  wire                   step_g_paged;
-  wire [  `DZ_ACC_W-1:0] step_access;
-  wire                   step_mxr;
-  wire                   step_nofill;
-  wire                   step_s1_leaf;
-  wire                   step_g_table;
-  wire                   step_g_leaf;
+  wire                          step_valid;
+  wire [                   1:0] step_ctx;
+  wire [ `DZ_WALK_ACTION_W-1:0] step_action;
+  wire                          step_gstage;
+  wire [          `DZ_PA_W-1:0] step_addr;
+  wire [          `DZ_XLEN-1:0] step_compare;
+  wire [          `DZ_XLEN-1:0] step_swap;
+  wire [          `DZ_PA_W-1:0] step_gpa;
+  wire [`DZ_WALK_PURPOSE_W-1:0] step_purpose;
+  wire [                   1:0] step_s1_level;
+  wire [          `DZ_XLEN-1:0] step_s1_pte;
+  wire [          `DZ_PA_W-1:0] step_s1_addr;
+  wire                          step_s1_global;
+  wire [                   1:0] step_g_level;
+  wire [       `DZ_FAULT_W-1:0] step_fault;
+  wire [         `DZ_GPA_W-1:0] step_fault_gpa;
+  wire                          step_implicit;
+  wire                          step_fill;
+  wire                          step_s1_present;
+  wire [         `DZ_PPN_W-1:0] step_s1_ppn;
+  wire [        `DZ_SIZE_W-1:0] step_s1_size;
+  wire [        `DZ_PBMT_W-1:0] step_s1_pbmt;
+  wire [        `DZ_PERM_W-1:0] step_s1_perm;
+  wire                          step_s1_leaf_global;
+  wire                          step_g_present;
+  wire [         `DZ_PPN_W-1:0] step_g_ppn;
+  wire [        `DZ_SIZE_W-1:0] step_g_size;
+  wire [        `DZ_PBMT_W-1:0] step_g_pbmt;
+  wire [       `DZ_GPERM_W-1:0] step_g_gperm;
+  wire                          step_s1wc_fill;
+  wire [                   1:0] step_s1wc_level;
+  wire [       S1WC_DATA_W-1:0] step_s1wc_data;
+  wire                          step_gwc_fill;
+  wire [                   1:0] step_gwc_level;
+  wire [         `DZ_PPN_W-1:0] step_gwc_data;
+  wire                          step_ntlb_fill;
+  wire [         `DZ_VPN_W-1:0] step_vpn;
+  wire [          S1_TAG_W-1:0] step_s1_tag;
+  wire [           G_TAG_W-1:0] step_g_tag;
+  wire [         `DZ_PPN_W-1:0] step_s1_root;
+  wire [         `DZ_PPN_W-3:0] step_g_root;
+  wire                          step_s1_sv48;
+  wire                          step_g_sv48;
+  wire                          step_g_paged;
+  wire [         `DZ_ACC_W-1:0] step_access;
+  wire                          step_mxr;
+  wire                          step_nofill;
+  wire                          step_s1_leaf;
+  wire                          step_g_table;
+  wire                          step_g_leaf;
 
   dz_walk_step #(
       .HYP_EN    (HYP_EN),
@@ -269,7 +266,7 @@ module dz_walker #(
       .rst             (rst),
       .s_valid         (step_start),
       .s_index         (step_pick),
-      .s_event         (read_bypass ? EVENT_PTE : pick_event),
+      .s_event         (read_bypass ? `DZ_WALK_EVENT_PTE : pick_event),
       .s_pte           (read_bypass ? s_rdrsp_data : pick_pte),
       .s_err           (read_bypass ? s_rdrsp_err : pick_err),
       .s_gstage        (pick_gstage),

@@ -17,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . dz_l2_slice.v dz_l2_pipe.v dz_l2_compare.v dz_l2_fence_queue.v dz_l2_fence_op.v dz_l2_issue.v dz_l2_lookup.v dz_l2_miss.v dz_l2_way.v dz_l2_pack.v dz_l2_perm.v dz_l2_respond.v dz_l2_valid.v dz_sp_array.v dz_mshr.v dz_fence_history.v dz_sweep.v dz_walker.v dz_walk_step.v dz_walk_lookup.v dz_pte_check.v dz_walk_cache.v dz_walk_context.v dz_walk_gpa_record.v dz_mem_port.v dz_ram_sp.v dz_l2_slice_fv.sv --top dz_l2_slice_fv -G CHECK=2
+read_slang -D FORMAL -I . dz_l2_slice.v dz_l2_pipe.v dz_l2_compare.v dz_l2_fence_queue.v dz_l2_fence_op.v dz_l2_issue.v dz_l2_lookup.v dz_l2_miss.v dz_l2_way.v dz_l2_pack.v dz_l2_perm.v dz_l2_respond.v dz_l2_valid.v dz_sp_array.v dz_mshr.v dz_fence_history.v dz_sweep.v dz_walker.v dz_walk_step.v dz_walk_lookup.v dz_pte_check.v dz_walk_cache.v dz_walk_context.v dz_walk_gpa_record.v dz_walk_result.v dz_mem_port.v dz_ram_sp.v dz_l2_slice_fv.sv --top dz_l2_slice_fv -G CHECK=2
 prep -top dz_l2_slice_fv
 memory_map
 opt -fast
@@ -62,6 +62,7 @@ stat
 ../../../rtl/walk/dz_walk_cache.v
 ../../../rtl/walk/dz_walk_context.v
 ../../../rtl/walk/dz_walk_gpa_record.v
+../../../rtl/walk/dz_walk_result.v
 ../../../rtl/walk/dz_mem_port.v
 ../../../rtl/lib/dz_ram_sp.v
 ../../../rtl/include/dz_defs.vh

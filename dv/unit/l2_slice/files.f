@@ -24,6 +24,7 @@ rtl/walk/dz_pte_check.v
 rtl/walk/dz_walk_cache.v
 rtl/walk/dz_walk_context.v
 rtl/walk/dz_walk_gpa_record.v
+rtl/walk/dz_walk_result.v
 rtl/walk/dz_mem_port.v
 rtl/lib/dz_ram_sp.v
 dv/model/dz_tb_mem_pkg.sv
