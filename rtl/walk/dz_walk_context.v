@@ -588,6 +588,7 @@ module dz_walk_context #(
     if (rst) begin
       for (i = 0; i < CONTEXTS; i = i + 1) begin
         phase_reg[i] <= PHASE_IDLE;
+        event_reg[i] <= `DZ_WALK_EVENT_START;
         marked_reg[i] <= 1'b0;
         s1_wait_reg[i] <= 1'b0;
         leaf_known_reg[i] <= 1'b0;
@@ -596,6 +597,7 @@ module dz_walk_context #(
     end else begin
       for (i = 0; i < CONTEXTS; i = i + 1) begin
         phase_reg[i] <= phase_next[i];
+        event_reg[i] <= event_next[i];
         marked_reg[i] <= marked_next[i];
         s1_wait_reg[i] <= s1_wait_next[i];
         leaf_known_reg[i] <= leaf_known_next[i];
@@ -603,7 +605,6 @@ module dz_walk_context #(
       end
     end
     for (i = 0; i < CONTEXTS; i = i + 1) begin
-      event_reg[i] <= event_next[i];
       ordinal_reg[i] <= ordinal_next[i];
       leaf_ordinal_reg[i] <= leaf_ordinal_next[i];
       pte_reg[i] <= pte_next[i];

@@ -107,7 +107,8 @@ module dz_walk_gpa_record (
   wire [1:0] mode_span = step_g_sv48 ? SPAN_512G : SPAN_1G;
   wire translate_step = step_valid && (step_action == `DZ_WALK_ACTION_TRANSLATE);
   wire [2:0] start_slot = {1'b0, start_level};
-  wire [2:0] translate_slot = (step_purpose == `DZ_WALK_PURPOSE_FINAL) ? SLOT_FINAL : {1'b0, step_s1_level};
+  wire [2:0] translate_slot = (step_purpose == `DZ_WALK_PURPOSE_FINAL) ? SLOT_FINAL :
+      {1'b0, step_s1_level};
 
   // Compare the fence with every recorded page
   // A translation starting in this cycle used the caches as they were before the fence, so its
@@ -184,14 +185,19 @@ module dz_walk_gpa_record (
   always @(posedge clk) begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        if (rst) slot_valid_reg[i][s] <= 1'b0;
-        else slot_valid_reg[i][s] <= slot_valid_next[i][s];
-        slot_done_reg[i][s]  <= slot_done_next[i][s];
+        if (rst) begin
+          slot_valid_reg[i][s] <= 1'b0;
+          slot_done_reg[i][s]  <= 1'b0;
+        end else begin
+          slot_valid_reg[i][s] <= slot_valid_next[i][s];
+          slot_done_reg[i][s]  <= slot_done_next[i][s];
+        end
         slot_block_reg[i][s] <= slot_block_next[i][s];
         slot_span_reg[i][s]  <= slot_span_next[i][s];
         slot_floor_reg[i][s] <= slot_floor_next[i][s];
       end
-      current_reg[i] <= current_next[i];
+      if (rst) current_reg[i] <= 3'd0;
+      else current_reg[i] <= current_next[i];
     end
   end
 
