@@ -71,21 +71,21 @@ module dz_fence_history #(
   integer e;
 
   // Descriptors, newest first
-  reg slot_valid_reg[DEPTH];
-  reg [`DZ_FENCE_TYPE_W-1:0] slot_type_reg[DEPTH];
-  reg [`DZ_ASID_W-1:0] slot_asid_reg[DEPTH];
-  reg slot_asid_all_reg[DEPTH];
-  reg [`DZ_VMID_W-1:0] slot_vmid_reg[DEPTH];
-  reg slot_vmid_all_reg[DEPTH];
-  reg slot_addr_all_reg[DEPTH];
-  reg [BLOCK_W-1:0] slot_first_reg[DEPTH];
-  reg [BLOCK_W-1:0] slot_last_reg[DEPTH];
+  reg slot_valid_reg[0:DEPTH-1];
+  reg [`DZ_FENCE_TYPE_W-1:0] slot_type_reg[0:DEPTH-1];
+  reg [`DZ_ASID_W-1:0] slot_asid_reg[0:DEPTH-1];
+  reg slot_asid_all_reg[0:DEPTH-1];
+  reg [`DZ_VMID_W-1:0] slot_vmid_reg[0:DEPTH-1];
+  reg slot_vmid_all_reg[0:DEPTH-1];
+  reg slot_addr_all_reg[0:DEPTH-1];
+  reg [BLOCK_W-1:0] slot_first_reg[0:DEPTH-1];
+  reg [BLOCK_W-1:0] slot_last_reg[0:DEPTH-1];
 
   // Fences entered since each ingress entry can last have been empty
-  reg [`DZ_EPOCH_W-1:0] ingress_reg[ENTRIES];
-  reg [`DZ_EPOCH_W-1:0] ingress_next[ENTRIES];
-  reg taken_reg[ENTRIES];
-  reg taken_next[ENTRIES];
+  reg [`DZ_EPOCH_W-1:0] ingress_reg[0:ENTRIES-1];
+  reg [`DZ_EPOCH_W-1:0] ingress_next[0:ENTRIES-1];
+  reg taken_reg[0:ENTRIES-1];
+  reg taken_next[0:ENTRIES-1];
   reg entered_reg;
 
   // Count fences per ingress entry

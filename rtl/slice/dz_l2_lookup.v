@@ -129,13 +129,13 @@ module dz_l2_lookup #(
   // Compare ways
   wire [WAYS-1:0] way_hit;
   wire [WAYS-1:0] way_overlap;
-  wire [`DZ_ASID_W-1:0] way_asid[WAYS];
-  wire [`DZ_VMID_W-1:0] way_vmid[WAYS];
-  wire [`DZ_PPN_W-1:0] way_ppn[WAYS];
-  wire [`DZ_PBMT_W-1:0] way_pbmt[WAYS];
-  wire [`DZ_PERM_W-1:0] way_perm[WAYS];
-  wire [`DZ_GPERM_W-1:0] way_gperm[WAYS];
-  wire [`DZ_SIZE_W-1:0] way_s1_size[WAYS];
+  wire [`DZ_ASID_W-1:0] way_asid[0:WAYS-1];
+  wire [`DZ_VMID_W-1:0] way_vmid[0:WAYS-1];
+  wire [`DZ_PPN_W-1:0] way_ppn[0:WAYS-1];
+  wire [`DZ_PBMT_W-1:0] way_pbmt[0:WAYS-1];
+  wire [`DZ_PERM_W-1:0] way_perm[0:WAYS-1];
+  wire [`DZ_GPERM_W-1:0] way_gperm[0:WAYS-1];
+  wire [`DZ_SIZE_W-1:0] way_s1_size[0:WAYS-1];
   wire [WAYS-1:0] way_parity;
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : gen_way

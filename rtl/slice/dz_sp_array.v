@@ -79,21 +79,21 @@ module dz_sp_array #(
   endfunction
 
   // Entry storage
-  reg valid_reg[ENTRIES];
-  reg valid_next[ENTRIES];
-  reg [`DZ_VPN_W-1:0] vpn_reg[ENTRIES];
-  reg virt_reg[ENTRIES];
-  reg [`DZ_ASID_W-1:0] asid_reg[ENTRIES];
-  reg [`DZ_VMID_W-1:0] vmid_reg[ENTRIES];
-  reg s1bare_reg[ENTRIES];
-  reg [`DZ_DOMAIN_W-1:0] domain_reg[ENTRIES];
-  reg global_reg[ENTRIES];
-  reg [`DZ_PPN_W-1:0] ppn_reg[ENTRIES];
-  reg [`DZ_SIZE_W-1:0] size_reg[ENTRIES];
-  reg [`DZ_PBMT_W-1:0] pbmt_reg[ENTRIES];
-  reg [`DZ_PERM_W-1:0] perm_reg[ENTRIES];
-  reg [`DZ_GPERM_W-1:0] gperm_reg[ENTRIES];
-  reg [`DZ_SIZE_W-1:0] s1_size_reg[ENTRIES];
+  reg valid_reg[0:ENTRIES-1];
+  reg valid_next[0:ENTRIES-1];
+  reg [`DZ_VPN_W-1:0] vpn_reg[0:ENTRIES-1];
+  reg virt_reg[0:ENTRIES-1];
+  reg [`DZ_ASID_W-1:0] asid_reg[0:ENTRIES-1];
+  reg [`DZ_VMID_W-1:0] vmid_reg[0:ENTRIES-1];
+  reg s1bare_reg[0:ENTRIES-1];
+  reg [`DZ_DOMAIN_W-1:0] domain_reg[0:ENTRIES-1];
+  reg global_reg[0:ENTRIES-1];
+  reg [`DZ_PPN_W-1:0] ppn_reg[0:ENTRIES-1];
+  reg [`DZ_SIZE_W-1:0] size_reg[0:ENTRIES-1];
+  reg [`DZ_PBMT_W-1:0] pbmt_reg[0:ENTRIES-1];
+  reg [`DZ_PERM_W-1:0] perm_reg[0:ENTRIES-1];
+  reg [`DZ_GPERM_W-1:0] gperm_reg[0:ENTRIES-1];
+  reg [`DZ_SIZE_W-1:0] s1_size_reg[0:ENTRIES-1];
   reg [INDEX_W-1:0] victim_reg;
   reg [INDEX_W-1:0] victim_next;
 
