@@ -46,7 +46,8 @@ Parameters
      - L1 entries per side.
    * - ``SET_BITS``
      - 8
-     - log2 of the L2 sets per slice (four ways each).
+     - log2 of the L2 sets per slice (four ways each), at most 8 (the width of the ``PARITY_LOG``
+       set field). A larger value does not elaborate.
    * - ``SP_ENTRIES``
      - 32
      - Superpage entries per slice.

@@ -24,6 +24,7 @@ function automatic integer dz_slice_bits;
 endfunction
 
 // Set index: the set bits just above the slice bits
+// The result is as wide as the PARITY_LOG set field, which bounds SET_BITS (dz_l2_lookup checks it).
 function automatic [7:0] dz_set_of;
   input [`DZ_VPN_W-1:0] vpn;
   input integer slices;

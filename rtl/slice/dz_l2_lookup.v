@@ -96,6 +96,16 @@ module dz_l2_lookup #(
 );
 
   localparam integer WAYS = 4;
+  localparam integer SET_BITS_MAX = 8;
+
+  // Refuse to elaborate with more set bits than the set index and PARITY_LOG carry
+  // Verilog-2005 has no elaboration-time error task, so the branch instantiates a module that
+  // does not exist and is named for the rule.
+  generate
+    if (SET_BITS > SET_BITS_MAX) begin : gen_set_bits_limit
+      dz_l2_set_bits_must_be_8_or_less u_set_bits_limit ();
+    end
+  endgenerate
 
   integer a;
   integer f;
