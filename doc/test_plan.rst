@@ -202,6 +202,16 @@ memory model's log gives every PTE read with its address and cycles.
        no fence in the block may see ``s_fence_ready`` low (the cycle after a done pulse excepted),
        and every fence must be accepted at most one cycle after it is presented.
      - ``top_fence_nested_no_restart``
+   * - On a build without two-stage translation, HFENCE.VVMA and HFENCE.GVMA invalidate nothing.
+     - This test runs at the ``no_hyp`` configuration only. Core 0 loads 56 pages of one Sv48 address
+       space from its D side. It then presents, one at a time, an HFENCE.VVMA of one of those pages,
+       an HFENCE.VVMA of their ASID, an HFENCE.GVMA of four of them, six HFENCE.GVMA of one VMID
+       from both cores at once, an HFENCE.GVMA of every VMID and an HFENCE.VVMA of every ASID. After
+       each fence its I side fetches eight pages it has not fetched before. Every fetch must hit
+       the L2 with the loaded translation, and the walk and PTE-read counters (2 and 3) must not
+       move. A fetch of the same pages before any fence checks that the L2 serves them, and an
+       SFENCE.VMA of a remapped page afterwards must give the new mapping.
+     - ``top_hfence_no_hyp``
 
 Random regression
 -----------------

@@ -3,6 +3,7 @@
 `include "dz_defs.vh"
 
 module dz_l2_pipe_chk #(
+    parameter integer HYP_EN   = 1,
     parameter integer SET_BITS = 8
 ) (
     input logic clk,
@@ -38,7 +39,15 @@ module dz_l2_pipe_chk #(
     input logic [3:0] way_live,
     input logic [3:0] way_hit,
     input logic [3:0] set_fill,
-    input logic       lookup_hit
+    input logic       lookup_hit,
+
+    input logic                        is_fence,
+    input logic [`DZ_FENCE_TYPE_W-1:0] fence_type,
+    input logic                        clear_set,
+    input logic                        clear_all,
+    input logic                        clear_splinter,
+    input logic                        m_install_valid,
+    input logic                        m_flush
 );
 
   // Count fence descriptors against acknowledgements
@@ -114,6 +123,12 @@ module dz_l2_pipe_chk #(
   a_sweep_share :
   assert property (@(posedge clk) disable iff (rst) sweep_wait <= 3);
 
+  // HFENCE types touch no L2 entry or filter slot without two-stage translation
+  a_no_hyp_hfence_inert :
+  assert property (@(posedge clk) disable iff (rst)
+      HYP_EN == 0 && is_fence && fence_type != `DZ_FENCE_SFENCE |->
+      !clear_set && !clear_all && !clear_splinter && !m_install_valid && !m_flush);
+
   // Quiet outputs in reset
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !s_req_ready && !m_ret_valid && !s_release_valid &&
@@ -127,6 +142,7 @@ module dz_l2_pipe_chk #(
 endmodule
 
 bind dz_l2_pipe dz_l2_pipe_chk #(
+    .HYP_EN  (HYP_EN),
     .SET_BITS(SET_BITS)
 ) u_l2_pipe_chk (
     .write_valid_reg(write_valid),
@@ -138,5 +154,10 @@ bind dz_l2_pipe dz_l2_pipe_chk #(
     .way_hit        (u_compare.u_lookup.way_hit),
     .set_fill       (u_compare.u_lookup.u_valid.set_fill),
     .lookup_hit     (u_compare.lookup_hit),
+    .is_fence       (u_compare.is_fence),
+    .fence_type     (u_compare.fence_type),
+    .clear_set      (u_compare.clear_set),
+    .clear_all      (u_compare.clear_all),
+    .clear_splinter (u_compare.clear_splinter),
     .*
 );

@@ -396,6 +396,7 @@ module tb_top
   `include "dz_tests_corner.svh"
   `include "dz_tests_model.svh"
   `include "dz_tests_precision.svh"
+  `include "dz_tests_no_hyp.svh"
 
   // Test selection
   string test_name;
@@ -446,6 +447,7 @@ module tb_top
   `DZ_TEST(reset)
   `DZ_TEST(fences)
   `DZ_TEST(fence_race)
+  `DZ_TEST(hfence_no_hyp)
   `DZ_TEST(asid_reuse_inflight)
   `DZ_TEST(asid_domains)
   `DZ_TEST(vsatp_bare_to_paged)

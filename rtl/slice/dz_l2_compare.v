@@ -6,6 +6,7 @@ module dz_l2_compare #(
     parameter integer SLICE_ID = 0,
     parameter integer NUM_SLICES = 4,
     parameter integer NUM_CORES = 8,
+    parameter integer HYP_EN = 1,
     parameter integer PARITY_EN = 1,
     parameter integer SET_BITS = 8,
     parameter integer SP_ENTRIES = 32,
@@ -234,6 +235,8 @@ module dz_l2_compare #(
   dz_l2_fence_op #(
       .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
+      .NUM_CORES (NUM_CORES),
+      .HYP_EN    (HYP_EN),
       .SET_BITS  (SET_BITS)
   ) u_fence_op (
       .clk                 (clk),

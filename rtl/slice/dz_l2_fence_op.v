@@ -5,6 +5,8 @@
 module dz_l2_fence_op #(
     parameter integer SLICE_ID   = 0,
     parameter integer NUM_SLICES = 4,
+    parameter integer NUM_CORES  = 8,
+    parameter integer HYP_EN     = 1,
     parameter integer SET_BITS   = 8
 ) (
     input wire clk,
@@ -64,6 +66,12 @@ module dz_l2_fence_op #(
     output wire                        m_flush
 );
 
+  // Queue depth
+  // Each core holds at most one fence in the block, so a slice never has more descriptors queued
+  // than there are cores. The pointers need at least one index bit.
+  localparam integer QUEUE_DEPTH = (NUM_CORES > 1) ? NUM_CORES : 2;
+  localparam integer QUEUE_DEPTH_W = $clog2(QUEUE_DEPTH);
+
   // Fence steps
   wire step_first;
   wire step_last;
@@ -83,9 +91,10 @@ module dz_l2_fence_op #(
   dz_l2_fence_queue #(
       .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
+      .HYP_EN    (HYP_EN),
       .SET_BITS  (SET_BITS),
-      .DEPTH     (8),
-      .DEPTH_W   (3)
+      .DEPTH     (QUEUE_DEPTH),
+      .DEPTH_W   (QUEUE_DEPTH_W)
   ) u_fence_queue (
       .clk               (clk),
       .rst               (rst),
@@ -116,8 +125,6 @@ module dz_l2_fence_op #(
       .m_step_vmid       (step_vmid),
       .m_step_vmid_all   (step_vmid_all)
   );
-
-  // Stage registers
 
   // Stage-2 registers
   reg p2_first_reg;
@@ -178,14 +185,27 @@ module dz_l2_fence_op #(
   assign valid_clear_all = clear_all;
   assign valid_clear_splinter = clear_splinter;
 
-  // Stage-2 payload
+  // Stage-2 step decode
   always @(posedge clk) begin
-    p2_first_reg <= step_first;
-    p2_last_reg <= step_last;
-    p2_clear_set_reg <= step_clear_set;
-    p2_flush_all_reg <= step_flush_all;
-    p2_sweep_reg <= step_sweep;
-    p2_splinter_reg <= step_splinter;
+    if (rst) begin
+      p2_first_reg <= 1'b0;
+      p2_last_reg <= 1'b0;
+      p2_clear_set_reg <= 1'b0;
+      p2_flush_all_reg <= 1'b0;
+      p2_sweep_reg <= 1'b0;
+      p2_splinter_reg <= 1'b0;
+    end else begin
+      p2_first_reg <= step_first;
+      p2_last_reg <= step_last;
+      p2_clear_set_reg <= step_clear_set;
+      p2_flush_all_reg <= step_flush_all;
+      p2_sweep_reg <= step_sweep;
+      p2_splinter_reg <= step_splinter;
+    end
+  end
+
+  // Stage-2 payload, read only behind is_fence
+  always @(posedge clk) begin
     p2_fence_type_reg <= step_type;
     p2_addr_all_reg <= step_addr_all;
     p2_block_first_reg <= step_block_first;

@@ -5,6 +5,7 @@
 module dz_l2_fence_queue #(
     parameter integer SLICE_ID = 0,
     parameter integer NUM_SLICES = 4,
+    parameter integer HYP_EN = 1,
     parameter integer SET_BITS = 8,
     parameter integer DEPTH = 8,
     parameter integer DEPTH_W = 3
@@ -86,8 +87,13 @@ module dz_l2_fence_queue #(
   wire head_gvma = head_type == `DZ_FENCE_HGVMA;
   wire head_flush_all = (head_type == `DZ_FENCE_SFENCE && addr_all_reg[head] && asid_all_reg[head]) ||
       (head_gvma && vmid_all_reg[head]);
-  wire head_sweep = !head_flush_all && (addr_all_reg[head] || head_gvma);
-  wire head_address = !head_flush_all && !head_sweep;
+
+  // Acknowledge HFENCE types without a clear, install or flush when V=1 is not built
+  // No V=1 entry can exist then, and the set array keeps no V bit per way, so the ordinary decode
+  // of an HFENCE would clear or sweep V=0 entries that the fence does not cover.
+  wire head_acts = (HYP_EN != 0) || head_type == `DZ_FENCE_SFENCE;
+  wire head_sweep = head_acts && !head_flush_all && (addr_all_reg[head] || head_gvma);
+  wire head_address = head_acts && !head_flush_all && !head_sweep;
   wire [BLOCK_W-1:0] head_block_first = vpn_reg[head][`DZ_VPN_W-1:4];
   wire two_blocks = head_block_first != block_last_reg[head];
 
@@ -158,7 +164,7 @@ module dz_l2_fence_queue #(
   // Clear the set of a single page only in the slice that holds that page
   assign m_step_clear_set = head_address && (!single_reg[head] || head_own_page);
   assign m_step_set = dz_set_of(step_vpn, NUM_SLICES, SET_BITS);
-  assign m_step_flush_all = head_flush_all;
+  assign m_step_flush_all = head_acts && head_flush_all;
   assign m_step_sweep = head_sweep;
   assign m_step_splinter = head_address && head_type == `DZ_FENCE_HVVMA;
   assign m_step_type = head_type;

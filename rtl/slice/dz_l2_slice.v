@@ -254,6 +254,7 @@ module dz_l2_slice #(
       .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
       .NUM_CORES (NUM_CORES),
+      .HYP_EN    (HYP_EN),
       .PARITY_EN (PARITY_EN),
       .SET_BITS  (SET_BITS),
       .SP_ENTRIES(SP_ENTRIES),
