@@ -57,15 +57,15 @@ module dz_l2_fence_queue #(
   localparam [`DZ_FENCE_RANGE_W-1:0] BLOCK_PAGES = 16;
 
   // Descriptor storage
-  reg [`DZ_FENCE_TYPE_W-1:0] type_reg[DEPTH];
-  reg [`DZ_VPN_W-1:0] vpn_reg[DEPTH];
-  reg addr_all_reg[DEPTH];
-  reg single_reg[DEPTH];
-  reg [BLOCK_W-1:0] block_last_reg[DEPTH];
-  reg [`DZ_ASID_W-1:0] asid_reg[DEPTH];
-  reg asid_all_reg[DEPTH];
-  reg [`DZ_VMID_W-1:0] vmid_reg[DEPTH];
-  reg vmid_all_reg[DEPTH];
+  reg [`DZ_FENCE_TYPE_W-1:0] type_reg[0:DEPTH-1];
+  reg [`DZ_VPN_W-1:0] vpn_reg[0:DEPTH-1];
+  reg addr_all_reg[0:DEPTH-1];
+  reg single_reg[0:DEPTH-1];
+  reg [BLOCK_W-1:0] block_last_reg[0:DEPTH-1];
+  reg [`DZ_ASID_W-1:0] asid_reg[0:DEPTH-1];
+  reg asid_all_reg[0:DEPTH-1];
+  reg [`DZ_VMID_W-1:0] vmid_reg[0:DEPTH-1];
+  reg vmid_all_reg[0:DEPTH-1];
 
   reg [DEPTH_W:0] head_reg;
   reg [DEPTH_W:0] head_next;
