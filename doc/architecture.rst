@@ -439,7 +439,11 @@ modulo 32. The L1 uses it to tell an answer that predates a covering fence from 
 A single-address fence, or a range of up to 16 pages, clears every way of each addressed set in the
 slice that the page hashes to. An address-specific HFENCE.VVMA also clears every way whose splinter
 flag is set. ASID-wide and VMID-wide fences, ranges above 16 pages, and every HFENCE.GVMA become sweeps.
-A fence of all addresses and all address spaces clears every valid bit at once.
+A fence of all addresses and all address spaces clears every valid bit at once. On a build with
+``HYP_EN=0`` an HFENCE.VVMA or HFENCE.GVMA takes one pipeline step that clears nothing, installs no
+filter entry and is acknowledged in order, because the set array keeps no V bit per way and its
+ordinary decode would remove V=0 entries. Each slice queues at most one phase-1 descriptor per core,
+since a core holds at most one fence in the block.
 
 Broadcast tree
 ~~~~~~~~~~~~~~
