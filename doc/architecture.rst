@@ -242,7 +242,8 @@ victim. It uses two SRAM cycles, and the arbiter keeps its write cycle free of s
 match also covers fills still in the pipeline, in both arrays, so no translation is held twice. Sweep
 reads get at least one in four SRAM read cycles while a sweep is pending. A way with a parity error is
 treated as invalid. Its valid bit is cleared and the error is counted and logged, so the lookup misses
-and the page is walked again.
+and the page is walked again. The slice sends the number of failing ways with the event, and the
+register file adds it to ``PARITY_COUNT``.
 
 .. list-table:: Unloaded L2 hit
    :header-rows: 1

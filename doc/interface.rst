@@ -663,7 +663,8 @@ Parity errors
 
 A parity error in a way of the L2 set-associative array makes that way invalid. The lookup misses and
 the page is walked again, so the error is never seen in a response. The error is counted in
-``PARITY_COUNT`` and logged in ``PARITY_LOG``. On a build with ``PARITY_EN=0`` no parity is stored or
+``PARITY_COUNT`` and logged in ``PARITY_LOG``. Each failing way counts once, so a lookup that finds
+two ways of its set in error adds two. On a build with ``PARITY_EN=0`` no parity is stored or
 checked and both registers read zero.
 
 Build options

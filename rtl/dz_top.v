@@ -237,6 +237,7 @@ module dz_top #(
   wire [        S-1:0] event_ad_retry;
   wire [        S-1:0] event_sweep;
   wire [        S-1:0] event_parity;
+  wire [      S*3-1:0] event_way_errors;
   wire [      S*8-1:0] event_parity_set;
   wire [      S*2-1:0] event_parity_way;
   wire                 event_fence;
@@ -511,6 +512,7 @@ module dz_top #(
           .event_ad_retry(event_ad_retry[slice]),
           .event_sweep(event_sweep[slice]),
           .event_parity(event_parity[slice]),
+          .event_way_errors(event_way_errors[slice*3+:3]),
           .event_parity_set(event_parity_set[slice*8+:8]),
           .event_parity_way(event_parity_way[slice*2+:2]),
           .sweep_active(sweep_active[slice])
@@ -620,6 +622,7 @@ module dz_top #(
       .event_sweep(event_sweep),
       .event_fence(event_fence),
       .event_parity(event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way),
       .fence_busy(fence_busy),

@@ -40,6 +40,7 @@ module dz_apb_regs #(
     input wire [  NUM_SLICES-1:0] event_sweep,
     input wire                    event_fence,
     input wire [  NUM_SLICES-1:0] event_parity,
+    input wire [NUM_SLICES*3-1:0] event_way_errors,
     input wire [NUM_SLICES*8-1:0] event_parity_set,
     input wire [NUM_SLICES*2-1:0] event_parity_way,
 
@@ -52,7 +53,7 @@ module dz_apb_regs #(
   localparam integer ADDR_W = `DZ_APB_ADDR_W;
   localparam integer DOMAIN_W = `DZ_DOMAIN_W;
   localparam integer LOG_W = 14;
-  localparam integer PARITY_POP_W = $clog2(NUM_SLICES + 1);
+  localparam integer PARITY_POP_W = $clog2(4 * NUM_SLICES + 1);
 
   // Register fields
   localparam integer CTRL_COUNT_EN = 0;
@@ -304,14 +305,17 @@ module dz_apb_regs #(
       reg [LOG_W-1:0] log_next;
       reg log_valid_reg;
       reg log_valid_next;
+      reg [PARITY_POP_W-1:0] slice_ways;
       reg [32:0] sum;
       integer slice;
 
-      // Count errors, saturating
+      // Count failing ways, saturating
       always @(*) begin
         pop_next = {PARITY_POP_W{1'b0}};
         for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin
-          pop_next = pop_next + {{(PARITY_POP_W - 1) {1'b0}}, event_parity[slice]};
+          slice_ways = {PARITY_POP_W{1'b0}};
+          slice_ways[2:0] = event_way_errors[slice*3+:3];
+          pop_next = pop_next + slice_ways;
         end
         if (count_clear) pop_next = {PARITY_POP_W{1'b0}};
         sum = {1'b0, count_reg} + {{(33 - PARITY_POP_W) {1'b0}}, pop_reg};
@@ -363,7 +367,8 @@ module dz_apb_regs #(
       assign parity_log_valid = log_valid_reg;
     end else begin : g_no_parity
       // Read the parity registers as zero
-      wire unused_parity = |{event_parity, event_parity_set, event_parity_way, log_clear};
+      wire unused_parity = |{event_parity, event_way_errors, event_parity_set, event_parity_way,
+          log_clear};
 
       assign parity_count = 32'd0;
       assign parity_log = {LOG_W{1'b0}};

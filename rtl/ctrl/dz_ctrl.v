@@ -66,6 +66,7 @@ module dz_ctrl #(
     input wire [  NUM_SLICES-1:0] event_sweep,
     input wire                    event_fence,
     input wire [  NUM_SLICES-1:0] event_parity,
+    input wire [NUM_SLICES*3-1:0] event_way_errors,
     input wire [NUM_SLICES*8-1:0] event_parity_set,
     input wire [NUM_SLICES*2-1:0] event_parity_way,
 
@@ -186,6 +187,7 @@ module dz_ctrl #(
       .event_sweep(event_sweep),
       .event_fence(event_fence),
       .event_parity(event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way),
       .fence_busy(fence_busy),

@@ -177,6 +177,7 @@ module dz_l2_compare #(
 
     // Events
     output wire       event_parity,
+    output wire [2:0] event_way_errors,
     output wire [7:0] event_parity_set,
     output wire [1:0] event_parity_way
 );
@@ -524,6 +525,7 @@ module dz_l2_compare #(
       .m_ret_epoch     (m_ret_epoch),
       .s_fence_ack     (s_fence_ack),
       .event_parity    (event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way)
   );

@@ -193,6 +193,7 @@ module dz_l2_pipe #(
 
     // Events
     output wire       event_parity,
+    output wire [2:0] event_way_errors,
     output wire [7:0] event_parity_set,
     output wire [1:0] event_parity_way
 );
@@ -487,6 +488,7 @@ module dz_l2_pipe #(
       .ram_wdata(ram_wdata),
       .ram_rdata(ram_rdata),
       .event_parity(event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way)
   );

@@ -69,6 +69,7 @@ module dz_l2_respond #(
     // Fence acknowledge and parity event
     output wire       s_fence_ack,
     output wire       event_parity,
+    output wire [2:0] event_way_errors,
     output wire [7:0] event_parity_set,
     output wire [1:0] event_parity_way
 );
@@ -93,7 +94,7 @@ module dz_l2_respond #(
   reg retry_valid_reg;
   reg [`DZ_PORT_W:0] entry_out_reg;
   reg ack_reg;
-  reg parity_reg;
+  reg [3:0] parity_reg;
   reg [SET_BITS-1:0] parity_set_reg;
   reg [1:0] parity_way_reg;
 
@@ -104,13 +105,13 @@ module dz_l2_respond #(
       release_valid_reg <= 1'b0;
       retry_valid_reg <= 1'b0;
       ack_reg <= 1'b0;
-      parity_reg <= 1'b0;
+      parity_reg <= 4'd0;
     end else begin
       ret_valid_reg <= answer;
       release_valid_reg <= release_entry;
       retry_valid_reg <= retry_entry;
       ack_reg <= fence_last;
-      parity_reg <= |parity_error;
+      parity_reg <= parity_error;
     end
   end
 
@@ -173,7 +174,12 @@ module dz_l2_respond #(
 
   assign s_fence_ack = ack_reg && !rst;
 
-  assign event_parity = parity_reg && !rst;
+  // Count the failing ways after the register, off the SRAM read path
+  wire [2:0] failing_ways = {2'd0, parity_reg[0]} + {2'd0, parity_reg[1]} + {2'd0, parity_reg[2]} +
+      {2'd0, parity_reg[3]};
+
+  assign event_parity = |parity_reg && !rst;
+  assign event_way_errors = rst ? 3'd0 : failing_ways;
   generate
     if (SET_BITS < 8) begin : gen_parity_set_pad
       assign event_parity_set = {{8 - SET_BITS{1'b0}}, parity_set_reg};

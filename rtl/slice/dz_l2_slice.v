@@ -120,6 +120,7 @@ module dz_l2_slice #(
     output wire       event_ad_retry,
     output wire       event_sweep,
     output wire       event_parity,
+    output wire [2:0] event_way_errors,
     output wire [7:0] event_parity_set,
     output wire [1:0] event_parity_way,
     output wire       sweep_active
@@ -415,6 +416,7 @@ module dz_l2_slice #(
       .ram_wdata         (ram_wdata),
       .ram_rdata         (ram_rdata),
       .event_parity      (event_parity),
+      .event_way_errors  (event_way_errors),
       .event_parity_set  (event_parity_set),
       .event_parity_way  (event_parity_way)
   );

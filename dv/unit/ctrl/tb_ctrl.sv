@@ -54,6 +54,7 @@ module tb_ctrl;
   reg  [     NUM_SLICES-1:0] event_sweep;
   reg                        event_fence;
   reg  [     NUM_SLICES-1:0] event_parity;
+  reg  [   NUM_SLICES*3-1:0] event_way_errors;
   reg  [   NUM_SLICES*8-1:0] event_parity_set;
   reg  [   NUM_SLICES*2-1:0] event_parity_way;
   reg                        fence_busy;
@@ -105,6 +106,7 @@ module tb_ctrl;
       .event_sweep(event_sweep),
       .event_fence(event_fence),
       .event_parity(event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way),
       .fence_busy(fence_busy),
@@ -186,6 +188,7 @@ module tb_ctrl;
       .event_sweep({SMALL_SLICES{small_events}}),
       .event_fence(small_events),
       .event_parity({SMALL_SLICES{small_events}}),
+      .event_way_errors({SMALL_SLICES{{2'b00, small_events}}}),
       .event_parity_set({SMALL_SLICES * 8{small_events}}),
       .event_parity_way({SMALL_SLICES * 2{small_events}}),
       .fence_busy(1'b1),
@@ -470,7 +473,8 @@ module tb_ctrl;
         counter_model[`DZ_CNT_FENCES] += popcount(32'(event_fence));
         counter_model[`DZ_CNT_SWEEPS] += popcount(32'(event_sweep));
       end
-      parity_count_model += popcount(32'(event_parity));
+      for (int slice = 0; slice < NUM_SLICES; slice++)
+      parity_count_model += event_way_errors[slice*3+:3];
       if (parity_count_model > 64'hFFFF_FFFF) parity_count_model = 64'hFFFF_FFFF;
       if (write_access && s_apb_paddr == 12'h044 && s_apb_pstrb[3] && s_apb_pwdata[31]) begin
         parity_log_model = 0;
@@ -557,6 +561,10 @@ module tb_ctrl;
       event_parity_set = {8'h11, 8'h22, 8'h33, 8'h44};
       event_parity_way = 8'b10_01_11_00;
     end
+
+    // Draw one to four failing ways for each slice that reports an error
+    for (int slice = 0; slice < NUM_SLICES; slice++)
+    event_way_errors[slice*3+:3] = event_parity[slice] ? 3'($urandom_range(4, 1)) : 3'd0;
   end
 
   // Watchdog
@@ -717,6 +725,7 @@ module tb_ctrl;
     small_pstrb = 0;
     small_events = 0;
     small_sweep_active = '0;
+    event_way_errors = 0;
     event_parity_set = 0;
     event_parity_way = 0;
     for (int core = 0; core < NUM_CORES; core++) ack_delay_max[core] = 1 + core * 3;

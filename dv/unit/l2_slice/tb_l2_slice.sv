@@ -109,6 +109,7 @@ module tb_l2_slice;
   wire                          event_ad_retry;
   wire                          event_sweep;
   wire                          event_parity;
+  wire  [                  2:0] event_way_errors;
   wire  [                  7:0] event_parity_set;
   wire  [                  1:0] event_parity_way;
   wire                          sweep_active;
@@ -202,6 +203,7 @@ module tb_l2_slice;
       .event_ad_retry  (event_ad_retry),
       .event_sweep     (event_sweep),
       .event_parity    (event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way),
       .sweep_active    (sweep_active)
@@ -294,6 +296,7 @@ module tb_l2_slice;
   int walk_count = 0;
   int retry_count = 0;
   int parity_count = 0;
+  int parity_way_count = 0;
   int merge_count = 0;
   int dropped_count = 0;
   int present_gap_pct = 0;
@@ -471,6 +474,7 @@ module tb_l2_slice;
       if (arvalid && arready) ar_count++;
       if (event_walk) walk_count++;
       if (event_parity) parity_count++;
+      parity_way_count += int'(event_way_errors);
       if (dut.u_pipe.alloc_valid && dut.u_pipe.alloc_waiter) merge_count++;
       if (fence_ack) begin
         fences_all[fences_acked].ack_cycle = cycle;

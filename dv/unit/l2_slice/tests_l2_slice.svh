@@ -342,6 +342,55 @@ task automatic test_slow_memory();
   settle_memory();
 endtask
 
+// Two ways of one set fail parity in one lookup and are counted as two errors
+task automatic test_parity_ways();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 75), 0, 0);
+  longint unsigned base = fresh_va(64'h100_0000) & ~64'hff_ffff;
+  longint unsigned pages[2];
+  int set;
+  int events;
+  int ways;
+  int reads;
+  test_name = "parity_ways";
+  $display("tb_l2_slice: running %s", test_name);
+  for (int i = 0; i < 2; i++) begin
+    pages[i] = here(base + i * 64'h40_0000);
+    void'(pt_map(PT_SV48, root, pages[i], fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  end
+  set = set_of_va(pages[0]);
+  pass_check(set_of_va(pages[1]) == set, "pages share one set");
+  flush_all();
+
+  // Fill both pages, then flip one parity-covered bit in every way of the set
+  for (int i = 0; i < 2; i++) begin
+    void'(send(12, 0, pages[i], ACC_LOAD, PRIV_S, 0, c, 0, 0));
+    drain();
+  end
+  dut.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[0].u_ram.g_model.mem[set][70];
+  dut.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[1].u_ram.g_model.mem[set][70];
+  dut.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[2].u_ram.g_model.mem[set][70];
+  dut.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[3].u_ram.g_model.mem[set][70];
+
+  // Look one page up: one event, two errors, and a walk
+  events = parity_count;
+  ways = parity_way_count;
+  reads = ar_count;
+  void'(send(12, 1, pages[0], ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  $display("tb_l2_slice: %s: %0d events, %0d ways", test_name, parity_count - events,
+           parity_way_count - ways);
+  pass_check(parity_count == events + 1, "one parity event for the lookup");
+  pass_check(parity_way_count == ways + 2, "both failing ways counted");
+  pass_check(ar_count > reads, "the page is walked again");
+
+  // Look the other page up: its way was cleared by the same lookup, so no new error
+  ways = parity_way_count;
+  void'(send(12, 2, pages[1], ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  pass_check(parity_way_count == ways, "a cleared way is not counted again");
+endtask
+
 // A parity error invalidates the way and forces a walk
 task automatic test_parity();
   longint unsigned root = pt_new_root(PT_SV48);
@@ -1477,6 +1526,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "fence_race") test_fence_race();
   if (only == "" || only == "slow_memory") test_slow_memory();
   if (only == "" || only == "parity") test_parity();
+  if (only == "" || only == "parity_ways") test_parity_ways();
   if (only == "" || only == "sweep") test_sweep();
   if (only == "" || only == "fence_range") test_fence_range();
   if (only == "" || only == "epoch_refill") test_epoch_refill();
