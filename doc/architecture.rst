@@ -243,7 +243,8 @@ victim. It uses two SRAM cycles, and the arbiter keeps its write cycle free of s
 match also covers fills still in the pipeline, in both arrays, so no translation is held twice. Sweep
 reads get at least one in four SRAM read cycles while a sweep is pending. A way with a parity error is
 treated as invalid. Its valid bit is cleared and the error is counted and logged, so the lookup misses
-and the page is walked again.
+and the page is walked again. The slice sends the number of failing ways with the event, and the
+register file adds it to ``PARITY_COUNT``.
 
 .. list-table:: Unloaded L2 hit
    :header-rows: 1
@@ -455,7 +456,11 @@ modulo 32. The L1 uses it to tell an answer that predates a covering fence from 
 A single-address fence, or a range of up to 16 pages, clears every way of each addressed set in the
 slice that the page hashes to. An address-specific HFENCE.VVMA also clears every way whose splinter
 flag is set. ASID-wide and VMID-wide fences, ranges above 16 pages, and every HFENCE.GVMA become sweeps.
-A fence of all addresses and all address spaces clears every valid bit at once.
+A fence of all addresses and all address spaces clears every valid bit at once. On a build with
+``HYP_EN=0`` an HFENCE.VVMA or HFENCE.GVMA takes one pipeline step that clears nothing, installs no
+filter entry and is acknowledged in order, because the set array keeps no V bit per way and its
+ordinary decode would remove V=0 entries. Each slice queues at most one phase-1 descriptor per core,
+since a core holds at most one fence in the block.
 
 Broadcast tree
 ~~~~~~~~~~~~~~

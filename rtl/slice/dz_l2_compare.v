@@ -6,6 +6,7 @@ module dz_l2_compare #(
     parameter integer SLICE_ID = 0,
     parameter integer NUM_SLICES = 4,
     parameter integer NUM_CORES = 8,
+    parameter integer HYP_EN = 1,
     parameter integer PARITY_EN = 1,
     parameter integer SET_BITS = 8,
     parameter integer SP_ENTRIES = 32,
@@ -178,6 +179,7 @@ module dz_l2_compare #(
 
     // Events
     output wire       event_parity,
+    output wire [2:0] event_way_errors,
     output wire [7:0] event_parity_set,
     output wire [1:0] event_parity_way
 );
@@ -236,6 +238,8 @@ module dz_l2_compare #(
   dz_l2_fence_op #(
       .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
+      .NUM_CORES (NUM_CORES),
+      .HYP_EN    (HYP_EN),
       .SET_BITS  (SET_BITS)
   ) u_fence_op (
       .clk                 (clk),
@@ -525,6 +529,7 @@ module dz_l2_compare #(
       .m_ret_epoch     (m_ret_epoch),
       .s_fence_ack     (s_fence_ack),
       .event_parity    (event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way)
   );

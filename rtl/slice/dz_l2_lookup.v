@@ -96,6 +96,16 @@ module dz_l2_lookup #(
 );
 
   localparam integer WAYS = 4;
+  localparam integer SET_BITS_MAX = 8;
+
+  // Refuse to elaborate with more set bits than the set index and PARITY_LOG carry
+  // Verilog-2005 has no elaboration-time error task, so the branch instantiates a module that
+  // does not exist and is named for the rule.
+  generate
+    if (SET_BITS > SET_BITS_MAX) begin : gen_set_bits_limit
+      dz_l2_set_bits_must_be_8_or_less u_set_bits_limit ();
+    end
+  endgenerate
 
   integer a;
   integer f;
@@ -129,13 +139,13 @@ module dz_l2_lookup #(
   // Compare ways
   wire [WAYS-1:0] way_hit;
   wire [WAYS-1:0] way_overlap;
-  wire [`DZ_ASID_W-1:0] way_asid[WAYS];
-  wire [`DZ_VMID_W-1:0] way_vmid[WAYS];
-  wire [`DZ_PPN_W-1:0] way_ppn[WAYS];
-  wire [`DZ_PBMT_W-1:0] way_pbmt[WAYS];
-  wire [`DZ_PERM_W-1:0] way_perm[WAYS];
-  wire [`DZ_GPERM_W-1:0] way_gperm[WAYS];
-  wire [`DZ_SIZE_W-1:0] way_s1_size[WAYS];
+  wire [`DZ_ASID_W-1:0] way_asid[0:WAYS-1];
+  wire [`DZ_VMID_W-1:0] way_vmid[0:WAYS-1];
+  wire [`DZ_PPN_W-1:0] way_ppn[0:WAYS-1];
+  wire [`DZ_PBMT_W-1:0] way_pbmt[0:WAYS-1];
+  wire [`DZ_PERM_W-1:0] way_perm[0:WAYS-1];
+  wire [`DZ_GPERM_W-1:0] way_gperm[0:WAYS-1];
+  wire [`DZ_SIZE_W-1:0] way_s1_size[0:WAYS-1];
   wire [WAYS-1:0] way_parity;
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : gen_way

@@ -6,6 +6,7 @@ module dz_l2_pipe #(
     parameter integer SLICE_ID = 0,
     parameter integer NUM_SLICES = 4,
     parameter integer NUM_CORES = 8,
+    parameter integer HYP_EN = 1,
     parameter integer PARITY_EN = 1,
     parameter integer SET_BITS = 8,
     parameter integer SP_ENTRIES = 32,
@@ -194,6 +195,7 @@ module dz_l2_pipe #(
 
     // Events
     output wire       event_parity,
+    output wire [2:0] event_way_errors,
     output wire [7:0] event_parity_set,
     output wire [1:0] event_parity_way
 );
@@ -341,6 +343,7 @@ module dz_l2_pipe #(
       .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
       .NUM_CORES (NUM_CORES),
+      .HYP_EN    (HYP_EN),
       .PARITY_EN (PARITY_EN),
       .SET_BITS  (SET_BITS),
       .SP_ENTRIES(SP_ENTRIES),
@@ -489,6 +492,7 @@ module dz_l2_pipe #(
       .ram_wdata(ram_wdata),
       .ram_rdata(ram_rdata),
       .event_parity(event_parity),
+      .event_way_errors(event_way_errors),
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way)
   );
