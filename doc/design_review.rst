@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture was reviewed against the requirements before design work, by working concrete
-cases through it. A second review and the protocol models added further cases. Every case below is
+cases through it. A second review and the protocol models added further cases, and a review of the
+RTL against the interface specification added the last seven. Every case below is
 fixed in the architecture. The last column names the ``make test`` test (``top_`` for the top
 level, ``unit_`` for a unit testbench), the ``make model`` configuration or the flow target that
 covers the case.
@@ -219,3 +220,44 @@ judged by address) was reviewed in the same way before it was built.
        space and the address fences that overlap its leaf page.
      - ``top_fence_unrelated_fill``, the slice unit test ``unit_l2_slice_seed1``, the serial runs of
        ``make perf-live``
+   * - Every MSHR of a slice is busy and one miss is refused. Each time an MSHR frees, a newer miss
+       picked in the freed pulse's cycle takes it, and the refused entry becomes eligible one cycle
+       later, so it can lose every freed MSHR and the specification's wait bound does not hold.
+     - High
+     - The miss handler keeps the refused entries in order of refusal. While any is held, a free
+       MSHR goes only to the first, and every other miss is refused and joins the end.
+     - ``unit_l2_slice_seed1`` (refused miss against timed fresh misses), the miss handler checker
+       in every simulation
+   * - A build with ``MSHR_ENTRIES`` not a power of two writes its thirteenth walk start past the
+       end of the start queue, so a miss never walks.
+     - Medium
+     - The queue is sized by the MSHR index width, and elaboration stops outside the stated range.
+     - Elaboration of the miss handler at 12 and at 256 entries
+   * - With ``SET_BITS`` above 8 the set index loses its top bit and no tag bit covers it, so two
+       pages share one L2 entry.
+     - Medium
+     - ``SET_BITS`` is at most 8, the width of the set field of ``PARITY_LOG``, and elaboration
+       stops above it.
+     - Elaboration of the L2 lookup at ``SET_BITS=9``
+   * - On the build without two-stage translation an HFENCE.GVMA of all VMIDs clears the whole set
+       array, an address HFENCE.VVMA clears every way of its set, and VMID fences fill the sweep
+       filter, although such fences must invalidate nothing there.
+     - Medium
+     - On that build the slice takes an HFENCE as one step that clears nothing and installs no
+       filter entry, and is still acknowledged in order.
+     - ``top_hfence_no_hyp``
+   * - Two ways of one set fail parity in one lookup, and ``PARITY_COUNT`` rises by one.
+     - Low
+     - The slice reports the number of failing ways with the event, and the count adds it.
+     - ``unit_l2_slice_seed1`` (two corrupted ways of one set), ``unit_ctrl_seed1``
+   * - Software reads ``COUNTER_LO``, then ``COUNTER_HI`` twice, while the low word wraps, and takes
+       a value about 2\ :sup:`32` too large.
+     - Low
+     - The interface specification gives the order high, low, high.
+     - ``top_apb``
+   * - A marked walk waiting for the write channel still sends the AtomicCompare it had queued,
+       while the microarchitecture said a marked walk issues no A/D update.
+     - Low
+     - None needed, because a compare that software made stale fails and writes nothing, and the
+       done pulse waits for the answer. The microarchitecture now says so.
+     - ``top_fence_waits_ad_update``
