@@ -319,7 +319,9 @@ Sv39x4 and Sv48x4, with Svnapot, Svpbmt and Svadu. The table lists the results y
    * - VS-stage A/D update to a PTE whose G-stage leaf lacks W, or has D clear with G-stage A/D
        updates disabled
      - Guest page fault, ``gpa`` = the PTE's guest-physical address, ``implicit`` = 1. With G-stage
-       updates enabled, the G-stage D bit is set first.
+       updates enabled, the G-stage D bit is set first. The update translates the PTE's
+       guest-physical address again after the VS-stage leaf read, from the nested TLB or by G-stage
+       PTE reads, and that translation decides.
    * - Guest-physical address beyond the hgatp mode's range (41 bits for Sv39x4, 50 bits for Sv48x4)
      - Guest page fault with that address.
    * - AXI SLVERR or DECERR on any PTE read or AtomicCompare
