@@ -164,6 +164,7 @@ module dz_axi_mem_bfm
     p.resp = mem_error(araddr);
     p.data = p.resp == 0 ? mem_read(araddr) : 64'hdead_beef_dead_beef;
     p.early = axi_cfg[SLICE].read_early;
+    if (p.early) mem_note_read(araddr, cycle);
     if (axi_log_on) begin
       rec.atomic = 1'b0;
       rec.id = arid;
@@ -226,6 +227,7 @@ module dz_axi_mem_bfm
       rec.start_cycle = p.start;
       rec.end_cycle = 0;
       rec.b_cycle = 0;
+      rec.b_resp = 0;
       rec.compare = compare_beat.data;
       rec.swap = swap_beat.data;
       axi_log[SLICE].push_back(rec);
@@ -241,14 +243,18 @@ module dz_axi_mem_bfm
       pending_t p = exec_q.pop_front();
       longint unsigned swap = exec_swap.pop_front();
       longint unsigned compare = p.data;
-      int resp = mem_error(p.addr);
+      int resp_r = mem_compare_resp(p.addr, 1'b1);
+      int resp_b = mem_compare_resp(p.addr, 1'b0);
       longint unsigned original = mem_read(p.addr);
-      if (resp == 0 && original == compare) mem_write(p.addr, swap, cycle);
-      p.data = resp == 0 ? original : 64'd0;
-      p.resp = resp;
+
+      // Swap only when neither channel reports an error
+      if (resp_r == 0 && resp_b == 0 && original == compare) mem_write(p.addr, swap, cycle);
+      p.data = resp_r == 0 ? original : 64'd0;
+      p.resp = resp_r;
       p.due  = cycle + pick_latency(axi_cfg[SLICE].r_latency_min, axi_cfg[SLICE].r_latency_max);
       rsp_r_q.push_back(p);
-      p.due = cycle + pick_latency(axi_cfg[SLICE].b_latency_min, axi_cfg[SLICE].b_latency_max);
+      p.resp = resp_b;
+      p.due  = cycle + pick_latency(axi_cfg[SLICE].b_latency_min, axi_cfg[SLICE].b_latency_max);
       rsp_b_q.push_back(p);
       if (p.log_index >= 0) axi_log[SLICE][p.log_index].data = original;
     end
@@ -262,6 +268,7 @@ module dz_axi_mem_bfm
         if (!p.early) begin
           p.resp = mem_error(p.addr);
           p.data = p.resp == 0 ? mem_read(p.addr) : 64'hdead_beef_dead_beef;
+          mem_note_read(p.addr, cycle);
         end
         rsp_r_q.push_back(p);
         read_q.delete(i);
@@ -325,7 +332,10 @@ module dz_axi_mem_bfm
       end
       if (bvalid && bready) begin
         pending_t p = rsp_b_q[b_cur];
-        if (p.log_index >= 0) axi_log[SLICE][p.log_index].b_cycle = cycle;
+        if (p.log_index >= 0) begin
+          axi_log[SLICE][p.log_index].b_cycle = cycle;
+          axi_log[SLICE][p.log_index].b_resp  = p.resp;
+        end
         rsp_b_q.delete(b_cur);
         outstanding[p.id]--;
         b_cur = -1;

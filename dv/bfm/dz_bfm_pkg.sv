@@ -90,6 +90,7 @@ package dz_bfm_pkg;
     longint unsigned swap;
     longint unsigned data;
     int resp;
+    int b_resp;
   } axi_rec_t;
 
   // AXI memory model settings, one per slice

@@ -48,10 +48,29 @@ package dz_tb_mem_pkg;
 
   typedef longint unsigned cycle_q_t[$];
 
+  // Error response of a word from a cycle on
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned resp;
+  } mem_error_edit_t;
+
+  // Error that starts on one word when another word is read
+  typedef struct {
+    longint unsigned trigger;
+    longint unsigned target;
+    int unsigned resp;
+  } mem_error_arm_t;
+
   // Store state, keyed by word address (byte address / 8)
   longint unsigned mem_words[longint unsigned];
   mem_edit_t mem_history[longint unsigned][$];
   int unsigned mem_errors[longint unsigned];
+  mem_error_edit_t mem_error_history[longint unsigned][$];
+  mem_error_arm_t mem_error_armed[$];
+
+  // Errors of the AtomicCompare alone, with the channel that carries them
+  int unsigned mem_compare_errors[longint unsigned];
+  bit mem_compare_error_on_r[longint unsigned];
 
   // Bump allocators for host-physical and guest-physical table pages
   longint unsigned pt_next_pa = 64'h0000_0000_8000_0000;
@@ -105,6 +124,10 @@ package dz_tb_mem_pkg;
     mem_words.delete();
     mem_history.delete();
     mem_errors.delete();
+    mem_error_history.delete();
+    mem_error_armed.delete();
+    mem_compare_errors.delete();
+    mem_compare_error_on_r.delete();
     pt_next_pa  = 64'h0000_0000_8000_0000;
     pt_next_gpa = 64'h0000_0000_4000_0000;
   endfunction
@@ -119,9 +142,89 @@ package dz_tb_mem_pkg;
     end
   endfunction
 
+  // An error set by mem_set_error holds at every cycle, so it takes precedence over timed ones
   function automatic int unsigned mem_error(longint unsigned addr);
     longint unsigned index = mem_word_index(addr);
     if (mem_errors.exists(index)) return mem_errors[index];
+    if (mem_error_history.exists(index))
+      return mem_error_history[index][mem_error_history[index].size()-1].resp;
+    return MEM_RESP_OKAY;
+  endfunction
+
+  // Error response of a word from the end of a cycle on, as an edit of the word
+  function automatic void mem_set_error_at(longint unsigned addr, int unsigned resp,
+                                           longint unsigned cycle);
+    longint unsigned index = mem_word_index(addr);
+    mem_error_edit_t edit;
+    int position;
+    edit.cycle = cycle;
+    edit.resp = resp;
+    position = mem_error_history[index].size();
+    while (position > 0 && mem_error_history[index][position-1].cycle > cycle) position--;
+    mem_error_history[index].insert(position, edit);
+  endfunction
+
+  // Error response of a word at the end of a cycle
+  function automatic int unsigned mem_error_at(longint unsigned addr, longint unsigned cycle);
+    longint unsigned index = mem_word_index(addr);
+    if (mem_errors.exists(index)) return mem_errors[index];
+    if (!mem_error_history.exists(index)) return MEM_RESP_OKAY;
+    for (int i = mem_error_history[index].size() - 1; i >= 0; i--)
+    if (mem_error_history[index][i].cycle <= cycle) return mem_error_history[index][i].resp;
+    return MEM_RESP_OKAY;
+  endfunction
+
+  // Give the target word an error from the cycle a memory model next reads the trigger word
+  function automatic void mem_arm_error(longint unsigned trigger, longint unsigned target,
+                                        int unsigned resp);
+    mem_error_arm_t arm;
+    arm.trigger = trigger & ~64'h7;
+    arm.target = target & ~64'h7;
+    arm.resp = resp;
+    mem_error_armed.push_back(arm);
+  endfunction
+
+  // Called by a memory model in the cycle it reads a word
+  function automatic void mem_note_read(longint unsigned addr, longint unsigned cycle);
+    for (int i = 0; i < mem_error_armed.size(); i++) begin
+      if (mem_error_armed[i].trigger == (addr & ~64'h7)) begin
+        mem_set_error_at(mem_error_armed[i].target, mem_error_armed[i].resp, cycle);
+        mem_error_armed.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
+  function automatic int mem_armed_errors();
+    return mem_error_armed.size();
+  endfunction
+
+  // Error of the AtomicCompare of a word alone, on its B response or else on its R beat
+  function automatic void mem_set_compare_error(longint unsigned addr, int unsigned resp,
+                                                bit on_r = 1'b0);
+    longint unsigned index = mem_word_index(addr);
+    if (resp == MEM_RESP_OKAY) begin
+      if (mem_compare_errors.exists(index)) mem_compare_errors.delete(index);
+      if (mem_compare_error_on_r.exists(index)) mem_compare_error_on_r.delete(index);
+    end else begin
+      mem_compare_errors[index] = resp;
+      mem_compare_error_on_r[index] = on_r;
+    end
+  endfunction
+
+  // Response of an AtomicCompare of a word on one channel
+  function automatic int unsigned mem_compare_resp(longint unsigned addr, bit r_channel);
+    longint unsigned index = mem_word_index(addr);
+    int unsigned word_error = mem_error(addr);
+    if (word_error != MEM_RESP_OKAY) return word_error;
+    if (!mem_compare_errors.exists(index)) return MEM_RESP_OKAY;
+    return mem_compare_error_on_r[index] == r_channel ? mem_compare_errors[index] : MEM_RESP_OKAY;
+  endfunction
+
+  // Error that an AtomicCompare of a word alone gets, on either channel
+  function automatic int unsigned mem_compare_error(longint unsigned addr);
+    longint unsigned index = mem_word_index(addr);
+    if (mem_compare_errors.exists(index)) return mem_compare_errors[index];
     return MEM_RESP_OKAY;
   endfunction
 
@@ -141,6 +244,22 @@ package dz_tb_mem_pkg;
       longint unsigned cycle = mem_history[index][i].cycle;
       if (cycle >= first && cycle <= last)
         if (cycles.size() == 0 || cycles[cycles.size()-1] != cycle) cycles.push_back(cycle);
+    end
+  endfunction
+
+  // List the cycles in [first, last] at which a word's value or timed error changes, ascending
+  function automatic void mem_state_cycles(longint unsigned addr, longint unsigned first,
+                                           longint unsigned last, ref cycle_q_t cycles);
+    longint unsigned index = mem_word_index(addr);
+    mem_edit_cycles(addr, first, last, cycles);
+    if (!mem_error_history.exists(index)) return;
+    foreach (mem_error_history[index][i]) begin
+      longint unsigned cycle = mem_error_history[index][i].cycle;
+      int position = cycles.size();
+      if (cycle < first || cycle > last) continue;
+      while (position > 0 && cycles[position-1] > cycle) position--;
+      if (position > 0 && cycles[position-1] == cycle) continue;
+      cycles.insert(position, cycle);
     end
   endfunction
 
