@@ -243,7 +243,12 @@ package dz_ref_pkg;
     trace.words.push_back(addr & ~64'h7);
     trace.read_cycles.push_back(at);
     data = (at == REF_NOW) ? mem_read(addr) : mem_read_at(addr, at);
-    return mem_error(addr);
+    return (at == REF_NOW) ? mem_error(addr) : mem_error_at(addr, at);
+  endfunction
+
+  // Return 1 when the AtomicCompare of an A/D update to a word gets an AXI error of its own
+  function automatic bit ad_update_fails(longint unsigned addr);
+    return mem_compare_error(addr) != MEM_RESP_OKAY;
   endfunction
 
   // One stage's PTE rules
@@ -384,6 +389,10 @@ package dz_ref_pkg;
           fault_rsp = rsp_fault(FAULT_GUEST, gpa, implicit);
           return 1;
         end
+        if (ad_update_fails(pte_addr)) begin
+          fault_rsp = rsp_fault(FAULT_ACCESS, 0, 0);
+          return 1;
+        end
         trace.ad_updates++;
       end
       pa   = leaf_address(pte, level, gpa, size);
@@ -454,6 +463,7 @@ package dz_ref_pkg;
               ))
             return fault_rsp;
         end
+        if (ad_update_fails(pte_pa)) return rsp_fault(FAULT_ACCESS, 0, 0);
         trace.ad_updates++;
       end
 

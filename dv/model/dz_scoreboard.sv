@@ -268,17 +268,20 @@ module dz_scoreboard
     return start;
   endfunction
 
-  // Cycles after floor, up to last, at which a word takes a new value
+  // Cycles after floor, up to last, at which a word takes a new value or error response
   function automatic void value_changes(longint unsigned addr, longint unsigned floor,
                                         longint unsigned last, ref cycle_q_t changes);
     cycle_q_t edits;
     longint unsigned value = mem_read_at(addr, floor);
+    int unsigned resp = mem_error_at(addr, floor);
     changes.delete();
-    mem_edit_cycles(addr, floor + 1, last, edits);
+    mem_state_cycles(addr, floor + 1, last, edits);
     foreach (edits[e]) begin
       longint unsigned next = mem_read_at(addr, edits[e]);
-      if (next != value) changes.push_back(edits[e]);
+      int unsigned next_resp = mem_error_at(addr, edits[e]);
+      if (next != value || next_resp != resp) changes.push_back(edits[e]);
       value = next;
+      resp  = next_resp;
     end
   endfunction
 
@@ -335,7 +338,7 @@ module dz_scoreboard
 
       // Add every edit in the window of a word this walk read
       foreach (trace.words[w]) begin
-        mem_edit_cycles(trace.words[w], base + 1, last, edits);
+        mem_state_cycles(trace.words[w], base + 1, last, edits);
         foreach (edits[e]) if (!tried.exists(edits[e])) candidates[edits[e]] = 1;
       end
     end

@@ -592,11 +592,96 @@ module tb_ref_model;
     check(mem_read_at(leaf, 9) == 0, "word before its first write reads zero");
   endtask
 
+  // Errors of the AtomicCompare alone, and errors that start at a cycle
+  task automatic update_errors();
+    ref_ctx_t ctx = '{default: 0};
+    ref_rsp_t rsp;
+    cycle_q_t changes;
+    longint unsigned root;
+    longint unsigned leaf;
+    longint unsigned groot;
+    longint unsigned vsroot;
+    longint unsigned leaf_gpa;
+    longint unsigned vs_leaf;
+    longint unsigned g_leaf;
+    $display("tb_ref_model: A/D update error cases");
+
+    // Single stage: the store's D update fails, the load needs no update
+    mem_clear();
+    root = pt_new_root(PT_SV48);
+    ctx.satp = pt_atp(PT_SV48, root, 7);
+    ctx.madue = 1;
+    leaf = pt_map(PT_SV48, root, 64'h7000, 64'h9_0000_7000, 0, PTE_V | PTE_R | PTE_W | PTE_A, 0);
+    mem_set_compare_error(leaf, MEM_RESP_SLVERR);
+    expect_fault("store, D update gets SLVERR", make_req(64'h7008, ACC_STORE, PRIV_S, 0), ctx,
+                 build_full, FAULT_ACCESS, 0, 0);
+    expect_ok("load beside the compare error", make_req(64'h7008, ACC_LOAD, PRIV_S, 0), ctx,
+              build_full, 64'h90_0007, SIZE_4K, 0);
+    expect_fault("store, D update disabled, compare error unused",
+                 make_req(64'h7008, ACC_STORE, PRIV_S, 0), ctx,
+                 '{hyp_en: 1, svadu_en: 0, svnapot_en: 1}, FAULT_PAGE, 0, 0);
+    check(mem_compare_resp(leaf, 1'b0) == MEM_RESP_SLVERR && mem_compare_resp(leaf, 1'b1) == 0 &&
+              mem_error(leaf) == 0, "compare error on BRESP alone");
+    mem_set_compare_error(leaf, MEM_RESP_DECERR, 1'b1);
+    check(mem_compare_resp(leaf, 1'b1) == MEM_RESP_DECERR && mem_compare_resp(leaf, 1'b0) == 0,
+          "compare error on RRESP alone");
+    mem_set_compare_error(leaf, MEM_RESP_OKAY);
+    expect_ok("store once the compare error is removed", make_req(64'h7008, ACC_STORE, PRIV_S, 0),
+              ctx, build_full, 64'h90_0007, SIZE_4K, 0);
+
+    // A word error from a cycle on, set directly and by a read of another word
+    mem_set_error_at(leaf, MEM_RESP_SLVERR, 60);
+    rsp = ref_translate(make_req(64'h7008, ACC_LOAD, PRIV_S, 0), ctx, build_full, 59, trace);
+    check(rsp.fault == FAULT_NONE, "walk before the timed error");
+    rsp = ref_translate(make_req(64'h7008, ACC_LOAD, PRIV_S, 0), ctx, build_full, 60, trace);
+    check(rsp.fault == FAULT_ACCESS, "walk at the timed error");
+    mem_set_error_at(leaf, MEM_RESP_OKAY, 70);
+    rsp = ref_translate(make_req(64'h7008, ACC_LOAD, PRIV_S, 0), ctx, build_full, 70, trace);
+    check(rsp.fault == FAULT_NONE && mem_error(leaf) == 0, "walk after the timed error ends");
+    mem_state_cycles(leaf, 1, 100, changes);
+    check(changes.size() == 2 && changes[0] == 60 && changes[1] == 70, "state changes of the leaf");
+    mem_arm_error(root, leaf, MEM_RESP_DECERR);
+    mem_note_read(leaf, 80);
+    check(mem_armed_errors() == 1 && mem_error_at(leaf, 80) == 0, "armed error waits for its word");
+    mem_note_read(root + 4, 81);
+    check(mem_armed_errors() == 0 && mem_error_at(leaf, 80) == 0 &&
+              mem_error_at(leaf, 81) == MEM_RESP_DECERR, "armed error starts at the read");
+
+    // Two stages: the VS-stage update, and the G-stage D update of the VS leaf's page
+    mem_clear();
+    groot = pt_new_root(PT_SV48X4);
+    vsroot = pt_new_guest_root(PT_SV48X4, groot, 0);
+    ctx = '{default: 0};
+    ctx.vsatp = pt_atp(PT_SV48, vsroot, 1);
+    ctx.hgatp = pt_atp(PT_SV48X4, groot, 2);
+    ctx.madue = 1;
+    ctx.hadue = 1;
+    void'(pt_map(PT_SV48X4, groot, 64'h2000_0000, 64'hA_0000_0000, 0, PTE_GSTAGE, 0));
+    leaf_gpa = pt_map_guest(PT_SV48, vsroot, PT_SV48X4, groot, 64'h9000, 64'h2000_0000, 0,
+                            PTE_V | PTE_R | PTE_W | PTE_U | PTE_A, 0);
+    vs_leaf = pt_gpa_to_pa(PT_SV48X4, groot, leaf_gpa);
+    g_leaf = pt_find(PT_SV48X4, groot, leaf_gpa, 0);
+    mem_set_compare_error(vs_leaf, MEM_RESP_SLVERR);
+    expect_fault("VS store, VS D update gets SLVERR", make_req(64'h9010, ACC_STORE, PRIV_U, 1), ctx,
+                 build_full, FAULT_ACCESS, 0, 0);
+    mem_set_compare_error(vs_leaf, MEM_RESP_OKAY);
+    mem_write(g_leaf, mem_read(g_leaf) & ~PTE_D, 0);
+    mem_set_compare_error(g_leaf, MEM_RESP_DECERR);
+    expect_fault("VS store, G-stage D update of the PTE's page gets DECERR",
+                 make_req(64'h9010, ACC_STORE, PRIV_U, 1), ctx, build_full, FAULT_ACCESS, 0, 0);
+    expect_ok("VS load beside the G-stage compare error", make_req(64'h9010, ACC_LOAD, PRIV_U, 1),
+              ctx, build_full, 64'hA0_0000, SIZE_4K, 0);
+    mem_set_compare_error(g_leaf, MEM_RESP_OKAY);
+    expect_ok("VS store once the errors are removed", make_req(64'h9010, ACC_STORE, PRIV_U, 1), ctx,
+              build_full, 64'hA0_0000, SIZE_4K, 0);
+  endtask
+
   initial begin
     single_stage();
     two_stage();
     fence_contract();
     history();
+    update_errors();
     $display("tb_ref_model: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ref_model: failures");
     $finish;
