@@ -396,6 +396,8 @@ module tb_top
   `include "dz_tests_corner.svh"
   `include "dz_tests_model.svh"
   `include "dz_tests_precision.svh"
+  `include "dz_tests_ad_error.svh"
+  `include "dz_tests_sweep.svh"
 
   // Test selection
   string test_name;
@@ -480,6 +482,8 @@ module tb_top
   `DZ_TEST(fence_slot_superpage)
   `DZ_TEST(fence_unrelated_fill)
   `DZ_TEST(fence_nested_no_restart)
+  `DZ_TEST(ad_compare_error)
+  `DZ_TEST(sweep_filter_full)
 
   // Watchdog
   always @(posedge clk) begin
