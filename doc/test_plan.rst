@@ -37,7 +37,11 @@ Unit tests
      - ``unit_l2_slice_seed1`` to ``seed3``. Each runs the directed cases (among them
        ``merge_fault``, ``superpage_once``, ``fill_bypass``, ``fence_race``, ``parity``, ``sweep``,
        ``fence_range``, ``epoch_refill``, ``marked_replay``, ``fence_starve``, ``address_marks``,
-       ``held_fences`` and ``sweep_race``), a random phase and a reset.
+       ``held_fences``, ``sweep_race``, ``refused_order`` and ``parity_ways``), a random phase and a
+       reset. ``refused_order`` times fresh misses to reach the compare stage as each MSHR frees
+       while one refused miss waits, and checks that none of them takes an MSHR first and that the
+       refused miss is answered within the bound of the interface specification. ``parity_ways``
+       corrupts two ways of one set and expects one event that reports two failing ways.
    * - ``dv/unit/walker``
      - ``dz_walker``
      - ``unit_walker_single``, ``malformed``, ``permissions``, ``napot``, ``updates``, ``nested``,
@@ -99,6 +103,17 @@ every response with the scoreboard and compares the results it expects with the 
      - Hardware A/D updates, and AtomicCompares that lose to the PTE agent, which sets A itself or
        clears W under a store's D update.
      - default, c1s1, no_svadu
+   * - ``top_ad_compare_error``
+     - An SLVERR or DECERR on the AtomicCompare alone, on B or on its read beat, at V=0 for a store
+       and a load, at V=1 on the VS-stage update, on the G-stage D update of the VS leaf's page and
+       of the data page, and on the G-stage PTE read that an update makes. Each must give an access
+       fault and cache nothing, and the access must succeed once the error is removed.
+     - c1s1
+   * - ``top_sweep_filter_full``
+     - Eight address spaces are filled and remapped, and eight ASID-wide fences of distinct ASIDs
+       follow back to back from every core. Each space must show its new mapping once its fence is
+       done.
+     - c1s1, c2s2
    * - ``top_merge``
      - Misses of one core's two sides that meet on one page, with faulting primaries.
      - default, c1s1
