@@ -214,9 +214,10 @@ def build_all(prepared):
         if not builds:
             continue
         listing = WORK / f"builds_{phase}.txt"
+        # Compile the copies at -O0, because the mutant tests are short
         with open(listing, "w") as out:
             for row_id, (top, files, gargs, _) in builds.items():
-                out.write(f"{WORK / row_id}|obj|{top}|{files}|{' '.join(gargs)}\n")
+                out.write(f"{WORK / row_id}|obj|{top}|{files}|{' '.join(gargs)}|-O0\n")
         log(f"building {len(builds)} copies ({phase} of each testbench)")
         subprocess.run([str(ROOT / "scripts/build_all.sh"), str(listing)], check=False)
 

@@ -41,14 +41,14 @@ if [ -f "$top_list" ]; then
   done < <(grep ' default ' "$top_list"; grep -v ' default ' "$top_list")
 fi
 
-# Collect unit tests
+# Collect unit tests, whose short runs let their C++ be compiled at -O0
 for dir in dv/unit/*/; do
   [ $units = 1 ] || break
   unit=$(basename "$dir")
   [ -f "$dir/files.f" ] && [ -f "$dir/tests.txt" ] || continue
   while read -r name pargs; do
     case "$name" in '' | '#'*) continue ;; esac
-    echo "unit_${unit}_$name|$out/unit/$unit|tb_$unit|${dir}files.f||-O1|$pargs" >>"$list"
+    echo "unit_${unit}_$name|$out/unit/$unit|tb_$unit|${dir}files.f||-O0|$pargs" >>"$list"
   done <"$dir/tests.txt"
 done
 

@@ -173,9 +173,11 @@ compile against 47 for the first (13 of its 14 objects from the cache). A one-li
 to 40 of the 45 generated files of the L2 slice testbench unchanged, and 27 of the 36 of the walker
 testbench. When a mutant changes the model's class header, the objects that include it are
 compiled again.
-The generated C++ stays at -O1 (`OPT_CXX`). At -O0 one 0.87 MB file of the default coverage build
-compiled in 5.3 CPU-seconds against 9.0, but the ctrl testbench then ran its seed 1 test in 1.35
-CPU-seconds against 0.28, with the same result.
+The generated C++ of the default and two-core top-level builds is compiled at -O1. The one-core
+build, the builds with one option removed, the unit testbenches and the mutant copies are compiled at
+-O0, because their tests are short (dv/tb/configs.txt gives the level of each top-level
+configuration). On the no_hyp coverage build, -O0 took 306 CPU-seconds to verilate and compile
+against 750 at -O1, and its seven tests then ran in 52 seconds against 13.
 
 ## Measured results
 
