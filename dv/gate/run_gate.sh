@@ -2,7 +2,8 @@
 # Gate-level runs of the synthesized reduced build
 # usage: dv/gate/run_gate.sh [NETLIST]
 #
-# GATE_JOBS sets the C++ jobs of the netlist testbench build (default 4).
+# GATE_JOBS sets the C++ jobs of the netlist testbench build (default 4), and GATE_CPUS the
+# cores that every step runs on (default 2-7).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
@@ -11,6 +12,7 @@ flow=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
 cells=$flow/verilog/stdcell
 libs=$flow/lib/NLDM
 bdir=build/gate
+cpus=${GATE_CPUS:-2-7}
 results=${RESULTS_DIR:-build/results}
 mkdir -p "$bdir" "$results"
 status=0
@@ -75,7 +77,7 @@ if [ -n "$missing" ]; then
   status=1
 elif DZ_GATE_LIBS="$gate_libs" DZ_GATE_USED="$bdir/cells_used.txt" DZ_GATE_FLOPS="$bdir/cells_flops.txt" \
   DZ_GATE_MODELS="$bdir/cells_models.v" DZ_GATE_WORK="$bdir" \
-  taskset -c 2-7 yosys -q -l "$log" -c dv/gate/check_cells.tcl >/dev/null 2>&1; then
+  taskset -c "$cpus" yosys -q -l "$log" -c dv/gate/check_cells.tcl >/dev/null 2>&1; then
   result gate_cells "PASS gate_cells ($(grep -E '^check_cells: [0-9]+ cell types' "$log" | tail -1 | cut -d' ' -f2-))"
 else
   result gate_cells "FAIL gate_cells (see $log)"
@@ -86,9 +88,9 @@ fi
 # SRAM macro model against the macro's Liberty behavior
 echo "gate: SRAM macro model"
 log=$results/gate_ram.log
-if taskset -c 2-7 iverilog -g2012 -o "$bdir/ram.vvp" -s tb_gate_ram dv/gate/tb_gate_ram.v \
+if taskset -c "$cpus" iverilog -g2012 -o "$bdir/ram.vvp" -s tb_gate_ram dv/gate/tb_gate_ram.v \
   syn/fakeram_256x128.v >"$log" 2>&1; then
-  taskset -c 2-7 timeout 600 vvp -n "$bdir/ram.vvp" >>"$log" 2>&1
+  taskset -c "$cpus" timeout 600 vvp -n "$bdir/ram.vvp" >>"$log" 2>&1
 fi
 closing=$(grep -E '^tb_gate_ram: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
 if [ -n "$closing" ] && echo "$closing" | grep -q ' 0 failed'; then
@@ -101,7 +103,7 @@ fi
 # Reset from unknown state in Icarus, with the cell models as the platform ships them
 echo "gate: Icarus reset run"
 start=$(date +%s)
-taskset -c 2-7 iverilog -g2012 -o "$bdir/reset.vvp" -Irtl/include -s tb_gate_reset \
+taskset -c "$cpus" iverilog -g2012 -o "$bdir/reset.vvp" -Irtl/include -s tb_gate_reset \
   dv/gate/tb_gate_reset.v "$netlist" syn/fakeram_256x128.v \
   "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v >"$bdir/reset_build.log" 2>&1 ||
   { result gate_reset "FAIL gate_reset (build, see $bdir/reset_build.log)"; tail -5 "$bdir/reset_build.log"; finish 1; }
@@ -111,7 +113,7 @@ for mode in unknown_data known_data; do
   plus=""
   [ $mode = known_data ] && plus=+known_data
   start=$(date +%s)
-  taskset -c 2-7 timeout 1200 vvp -n "$bdir/reset.vvp" $plus >"$log" 2>&1
+  taskset -c "$cpus" timeout 1200 vvp -n "$bdir/reset.vvp" $plus >"$log" 2>&1
   closing=$(grep -E '^tb_gate_reset: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   if [ -n "$closing" ] && echo "$closing" | grep -q ' 0 failed'; then
     result gate_reset_$mode "PASS gate_reset_$mode ($closing, $(($(date +%s) - start)) s)"
@@ -124,7 +126,7 @@ done
 
 # Without reset the same check must fail
 log=$results/gate_reset_skipped.log
-taskset -c 2-7 timeout 1200 vvp -n "$bdir/reset.vvp" +skip_reset >"$log" 2>&1
+taskset -c "$cpus" timeout 1200 vvp -n "$bdir/reset.vvp" +skip_reset >"$log" 2>&1
 closing=$(grep -E '^tb_gate_reset: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
 if [ -n "$closing" ] && ! echo "$closing" | grep -q ' 0 failed'; then
   result gate_reset_skipped "PASS gate_reset_skipped (unknown outputs found without reset: $closing)"
@@ -141,7 +143,7 @@ if [ ! -f "$logic" ] || [ "$netlist" -nt "$logic" ] || [ dv/gate/cells_to_logic.
   start=$(date +%s)
   rm -f "$logic"
   DZ_GATE_LIBS="$gate_libs" DZ_GATE_RAM=syn/fakeram_256x128_blackbox.v DZ_GATE_NETLIST="$netlist" \
-    DZ_GATE_OUT="$logic" taskset -c 2-7 yosys -q -l "$bdir/logic.log" -c dv/gate/cells_to_logic.tcl \
+    DZ_GATE_OUT="$logic" taskset -c "$cpus" yosys -q -l "$bdir/logic.log" -c dv/gate/cells_to_logic.tcl \
     >/dev/null 2>&1 ||
     { result gate_basic "FAIL gate_basic (netlist conversion, see $bdir/logic.log)"; tail -5 "$bdir/logic.log"; finish 1; }
   echo "gate: conversion took $(($(date +%s) - start)) s"
@@ -159,7 +161,7 @@ fi
 echo "gate: Verilator build of tb_top on the netlist"
 start=$(date +%s)
 # shellcheck disable=SC2086
-OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} taskset -c 2-7 scripts/build_sim.sh all "$bdir/top" tb_top \
+OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} taskset -c "$cpus" scripts/build_sim.sh all "$bdir/top" tb_top \
   "$bdir/files.f" $gargs --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
   "$logic" syn/fakeram_256x128.v ||
   { result gate_basic "FAIL gate_basic (build)"; finish 1; }
@@ -170,7 +172,7 @@ while read -r name pargs; do
   log=$results/gate_$name.log
   start=$(date +%s)
   # shellcheck disable=SC2086
-  taskset -c 2-7 timeout 1800 "$bdir/top/Vtb_top" $pargs +verilator+rand+reset+2 >"$log" 2>&1 </dev/null
+  taskset -c "$cpus" timeout 1800 "$bdir/top/Vtb_top" $pargs +verilator+rand+reset+2 >"$log" 2>&1 </dev/null
   rc=$?
   elapsed=$(($(date +%s) - start))
   test=$(echo "$pargs" | sed -n 's/.*+test=\([a-z_0-9]*\).*/\1/p')
