@@ -2,7 +2,7 @@
 # Gate-level runs of the synthesized reduced build
 # usage: dv/gate/run_gate.sh [NETLIST]
 #
-# GATE_JOBS sets the C++ jobs of the netlist testbench build (default 4), and GATE_CPUS the
+# GATE_JOBS sets the C++ jobs of the netlist testbench builds (default 4), and GATE_CPUS the
 # cores that every step runs on (default 2-7).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -100,21 +100,33 @@ else
   status=1
 fi
 
-# Reset from unknown state in Icarus, with the cell models as the platform ships them
+# Build the reset testbench in Icarus on one netlist, with the cell models as the platform ships them
+build_reset() {
+  taskset -c "$cpus" iverilog -g2012 -o "$2" -Irtl/include -s tb_gate_reset \
+    dv/gate/tb_gate_reset.v "$1" syn/fakeram_256x128.v \
+    "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v >"$3" 2>&1
+}
+
+# Run the reset testbench with the given plusargs and print its closing line
+run_reset() {
+  local vvp=$1 log=$2
+  shift 2
+  taskset -c "$cpus" timeout 1200 vvp -n "$vvp" "$@" >"$log" 2>&1
+  grep -E '^tb_gate_reset: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1
+}
+
+# Reset from unknown state
 echo "gate: Icarus reset run"
 start=$(date +%s)
-taskset -c "$cpus" iverilog -g2012 -o "$bdir/reset.vvp" -Irtl/include -s tb_gate_reset \
-  dv/gate/tb_gate_reset.v "$netlist" syn/fakeram_256x128.v \
-  "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v >"$bdir/reset_build.log" 2>&1 ||
+build_reset "$netlist" "$bdir/reset.vvp" "$bdir/reset_build.log" ||
   { result gate_reset "FAIL gate_reset (build, see $bdir/reset_build.log)"; tail -5 "$bdir/reset_build.log"; finish 1; }
 echo "gate: Icarus build took $(($(date +%s) - start)) s"
 for mode in unknown_data known_data; do
   log=$results/gate_reset_$mode.log
-  plus=""
-  [ $mode = known_data ] && plus=+known_data
+  plus=()
+  [ $mode = known_data ] && plus=(+known_data)
   start=$(date +%s)
-  taskset -c "$cpus" timeout 1200 vvp -n "$bdir/reset.vvp" $plus >"$log" 2>&1
-  closing=$(grep -E '^tb_gate_reset: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  closing=$(run_reset "$bdir/reset.vvp" "$log" "${plus[@]}")
   if [ -n "$closing" ] && echo "$closing" | grep -q ' 0 failed'; then
     result gate_reset_$mode "PASS gate_reset_$mode ($closing, $(($(date +%s) - start)) s)"
   else
@@ -125,9 +137,7 @@ for mode in unknown_data known_data; do
 done
 
 # Without reset the same check must fail
-log=$results/gate_reset_skipped.log
-taskset -c "$cpus" timeout 1200 vvp -n "$bdir/reset.vvp" +skip_reset >"$log" 2>&1
-closing=$(grep -E '^tb_gate_reset: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+closing=$(run_reset "$bdir/reset.vvp" "$results/gate_reset_skipped.log" +skip_reset)
 if [ -n "$closing" ] && ! echo "$closing" | grep -q ' 0 failed'; then
   result gate_reset_skipped "PASS gate_reset_skipped (unknown outputs found without reset: $closing)"
 else
@@ -136,64 +146,129 @@ else
   status=1
 fi
 
-# Netlist for Verilator: the cells replaced by their Liberty functions, the units kept
-logic=$bdir/netlist_logic.v
-if [ ! -f "$logic" ] || [ "$netlist" -nt "$logic" ] || [ dv/gate/cells_to_logic.tcl -nt "$logic" ]; then
-  echo "gate: cells of $netlist to logic"
-  start=$(date +%s)
-  rm -f "$logic"
-  DZ_GATE_LIBS="$gate_libs" DZ_GATE_RAM=syn/fakeram_256x128_blackbox.v DZ_GATE_NETLIST="$netlist" \
-    DZ_GATE_OUT="$logic" taskset -c "$cpus" yosys -q -l "$bdir/logic.log" -c dv/gate/cells_to_logic.tcl \
-    >/dev/null 2>&1 ||
-    { result gate_basic "FAIL gate_basic (netlist conversion, see $bdir/logic.log)"; tail -5 "$bdir/logic.log"; finish 1; }
-  echo "gate: conversion took $(($(date +%s) - start)) s"
-fi
+# Replace the cells of one netlist by their Liberty functions, keeping the units, unless
+# the result is newer than the netlist and the script
+to_logic() {
+  local source=$1 out=$2
+  [ -f "$out" ] && [ "$out" -nt "$source" ] && [ "$out" -nt dv/gate/cells_to_logic.tcl ] && return 0
+  echo "gate: cells of $source to logic"
+  local begin=$(date +%s)
+  rm -f "$out"
+  DZ_GATE_LIBS="$gate_libs" DZ_GATE_RAM=syn/fakeram_256x128_blackbox.v DZ_GATE_NETLIST="$source" \
+    DZ_GATE_OUT="$out" taskset -c "$cpus" yosys -q -l "${out%.v}.log" -c dv/gate/cells_to_logic.tcl \
+    >/dev/null 2>&1 || { tail -5 "${out%.v}.log"; return 1; }
+  echo "gate: conversion took $(($(date +%s) - begin)) s"
+}
 
-# Top-level testbench on the netlist: the testbench files without the RTL and its checkers.
+# Build the top-level testbench on one converted netlist, without the RTL and its checkers.
 # The C++ of the converted netlist is about 220 MB. It is compiled without optimization,
 # which takes half the time of -O1, and file by file (--output-groups 0). The build would
 # otherwise group it into four compile units of about 55 MB, and the compiler ran out of
 # memory on one of them.
-grep -v -E '^(-f rtl/|-y rtl/|dv/checkers/)' dv/tb/files.f >"$bdir/files.f"
-if [ "$logic" -nt "$bdir/top/Vtb_top" ]; then
-  rm -rf "$bdir/top"
-fi
-echo "gate: Verilator build of tb_top on the netlist"
-start=$(date +%s)
-# shellcheck disable=SC2086
-OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} taskset -c "$cpus" scripts/build_sim.sh all "$bdir/top" tb_top \
-  "$bdir/files.f" $gargs --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
-  "$logic" syn/fakeram_256x128.v ||
-  { result gate_basic "FAIL gate_basic (build)"; finish 1; }
-echo "gate: Verilator build took $(($(date +%s) - start)) s"
+build_top() {
+  local source=$1 dir=$2
+  grep -v -E '^(-f rtl/|-y rtl/|dv/checkers/)' dv/tb/files.f >"$bdir/files.f"
+  if [ "$source" -nt "$dir/Vtb_top" ]; then
+    rm -rf "$dir"
+  fi
+  echo "gate: Verilator build of tb_top on $source"
+  local begin=$(date +%s)
+  # shellcheck disable=SC2086
+  OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} taskset -c "$cpus" scripts/build_sim.sh all "$dir" tb_top \
+    "$bdir/files.f" $gargs --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
+    "$source" syn/fakeram_256x128.v || return 1
+  echo "gate: Verilator build took $(($(date +%s) - begin)) s"
+}
 
-# Run the top-level tests on the netlist, each checked by the scoreboard as in the RTL runs
-while read -r name pargs; do
-  log=$results/gate_$name.log
+# Run one top-level test on a netlist build and print its closing line; the exit code is the test's
+run_top() {
+  local dir=$1 log=$2 test=$3
+  shift 3
+  taskset -c "$cpus" timeout 1800 "$dir/Vtb_top" +test="$test" +seed=1 +verilator+seed+1 "$@" \
+    +verilator+rand+reset+2 >"$log" 2>&1 </dev/null
+  local code=$?
+  grep -E "^tb_top $test: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1
+  return $code
+}
+
+# Top-level tests on the netlist, each checked by the scoreboard as in the RTL runs
+logic=$bdir/netlist_logic.v
+to_logic "$netlist" "$logic" ||
+  { result gate_basic "FAIL gate_basic (netlist conversion, see ${logic%.v}.log)"; finish 1; }
+build_top "$logic" "$bdir/top" || { result gate_basic "FAIL gate_basic (build)"; finish 1; }
+while read -r test plus; do
+  log=$results/gate_$test.log
   start=$(date +%s)
   # shellcheck disable=SC2086
-  taskset -c "$cpus" timeout 1800 "$bdir/top/Vtb_top" $pargs +verilator+rand+reset+2 >"$log" 2>&1 </dev/null
+  closing=$(run_top "$bdir/top" "$log" "$test" $plus)
   rc=$?
   elapsed=$(($(date +%s) - start))
-  test=$(echo "$pargs" | sed -n 's/.*+test=\([a-z_0-9]*\).*/\1/p')
-  closing=$(grep -E "^tb_top $test: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
   if [ $rc -eq 0 ] && [ -n "$closing" ] && echo "$closing" | grep -q ' 0 failed' &&
     ! echo "$closing" | grep -q ': 0 passed'; then
-    result gate_$name "PASS gate_$name ($closing, $elapsed s)"
+    result gate_$test "PASS gate_$test ($closing, $elapsed s)"
   else
-    result gate_$name "FAIL gate_$name (${closing:-no closing line}, exit $rc, $elapsed s)"
+    result gate_$test "FAIL gate_$test (${closing:-no closing line}, exit $rc, $elapsed s)"
     tail -10 "$log"
     status=1
   fi
 done <<'TESTS'
-basic +test=basic +seed=1 +verilator+seed+1
-two_stage +test=two_stage +seed=1 +verilator+seed+1
-faults +test=faults +seed=1 +verilator+seed+1
-ad +test=ad +seed=1 +verilator+seed+1
-fences +test=fences +seed=1 +verilator+seed+1
-fence_race +test=fence_race +seed=1 +verilator+seed+1
-apb +test=apb +seed=1 +verilator+seed+1
-reset +test=reset +seed=1 +verilator+seed+1
-random +test=random +seed=1 +verilator+seed+1 +sb_window=fence
+basic
+two_stage
+faults
+ad
+fences
+fence_race
+apb
+reset
+random +sb_window=fence
 TESTS
+
+# Deliberate test bug: plant one fault in a copy of the netlist, which must make the reset
+# run and the basic test fail. The product netlist is left as it is.
+echo "gate: planted netlist fault"
+fault=$bdir/fault
+mkdir -p "$fault"
+if [ ! -f "$fault/netlist.v" ] || [ "$netlist" -nt "$fault/netlist.v" ] ||
+  [ dv/gate/plant_fault.py -nt "$fault/netlist.v" ]; then
+  rm -f "$fault/netlist.v"
+  python3 dv/gate/plant_fault.py "$netlist" "$fault/netlist.v" ||
+    { result gate_fault "FAIL gate_fault (fault not planted)"; finish 1; }
+fi
+caught=""
+missed=""
+
+# Run the reset check on the faulty copy
+start=$(date +%s)
+if build_reset "$fault/netlist.v" "$fault/reset.vvp" "$fault/reset_build.log"; then
+  closing=$(run_reset "$fault/reset.vvp" "$results/gate_fault_reset.log")
+  if [ -n "$closing" ] && ! echo "$closing" | grep -q ' 0 failed'; then
+    caught="$caught reset ($closing, $(($(date +%s) - start)) s)"
+  else
+    missed="$missed reset (${closing:-no closing line})"
+  fi
+else
+  missed="$missed reset (build, see $fault/reset_build.log)"
+fi
+
+# Run the basic test on the faulty copy. Only a closing line with failed checks counts, so
+# that a crash or a time-out is not taken for a catch.
+if to_logic "$fault/netlist.v" "$fault/netlist_logic.v" && build_top "$fault/netlist_logic.v" "$fault/top"; then
+  start=$(date +%s)
+  closing=$(run_top "$fault/top" "$results/gate_fault_basic.log" basic)
+  rc=$?
+  if [ $rc -ne 0 ] && [ -n "$closing" ] && ! echo "$closing" | grep -q ' 0 failed$'; then
+    caught="$caught basic ($closing, exit $rc, $(($(date +%s) - start)) s)"
+  else
+    missed="$missed basic (${closing:-no closing line}, exit $rc)"
+    tail -5 "$results/gate_fault_basic.log"
+  fi
+else
+  missed="$missed basic (conversion or build)"
+fi
+if [ -z "$missed" ]; then
+  result gate_fault "PASS gate_fault (fault caught by$caught)"
+else
+  result gate_fault "FAIL gate_fault (fault not caught by$missed; caught by${caught:- none})"
+  status=1
+fi
 finish $status
