@@ -1,17 +1,18 @@
 #!/usr/bin/env python3
 """Planted fault in a copy of the gate-level netlist."""
 
-# Deliberate test bug, never part of the design: the response-valid flip-flop of the L1 TLB
-# gets its own output on its D input, so it holds whatever it powered up with and ignores
-# reset. The L1 module is shared by every ITLB and DTLB of the reduced build, so the fault
-# is in all of them. The reset run must then see unknown response valids, and the basic
-# test responses that never come or that nobody asked for.
+# Deliberate test bug, never part of the design: the AND gate that drives the L1 TLB's
+# response valid from its register and the inverted reset becomes a NAND gate. The valid
+# is then high in reset and high whenever the L1 has no response. The L1 module is shared
+# by every ITLB and DTLB of the reduced build, so the fault is in all of them. The reset
+# run must find the valid high in reset, and the basic test must see responses that
+# nobody asked for.
 
 import re
 import sys
 
 MODULE = "dz_l1_tlb"
-FLOP = "rsp_valid_reg"
+OUTPUT = "m_rsp_valid"
 
 
 def main():
@@ -21,7 +22,7 @@ def main():
     with open(source) as handle:
         lines = handle.readlines()
 
-    # Find the module and the flip-flop instance inside it
+    # Find the module
     modules = [
         number
         for number, line in enumerate(lines)
@@ -31,28 +32,30 @@ def main():
         sys.exit(f"plant_fault: {len(modules)} modules named {MODULE}, expected one")
     start = modules[0]
     end = next(n for n in range(start, len(lines)) if lines[n].startswith("endmodule"))
-    header = re.compile(r"^\s+(\w+_ASAP7_75t_R)\s+\\?(" + FLOP + r"\$_\S*)\s*\(")
-    found = [(n, header.match(lines[n])) for n in range(start, end) if header.match(lines[n])]
-    if len(found) != 1:
-        sys.exit(f"plant_fault: {len(found)} instances of {FLOP} in {MODULE}, expected one")
-    first, match = found[0]
-    cell, instance = match.group(1), match.group(2)
-    if not cell.startswith("DFF"):
-        sys.exit(f"plant_fault: {instance} is a {cell}, not a flip-flop")
-    last = next(n for n in range(first, end) if lines[n].rstrip().endswith(");"))
 
-    # Connect D to the net on Q
-    pins = {}
-    for n in range(first, last + 1):
-        pin = re.search(r"\.(\w+)\((.*?)\)(,|\s*\);|$)", lines[n])
-        if pin:
-            pins[pin.group(1)] = (n, pin.group(2))
-    if "D" not in pins or "Q" not in pins:
-        sys.exit(f"plant_fault: {instance} has pins {sorted(pins)}, expected D and Q")
-    line, old = pins["D"]
-    net = pins["Q"][1]
-    lines[line] = lines[line].replace(f".D({old})", f".D({net})", 1)
-    print(f"plant_fault: {MODULE} {cell} {instance}: D {old} -> {net} (its own Q)")
+    # Find the cell that drives the output
+    header = re.compile(r"^\s+(\w+_ASAP7_75t_R)\s+(\S+)\s*\(\s*$")
+    drivers = []
+    cell_line = None
+    for n in range(start, end):
+        match = header.match(lines[n])
+        if match:
+            cell_line = (n, match.group(1), match.group(2))
+        elif cell_line and re.search(r"\.Y\(" + OUTPUT + r"\)", lines[n]):
+            drivers.append(cell_line)
+    if len(drivers) != 1:
+        sys.exit(f"plant_fault: {len(drivers)} cells drive {OUTPUT} in {MODULE}, expected one")
+    line, cell, instance = drivers[0]
+    if not re.match(r"AND2x\w+_ASAP7_75t_R$", cell):
+        sys.exit(f"plant_fault: {OUTPUT} is driven by a {cell}, not a two-input AND gate")
+
+    # Swap the gate for the NAND gate of the same drive, a type the netlist already uses so
+    # that the cell check covers it
+    swapped = "N" + cell
+    if not any(re.match(r"^\s+" + swapped + r"\s", text) for text in lines):
+        sys.exit(f"plant_fault: the netlist uses no {swapped}")
+    lines[line] = lines[line].replace(cell, swapped, 1)
+    print(f"plant_fault: {MODULE} {instance} driving {OUTPUT}: {cell} -> {swapped}")
 
     with open(out, "w") as handle:
         handle.writelines(lines)
