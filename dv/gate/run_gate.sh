@@ -168,7 +168,9 @@ to_logic() {
 build_top() {
   local source=$1 dir=$2
   grep -v -E '^(-f rtl/|-y rtl/|dv/checkers/)' dv/tb/files.f >"$bdir/files.f"
-  if [ "$source" -nt "$dir/Vtb_top" ]; then
+  # Start again from an empty folder for a new netlist, but let an unfinished compile of the
+  # same one go on
+  if [ "$source" -nt "$dir/Vtb_top.mk" ]; then
     rm -rf "$dir"
   fi
   echo "gate: Verilator build of tb_top on $source"
