@@ -253,7 +253,7 @@ else
 fi
 
 # Run the basic test on the faulty copy. Only a closing line with failed checks counts, so
-# that a crash or a time-out is not taken for a catch.
+# that a crash or a run stopped at its time limit is not taken for a catch.
 if to_logic "$fault/netlist.v" "$fault/netlist_logic.v" && build_top "$fault/netlist_logic.v" "$fault/top"; then
   start=$(date +%s)
   closing=$(run_top "$fault/top" "$results/gate_fault_basic.log" basic)
