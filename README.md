@@ -81,7 +81,7 @@ scripts use ccache when it is installed.
 | `make synth` | synthesis of the full block with the unit hierarchy kept, identical units merged and each unit mapped by ABC in its own process, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths (not part of CI) |
 | `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 316,747 cells: the L2 pipeline, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
 | `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn pnr-unit UNIT=... PARAMS=...` | pre-placement timing of the reduced build and of one full-size slice, and layout of one unit from the same configuration and SDC (not part of CI) |
-| `make gate` | gate-level runs of the synthesized reduced build, remade by `make -C syn synth-pnr` when it is missing or older than rtl/: a proof that the Liberty function of every cell type in the netlist equals the platform's model of the cell, a check of the SRAM macro model, a reset from unknown state in Icarus, and nine top-level tests (`basic` among them) in Verilator on the netlist with each cell replaced by its Liberty function; ends with `gate: N passed, M failed` (not part of CI) |
+| `make gate` | gate-level runs of the synthesized reduced build, remade by `make -C syn synth-pnr` when it is missing or older than rtl/: a proof that the Liberty function of every cell type in the netlist equals the platform's model of the cell, a check of the SRAM macro model, a reset from unknown state in Icarus, nine top-level tests (`basic` among them) in Verilator on the netlist with each cell replaced by its Liberty function, and a planted fault in a copy of the netlist that the reset run and `basic` must both catch; ends with `gate: N passed, M failed`. `GATE_JOBS` sets the C++ compile jobs (default 4) and `GATE_CPUS` the cores (default 2-7) (not part of CI) |
 
 `make test FILTER=regex` runs the matching tests only. Top-level tests run at eight cores and four
 slices (`default`), at one core and one slice (`c1s1`), at two cores and two slices (`c2s2`, the
@@ -157,6 +157,13 @@ mask, a write of the whole word at the clock edge, and the addressed word on the
 clock edge of a read. Its output is unknown after a write or an idle cycle, and an unknown enable,
 write enable or address makes the whole array unknown. dv/gate/tb_gate_ram.v checks the model.
 
+To show that these runs can fail, dv/gate/plant_fault.py plants a deliberate test bug in a copy of the
+netlist. The AND gate that drives the L1 TLB's response valid from its register and the inverted reset
+becomes a NAND gate, in the one L1 module that every ITLB and DTLB of the reduced build shares, so
+the valid is high in reset and whenever the L1 has no response. The reset run and `basic` run on that
+copy, and `gate_fault` passes only when both fail, each with a closing line that counts failed
+checks. The product netlist is never changed.
+
 dv/mutants/mutants.tsv holds 30 deliberate one-line RTL bugs drawn once by `scripts/mutants.py draw`.
 They are test bugs, never part of the design. `make mutants` applies each one to a copy of rtl/ and
 runs the test named in its row. A build error or a wall-clock time-out does not count as a kill.
@@ -210,7 +217,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (619 of 624) | `make coverage` |
 | cover points of the test plan | every bin at its goal | 15 of 17 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
-| reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), and `two_stage`, `faults`, `ad`, `fences`, `fence_race`, `apb`, `reset` and `random` pass; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero; 67 cell types proven equal to their models; netlist conversion 75 s, Verilator 226 s, C++ 481 s, `basic` 1 s | `make gate` |
+| reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset; 69 cell types proven equal to their models; SRAM model 531 passed, 0 failed; planted fault caught by the reset run (15 failed); on one core shared with other jobs and one compile job: netlist conversion 301 s, Verilator 4,700 s (verilation 18 min at 3.8 GB, C++ 61 min with no compiler process above 0.84 GB), `basic` 7 s, `random` 316 s | `make gate` |
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
 this release, on a development machine shared with other runs: all 12 runs complete, 11 pass and
@@ -228,12 +235,11 @@ DTLB pre-placement row comes from this release; the DTLB layout row and the slic
 releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from `bash .ci/run` on this release. The gate-level row comes
-from a netlist of the reduced build made by `make -C syn synth-pnr` on the release before this one.
-Its reset, cell and SRAM runs and the conversion time come from `make gate`. Its top-level tests and
-build times come from a build of the same converted netlist made by hand with the same settings
-except Verilator's `--assert` and `-O2`, because the compile in `make gate` was stopped unfinished on
-a machine loaded far beyond its cores and memory.
+The coverage rows come from `bash .ci/run` on this release. The gate-level row comes from one run of
+`make gate` on this release with `GATE_CPUS=2 GATE_JOBS=1`, which made its netlist with `make -C syn
+synth-pnr` at `DZ_SYNTH_JOBS=1` (34 minutes, with the figures of the reduced-build row above) and
+took 2 h 27 min to reach the planted fault. Its memory figures are the largest resident sizes
+sampled every ten seconds.
 
 ## Known issues
 
@@ -248,7 +254,7 @@ a machine loaded far beyond its cores and memory.
 | the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
 | `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started. A second attempt on the release before this one, with three units at a time, was stopped after two hours at clock-tree synthesis (the L2 pipeline of each slice and the walker) on a machine loaded far beyond its cores and memory, and the other units were not reached |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
-| `make gate` has not completed end to end, so its top-level gate runs have no result from the target itself | the C++ compile of the netlist testbench was killed for lack of memory once and stopped unfinished once on a machine loaded far beyond its cores and memory; the same converted netlist, built by hand with the same settings except `--assert` and `-O2`, passes `basic` and the eight other tests. No deliberate netlist fault has been shown to make the gate runs fail, and the netlist is that of the release before this one |
+| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy had not finished building when this release was made | the swapped gate changes the L1 class header of the generated C++, which every generated file includes, so the faulty copy needs a second full compile of the netlist testbench (61 min on one shared core). The top-level runs of the product netlist all pass |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | doc/protocol_models.rst says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
