@@ -253,10 +253,12 @@ else
 fi
 
 # Run the basic test on the faulty copy. Only a closing line with failed checks counts, so
-# that a crash or a run stopped at its time limit is not taken for a catch.
+# that a crash or a run stopped at its time limit is not taken for a catch. The watchdog is
+# cut to 50,000 cycles, because the netlist runs about 100 cycles a second and the default
+# watchdog would outlast the time limit; basic takes under 1,000 cycles on the product netlist.
 if to_logic "$fault/netlist.v" "$fault/netlist_logic.v" && build_top "$fault/netlist_logic.v" "$fault/top"; then
   start=$(date +%s)
-  closing=$(run_top "$fault/top" "$results/gate_fault_basic.log" basic)
+  closing=$(run_top "$fault/top" "$results/gate_fault_basic.log" basic +watchdog=50000)
   rc=$?
   if [ $rc -ne 0 ] && [ -n "$closing" ] && ! echo "$closing" | grep -q ' 0 failed$'; then
     caught="$caught basic ($closing, exit $rc, $(($(date +%s) - start)) s)"
