@@ -238,8 +238,9 @@ releases, the layout row with an earlier copy of syn/constraints.sdc whose minim
 The coverage rows come from `bash .ci/run` on this release. The gate-level row comes from one run of
 `make gate` on this release with `GATE_CPUS=2 GATE_JOBS=1`, which made its netlist with `make -C syn
 synth-pnr` at `DZ_SYNTH_JOBS=1` (34 minutes, with the figures of the reduced-build row above) and
-took 2 h 27 min to reach the planted fault. Its memory figures are the largest resident sizes
-sampled every ten seconds.
+took 2 h 27 min to reach the planted fault and 2 h 50 min in all, with no process above 3.8 GB
+(the verilation). The figures inside the run are the largest resident sizes sampled every ten
+seconds.
 
 ## Known issues
 
@@ -254,7 +255,7 @@ sampled every ten seconds.
 | the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
 | `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started. A second attempt on the release before this one, with three units at a time, was stopped after two hours at clock-tree synthesis (the L2 pipeline of each slice and the walker) on a machine loaded far beyond its cores and memory, and the other units were not reached |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
-| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy had not finished building when this release was made | the swapped gate changes the L1 class header of the generated C++, which every generated file includes, so the faulty copy needs a second full compile of the netlist testbench (61 min on one shared core). The top-level runs of the product netlist all pass |
+| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | doc/protocol_models.rst says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
