@@ -2,8 +2,8 @@
 # Gate-level runs of the synthesized reduced build
 # usage: dv/gate/run_gate.sh [NETLIST]
 #
-# GATE_JOBS sets the C++ jobs of the netlist testbench builds (default 4), and GATE_CPUS the
-# cores that every step runs on (default 2-7).
+# GATE_JOBS sets the C++ jobs of the netlist testbench builds (default 4), and GATE_CPUS, when set,
+# the cores that every step runs on (for example 2-7).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
@@ -12,7 +12,15 @@ flow=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
 cells=$flow/verilog/stdcell
 libs=$flow/lib/NLDM
 bdir=build/gate
-cpus=${GATE_CPUS:-2-7}
+
+# Run a command on the cores of GATE_CPUS, or on any core
+pin() {
+  if [ -n "${GATE_CPUS:-}" ]; then
+    taskset -c "$GATE_CPUS" "$@"
+  else
+    "$@"
+  fi
+}
 results=${RESULTS_DIR:-build/results}
 mkdir -p "$bdir" "$results"
 status=0
@@ -77,7 +85,7 @@ if [ -n "$missing" ]; then
   status=1
 elif DZ_GATE_LIBS="$gate_libs" DZ_GATE_USED="$bdir/cells_used.txt" DZ_GATE_FLOPS="$bdir/cells_flops.txt" \
   DZ_GATE_MODELS="$bdir/cells_models.v" DZ_GATE_WORK="$bdir" \
-  taskset -c "$cpus" yosys -q -l "$log" -c dv/gate/check_cells.tcl >/dev/null 2>&1; then
+  pin yosys -q -l "$log" -c dv/gate/check_cells.tcl >/dev/null 2>&1; then
   result gate_cells "PASS gate_cells ($(grep -E '^check_cells: [0-9]+ cell types' "$log" | tail -1 | cut -d' ' -f2-))"
 else
   result gate_cells "FAIL gate_cells (see $log)"
@@ -88,9 +96,9 @@ fi
 # SRAM macro model against the macro's Liberty behavior
 echo "gate: SRAM macro model"
 log=$results/gate_ram.log
-if taskset -c "$cpus" iverilog -g2012 -o "$bdir/ram.vvp" -s tb_gate_ram dv/gate/tb_gate_ram.v \
+if pin iverilog -g2012 -o "$bdir/ram.vvp" -s tb_gate_ram dv/gate/tb_gate_ram.v \
   syn/fakeram_256x128.v >"$log" 2>&1; then
-  taskset -c "$cpus" timeout 600 vvp -n "$bdir/ram.vvp" >>"$log" 2>&1
+  pin timeout 600 vvp -n "$bdir/ram.vvp" >>"$log" 2>&1
 fi
 closing=$(grep -E '^tb_gate_ram: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
 if [ -n "$closing" ] && echo "$closing" | grep -q ' 0 failed'; then
@@ -102,7 +110,7 @@ fi
 
 # Build the reset testbench in Icarus on one netlist, with the cell models as the platform ships them
 build_reset() {
-  taskset -c "$cpus" iverilog -g2012 -o "$2" -Irtl/include -s tb_gate_reset \
+  pin iverilog -g2012 -o "$2" -Irtl/include -s tb_gate_reset \
     dv/gate/tb_gate_reset.v "$1" syn/fakeram_256x128.v \
     "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v >"$3" 2>&1
 }
@@ -111,7 +119,7 @@ build_reset() {
 run_reset() {
   local vvp=$1 log=$2
   shift 2
-  taskset -c "$cpus" timeout 1200 vvp -n "$vvp" "$@" >"$log" 2>&1
+  pin timeout 1200 vvp -n "$vvp" "$@" >"$log" 2>&1
   grep -E '^tb_gate_reset: [0-9]+ passed, [0-9]+ failed' "$log" | tail -1
 }
 
@@ -155,7 +163,7 @@ to_logic() {
   local begin=$(date +%s)
   rm -f "$out"
   DZ_GATE_LIBS="$gate_libs" DZ_GATE_RAM=syn/fakeram_256x128_blackbox.v DZ_GATE_NETLIST="$source" \
-    DZ_GATE_OUT="$out" taskset -c "$cpus" yosys -q -l "${out%.v}.log" -c dv/gate/cells_to_logic.tcl \
+    DZ_GATE_OUT="$out" pin yosys -q -l "${out%.v}.log" -c dv/gate/cells_to_logic.tcl \
     >/dev/null 2>&1 || { tail -5 "${out%.v}.log"; return 1; }
   echo "gate: conversion took $(($(date +%s) - begin)) s"
 }
@@ -176,7 +184,7 @@ build_top() {
   echo "gate: Verilator build of tb_top on $source"
   local begin=$(date +%s)
   # shellcheck disable=SC2086
-  OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} taskset -c "$cpus" scripts/build_sim.sh all "$dir" tb_top \
+  OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} pin scripts/build_sim.sh all "$dir" tb_top \
     "$bdir/files.f" $gargs --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
     "$source" syn/fakeram_256x128.v || return 1
   echo "gate: Verilator build took $(($(date +%s) - begin)) s"
@@ -186,7 +194,7 @@ build_top() {
 run_top() {
   local dir=$1 log=$2 test=$3
   shift 3
-  taskset -c "$cpus" timeout 1800 "$dir/Vtb_top" +test="$test" +seed=1 +verilator+seed+1 "$@" \
+  pin timeout 1800 "$dir/Vtb_top" +test="$test" +seed=1 +verilator+seed+1 "$@" \
     +verilator+rand+reset+2 >"$log" 2>&1 </dev/null
   local code=$?
   grep -E "^tb_top $test: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1
