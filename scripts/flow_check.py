@@ -37,6 +37,24 @@ def elapsed(text, name):
     return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
 
 
+def peak_memory(run):
+    """Largest peak memory, in MB, of the flow step logs of one run."""
+    logs = sorted((run / f"logs/asap7/{run.name}/base").glob("*.log"))
+    peaks = [int(kb) for log in logs
+             for kb in re.findall(r"Peak memory: (\d+)KB", log.read_text(errors="replace"))]
+    if not peaks:
+        raise CheckError("no peak memory in the step logs")
+    return max(peaks) / 1024
+
+
+def last_step(run):
+    """Name of the last flow step that left a log, to tell where a run stopped."""
+    folder = run / f"logs/asap7/{run.name}/base"
+    logs = sorted(log.name[:-len(".log")] for log in folder.glob("*.log")
+                  if not log.name.endswith(".tmp.log") and log.name[0].isdigit())
+    return logs[-1] if logs else "no step"
+
+
 def synth_figures(run, design):
     """Pre-placement slack per corner, the cell count and the run time of one synthesis run."""
     figures = {}
@@ -79,9 +97,17 @@ def port_delays(run, design):
 
 def pnr_figures(run, design):
     """Routed slack per corner, cells, macros, unrouted nets, router violations and run time."""
+    if not run.is_dir():
+        raise CheckError("not run, no work folder")
+    record = read(run / "elapsed.txt")
+    status = figure(record, rf"^status {NUMBER}", "exit status of the layout run")
+    if status != 0:
+        raise CheckError(f"layout run exited with status {status:g}, last step {last_step(run)}")
     text = read(run / "signoff.log")
     if "signoff end" not in text:
         raise CheckError("sign-off report is cut short")
+    if "signoff parasitics spef" not in text:
+        raise CheckError("sign-off timed without extracted parasitics")
     figures = {}
     for corner in CORNERS:
         for kind in ("setup", "hold"):
@@ -97,7 +123,8 @@ def pnr_figures(run, design):
     if missing:
         print(f"flow_check: {run.name} ports without separate min and max delays: "
               + " ".join(missing[:20]))
-    figures["minutes"] = figure(read(run / "elapsed.txt"), rf"^elapsed {NUMBER}", "run time") / 60
+    figures["minutes"] = figure(record, rf"^elapsed {NUMBER}", "run time") / 60
+    figures["peak MB"] = peak_memory(run)
     return figures
 
 
@@ -127,7 +154,7 @@ def main():
     args = parser.parse_args()
 
     columns = ["cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC", "drc", "unrouted",
-               "minutes"] if args.mode == "pnr" else [
+               "minutes", "peak MB"] if args.mode == "pnr" else [
                "cells", "setup WC", "hold WC", "setup BC", "hold BC", "minutes"]
     rows = [f"{'unit':16}" + "".join(f"{name:>10}" for name in columns) + "  result"]
     failed = 0
@@ -138,6 +165,8 @@ def main():
         try:
             figures = synth_figures(run, design) if args.mode == "synth" else pnr_figures(run, design)
         except CheckError as error:
+            if args.mode == "pnr" and run.is_dir() and "last step" not in str(error):
+                error = f"{error}, last step {last_step(run)}"
             print(f"flow_check: FAIL {run.name} {error}")
             rows.append(f"{run.name:16}" + "".join(f"{'-':>10}" for _ in columns) + f"  FAIL {error}")
             failed += 1
@@ -149,7 +178,7 @@ def main():
             print(f"flow_check: FAIL {run.name} {failure}")
         print(f"flow_check: {'FAIL' if failures else 'PASS'} {run.name} {design} {args.mode}")
         rows.append(f"{run.name:16}" + "".join(
-            f"{figures[name]:10.0f}" if name in ("cells", "macros", "drc", "unrouted")
+            f"{figures[name]:10.0f}" if name in ("cells", "macros", "drc", "unrouted", "peak MB")
             else f"{figures[name]:10.1f}" for name in columns)
                     + f"  {'FAIL ' + '; '.join(failures) if failures else 'PASS'}")
         failed += bool(failures)

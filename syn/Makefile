@@ -95,20 +95,23 @@ pnr-check:
 	python3 $(ROOT)/scripts/flow_check.py pnr --table $(BUILD)/pnr_figures.txt \
 	  $(foreach unit,$(PNR_UNITS),$(BUILD)/$(unit):$($(unit)_MODULE))
 
+# Lay out one unit from a clean folder and sign it off, keeping the flow's output, the run
+# time and the exit status for the check: folder, top, parameters
+layout = rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1) && \
+	start=$$(date +%s); \
+	status=0; \
+	$(call flow,$(1),$(2),$(3),finish) > $(BUILD)/$(1)/flow.log 2>&1 || status=1; \
+	$(call signoff,$(1),$(2),$(3)) || status=1; \
+	printf 'elapsed %d\nstatus %d\n' $$(( $$(date +%s) - start )) $$status > $(BUILD)/$(1)/elapsed.txt; \
+	echo "pnr: $(1) finished with status $$status in $$(( ($$(date +%s) - start) / 60 )) minutes"; \
+	exit $$status
+
 # One unit of the unit list through routing and sign-off, timed
 pnr-unit-%:
 	@echo "pnr: $* ($($*_MODULE) $($*_PARAMS)) started"
-	rm -rf $(BUILD)/$* && mkdir -p $(BUILD)/$*
-	start=$$(date +%s); \
-	status=0; \
-	$(call flow,$*,$($*_MODULE),$($*_PARAMS),finish) > $(BUILD)/$*/flow.log 2>&1 || status=1; \
-	$(call signoff,$*,$($*_MODULE),$($*_PARAMS)) || status=1; \
-	echo "elapsed $$(( $$(date +%s) - start ))" > $(BUILD)/$*/elapsed.txt; \
-	echo "pnr: $* finished with status $$status in $$(( ($$(date +%s) - start) / 60 )) minutes"; \
-	exit $$status
+	$(call layout,$*,$($*_MODULE),$($*_PARAMS))
 
 # One unit through routing, for example UNIT=dz_l1_tlb PARAMS="ENTRIES 48"
 pnr-unit:
-	$(call flow,$(UNIT),$(UNIT),$(PARAMS),finish)
-	$(call signoff,$(UNIT),$(UNIT),$(PARAMS))
+	$(call layout,$(UNIT),$(UNIT),$(PARAMS)) || true
 	$(call check,pnr,$(UNIT),$(UNIT))
