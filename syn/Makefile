@@ -82,16 +82,22 @@ pnr:
 	mkdir -p $(BUILD)
 	cd $(ROOT) && python3 syn/unit_params.py rtl/builds/pnr.f $(PNR_MODULES) > $(UNITS_FILE)
 	$(MAKE) -k -j$(PNR_JOBS) INCLUDE_UNITS=1 OPENROAD_THREADS=1 DZ_SYNTH_JOBS=1 pnr-units || true
-	$(MAKE) INCLUDE_UNITS=1 pnr-check
+	$(MAKE) pnr-check
 
 ifdef INCLUDE_UNITS
 include $(UNITS_FILE)
 endif
 
-.PHONY: pnr-units pnr-check
+.PHONY: pnr-units pnr-check pnr-check-units
 pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
 
+# Check every unit of the list, so that a unit not run or not finished fails the check
 pnr-check:
+	mkdir -p $(BUILD)
+	cd $(ROOT) && python3 syn/unit_params.py rtl/builds/pnr.f $(PNR_MODULES) > $(UNITS_FILE)
+	$(MAKE) INCLUDE_UNITS=1 pnr-check-units
+
+pnr-check-units:
 	python3 $(ROOT)/scripts/flow_check.py pnr --table $(BUILD)/pnr_figures.txt \
 	  $(foreach unit,$(PNR_UNITS),$(BUILD)/$(unit):$($(unit)_MODULE))
 
