@@ -214,26 +214,30 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); one at a time: ASID-wide 108 (refill 2,586), VMID-wide 150 (8,300), all-VMID HFENCE.GVMA 621 (10,180); eight at once: ASID-wide 188 (4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247); back-to-back ASID-wide 158 (4,528) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in any run | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,404 cycles (all-VMID HFENCE.GVMA one at a time); 951 with single-address fences one at a time | `make perf-live` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +405.5 / +807.0 ps, hold +21.2 / +2.6 ps, 1,769,715 cells and 16 macros, 24 minutes (measured on the release before the fence precision change) | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +194.0 / +807.8 ps, hold +21.2 / +2.6 ps, 2,051,532 cells and 16 macros, 71 minutes (setup missed) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +230.1 / +814.0 ps, hold +18.7 / +1.2 ps, 316,747 cells and 8 macros, 15 minutes (setup missed) | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,337 of 2,339) | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (619 of 624) | `make coverage` |
-| cover points of the test plan | every bin at its goal | 13 of 15 cover points complete; 3 bins of the other 2 short, listed in dv/cover/known_short.txt | `make coverage` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,341 of 2,343) | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.2% (637 of 642) | `make coverage` |
+| cover points of the test plan | every bin at its goal | 14 of 15 cover points complete; 1 bin of the other short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
+| memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_mem_port`) |
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset; 69 cell types proven equal to their models; SRAM model 531 passed, 0 failed; planted fault caught by the reset run (15 failed); on one core shared with other jobs and one compile job: netlist conversion 301 s, Verilator 4,700 s (verilation 18 min at 3.8 GB, C++ 61 min with no compiler process above 0.84 GB), `basic` 7 s, `random` 316 s | `make gate` |
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-this release, on a development machine shared with other runs: all 12 runs complete, 11 pass and
-`top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. Every figure of
-these rows is the same as on the release before this one.
+the release before this one, on a development machine shared with other runs: all 12 runs complete,
+11 pass and `top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. They
+have not been measured again since the miss handler began to give freed MSHRs to refused misses in
+order, which can change them.
 
-`make synth` last finished on the release before the fence precision change; its worst path ran from
-the head of the fence queue through the walk-cache invalidate mask to the stage-1 walk-cache valid
-bits (+405.5 ps), and every other unit had at least +488.4 ps. The reduced-build row comes from this
-release. Its worst path runs from the head of one slice's fence queue through the guest-physical page
+The full-block row comes from `make synth` on this release, with three ABC processes at a time on a
+machine shared with CI and layout runs. Its worst path runs from the head of one slice's fence queue
+through the walk marking into the held walk results of the walk context (+194.0 ps). The same run on
+the release before this one gave +256.8 ps on the same path family (2,067,738 cells, 58 minutes),
+and the release before the fence precision change +405.5 ps. The reduced-build row comes from the
+release before this one and was not measured again. Its worst path runs from the head of one slice's fence queue through the guest-physical page
 compare of the walk marking into the walk context (+230.1 ps); the same path in the other slice has
 +491.8 ps, because ABC mapped and buffered the two slices apart (they differ in their slice number).
 Before this release the walk caches decoded the fence after its register, which left +138.6 ps. The
@@ -259,14 +263,15 @@ seconds.
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard judges the G-stage translation that a VS-stage A/D update makes again by the tables at one point, not by the ordered-read rule of its other reads, and the block's own AtomicCompare writes enter the memory history it searches | so an answer whose update combines G-stage values never held together, or an A/D write that the block should not have made, can pass the scoreboard; the directed tests that read memory back after updates (`top_ad`, `top_corner_ad_race`) check the written values |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| `make coverage` cover-point bins `cg_walk_axi_error.purpose` ad_update and g_pte_for_update, and `cg_sweep_filter.install_when_full` held, are listed in dv/cover/known_short.txt | the memory BFM fails the read and the AtomicCompare of a word together, so an error on the AtomicCompare alone is not produced; the filter is installed while full only by back-to-back fences at eight cores, whose test runs in `make perf-live` |
-| `make synth` has no figure for this release or the one before it, and the full block's synthesis time with the fence precision change is not known | on the release before this one a run lost two of its ABC processes to another job on a shared machine and was stopped after 2 h 30 min; the 32-entry stage-1 walk cache and the 64-entry nested TLB, whose entries compare pages by range since that release, are the largest modules that ABC maps (20 MB and 12 MB of RTLIL for one slice), and the walker alone at its full size was still in ABC after 50 to 80 minutes on the loaded machine. A run on this release was started at the lowest priority beside CI and had not finished when this release was made. The reduced build, with four- and eight-entry walk caches, synthesizes in 15 minutes |
+| `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
+| the full block misses the 300 ps setup margin at +194.0 ps before layout (`make synth`) | the same path family as the reduced build's below, from the head of a slice's fence queue through the walk marking into the walk context, now ending at the held walk results that this release moved into their own module. ABC maps the 32-entry stage-1 walk cache for 34 minutes and the 64-entry nested TLB for 57 minutes, so a run takes 71 minutes on a shared machine |
 | the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
-| `make pnr` has routed only the sweep engine | the L2 pipeline, the walker and the request network of the reduced build reached detailed routing and were stopped there for lack of machine time; after global routing their worst setup slack at the slow corner was -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps (walker) and +544.4 ps (request network). These runs used the release before this one. The other units were not started. A second attempt on the release before this one, with three units at a time, was stopped after two hours at clock-tree synthesis (the L2 pipeline of each slice and the walker) on a machine loaded far beyond its cores and memory, and the other units were not reached |
+| `make pnr` has routed only the sweep engine and the memory port, so the reduced build has not passed it | the fence tree (unchanged in this release) and the control block (as it was before the per-way parity count) reached detailed routing (+498.7 and +515.6 ps setup at the slow corner after the clock tree) and were stopped there for lack of machine time, with 370 and 270 routing violations left in the router's first pass. The two L2 pipelines, the walker, the request network, the L1 TLB and the MSHR file were not run on this release. On an earlier release the L2 pipeline, the walker and the request network reached detailed routing and were stopped, with -0.26 ps (L2 pipeline, a port-to-port path from the RAM read data to `alloc_valid` that exists only because the unit is laid out alone with port budgets on both ends), +40.2 ps and +544.4 ps setup after global routing. `make -C syn pnr-check` fails and names each unit that is not clean |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | five counterexamples of the protocol models have no directed test: `no_outstanding_mark`, `held_only_judged`, `leaf_size_4k`, `history_forgets` and `gpa_size_4k` (`make model`) | their stimuli are written out in the protocol models document (section Findings), but no top-level test applies them yet, so only their `make model` configurations check the rules they confirm |
-| `bash .ci/run` has not been timed on two cores | a run under `taskset -c 0,1` on a clean clone of the release before this one passed formal, lint, isa and elab (the last at 684 s) but had not finished building the coverage testbenches after 2 h 8 min and was stopped; the other six cores ran synthesis, layout and simulation builds that used all of the memory for most of that time, so the figure is not that of an idle two-core machine. Nearly all of the CPU time of CI is the C++ compile of the Verilator testbenches; this release only shares compiled objects between the mutant copies. On eight cores this release's run took 2,303 s after installing its packages, every stage passing, with a synthesis and `make perf-live` running at low priority beside it: coverage 1,576 s (1,434 s of it building the 17 testbenches, 138 s running the 157 tests, 156 passing and the one failure listed in dv/known_failing.txt), mutants 754 s (30 of 30 killed), formal 255 s (10 of 10), lint 275 s, isa 386 s and elab 467 s |
+| `make perf-live` and `make regress` have not been run on this release, so the live fence rows come from the release before it and no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result here | a `make regress` run of the release before this one was stopped before any seed ran, and a `make perf-live` run of this release was stopped while it compiled, to leave the machine to CI, synthesis and layout. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
+| `bash .ci/run` under `taskset -c 0,1` has been timed only on the release before this one, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. This release compiles the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies at -O0 instead of -O1, which took 41% of the CPU time on the no_hyp coverage build, and keeps -O1 for the default and two-core builds, whose tests run longest. It has not been timed on two cores. On six cores shared with synthesis and layout runs, this release's run passed every stage in 3,593 s: coverage 2,909 s (2,292 s building the 17 testbenches, 608 s running the 161 tests, 160 passing and the one failure listed in dv/known_failing.txt, whose run at -O0 now sets the length of the test phase), mutants 797 s (30 of 30 killed), formal 694 s (10 of 10), lint 622 s, isa 964 s and elab 1,063 s |
