@@ -1,10 +1,16 @@
 -- Desenzano-TLB slice pipeline, cycle by cycle
 
--- Stage A arbitrates and reads the set, stage B compares ways and reads the
--- valid bits with bypass from stage C, stage C writes valid bits and the SRAM.
+-- The fence head register holds the next fence step ahead of stage A. Stage A
+-- arbitrates and reads the set, stage B compares ways and reads the valid bits
+-- with bypass from stage C, stage C writes valid bits and the SRAM.
 -- SWEEP_COMPARE_AT_C selects where a sweep read compares its ways with the
 -- filter (false compares in stage B, true in stage C).
 -- FILL_BYPASS selects whether a fill in stage B sees the fill in stage C.
+-- FENCE_BYPASS selects whether a page fence in stage B sees the fill in stage C.
+-- FENCE_READ_IN_WRITE lets a page fence read its set in a fill's write cycle,
+-- where the single-port macros return the words of the set being written.
+-- MARKS_AFTER_STEP marks walks one cycle after the fence step enters stage A.
+-- WAIT_LIMIT bounds the write cycles that the head register waits out.
 const
   NSET: 2;
   NWAY: 2;
@@ -12,6 +18,10 @@ const
   NF: 2;
   SWEEP_COMPARE_AT_C: true;
   FILL_BYPASS: true;
+  FENCE_BYPASS: true;
+  FENCE_READ_IN_WRITE: false;
+  MARKS_AFTER_STEP: false;
+  WAIT_LIMIT: 2;
 
 type
   set_t: 0..NSET-1;
@@ -19,6 +29,7 @@ type
   asid_t: 0..NASID-1;
   fence_n_t: 0..NF;
   lap_t: 0..NSET;
+  wait_t: 0..3;
 
   way_rec_t: record
     valid: boolean;
@@ -28,16 +39,27 @@ type
 
   op_kind_t: enum {OP_NONE, OP_LOOKUP, OP_FILL, OP_FENCE, OP_SWEEP};
 
+  -- Single page (reads its set), range over every set, address space (sweep)
+  fence_kind_t: enum {FK_PAGE, FK_RANGE, FK_SPACE};
+
   op_t: record
     kind: op_kind_t;
+    fence: fence_kind_t;
     set: set_t;
+    read_set: set_t;
     asid: asid_t;
     seen: fence_n_t;
     stale: fence_n_t;
-    all: boolean;
     hit: boolean;
     way: way_t;
     wipe: array [way_t] of boolean;
+  end;
+
+  head_t: record
+    valid: boolean;
+    fence: fence_kind_t;
+    set: set_t;
+    asid: asid_t;
   end;
 
   walk_state_t: enum {WK_IDLE, WK_BUSY, WK_DONE};
@@ -47,6 +69,7 @@ type
     set: set_t;
     asid: asid_t;
     marked: boolean;
+    stale: fence_n_t;
   end;
 
   filter_t: record
@@ -58,6 +81,8 @@ type
 
 var
   ways: array [set_t] of array [way_t] of way_rec_t;
+  head: head_t;
+  late_mark: head_t;
   stage_a: op_t;
   stage_b: op_t;
   stage_c: op_t;
@@ -66,6 +91,7 @@ var
   issue_ptr: set_t;
   done_ptr: set_t;
   fences: fence_n_t;
+  head_waits: wait_t;
 
 -- Helpers
 function next_set(s: set_t): set_t;
@@ -91,15 +117,30 @@ begin
   return false;
 end;
 
-function reads_set(k: op_kind_t): boolean;
+-- A page fence names one set, ranges and address-space fences every set
+function fence_covers(f: fence_kind_t; fset: set_t; fasid: asid_t;
+                      s: set_t; a: asid_t): boolean;
 begin
-  return k = OP_LOOKUP | k = OP_FILL | k = OP_SWEEP;
+  return a = fasid & (f != FK_PAGE | s = fset);
+end;
+
+function reads_set(o: op_t): boolean;
+begin
+  return o.kind = OP_LOOKUP | o.kind = OP_FILL | o.kind = OP_SWEEP |
+    (o.kind = OP_FENCE & o.fence = FK_PAGE & !FENCE_READ_IN_WRITE);
 end;
 
 procedure clear_op(var o: op_t);
 begin
   undefine o;
   o.kind := OP_NONE;
+end;
+
+procedure clear_way(s: set_t; w: way_t);
+begin
+  ways[s][w].valid := false;
+  undefine ways[s][w].asid;
+  ways[s][w].stale := 0;
 end;
 
 -- Stage C: writes
@@ -111,13 +152,12 @@ begin
     ways[stage_c.set][stage_c.way].asid := stage_c.asid;
     ways[stage_c.set][stage_c.way].stale := stage_c.stale;
   case OP_FENCE:
-    if stage_c.all then
+    switch stage_c.fence
+    case FK_SPACE:
       if filter.active then
         for s: set_t do
           for w: way_t do
-            ways[s][w].valid := false;
-            undefine ways[s][w].asid;
-            ways[s][w].stale := 0;
+            clear_way(s, w);
           endfor;
         endfor;
         undefine filter;
@@ -128,13 +168,19 @@ begin
         filter.start := done_ptr;
         filter.swept := 0;
       endif;
-    else
-      for w: way_t do
-        ways[stage_c.set][w].valid := false;
-        undefine ways[stage_c.set][w].asid;
-        ways[stage_c.set][w].stale := 0;
+    case FK_RANGE:
+      for s: set_t do
+        for w: way_t do
+          clear_way(s, w);
+        endfor;
       endfor;
-    endif;
+    case FK_PAGE:
+      for w: way_t do
+        if stage_c.wipe[w] then
+          clear_way(stage_c.set, w);
+        endif;
+      endfor;
+    endswitch;
   case OP_SWEEP:
     if stage_c.set != done_ptr then
       error "sweep reads completed out of order";
@@ -143,14 +189,10 @@ begin
       if SWEEP_COMPARE_AT_C then
         if filter.active & ways[stage_c.set][w].valid &
             ways[stage_c.set][w].asid = filter.asid then
-          ways[stage_c.set][w].valid := false;
-          undefine ways[stage_c.set][w].asid;
-          ways[stage_c.set][w].stale := 0;
+          clear_way(stage_c.set, w);
         endif;
       elsif stage_c.wipe[w] then
-        ways[stage_c.set][w].valid := false;
-        undefine ways[stage_c.set][w].asid;
-        ways[stage_c.set][w].stale := 0;
+        clear_way(stage_c.set, w);
       endif;
     endfor;
     done_ptr := next_set(done_ptr);
@@ -180,10 +222,35 @@ begin
   endif;
 end;
 
+-- Stage C clears seen by stage B in this cycle
+function cleared_by_c(s: set_t; w: way_t; valid_now: boolean;
+                      asid_now: asid_t): boolean;
+begin
+  if stage_c.kind = OP_FENCE then
+    switch stage_c.fence
+    case FK_PAGE:
+      return stage_c.set = s & stage_c.wipe[w];
+    case FK_RANGE:
+      return true;
+    case FK_SPACE:
+      return filter.active;
+    endswitch;
+  endif;
+  if stage_c.kind = OP_SWEEP & stage_c.set = s & valid_now then
+    if SWEEP_COMPARE_AT_C then
+      return filter.active & asid_now = filter.asid;
+    else
+      return stage_c.wipe[w];
+    endif;
+  endif;
+  return false;
+end;
+
 -- Stage B: compare ways, seeing stage C writes by bypass
 procedure stage_b_compare();
 var found: boolean;
 var valid_now: boolean;
+var tag_now: boolean;
 var asid_now: asid_t;
 begin
   found := false;
@@ -195,15 +262,7 @@ begin
       endif;
 
       -- Bypass of this cycle's stage C writes to the same set
-      if stage_c.kind = OP_FENCE & !stage_c.all & stage_c.set = stage_b.set then
-        valid_now := false;
-      endif;
-      if stage_c.kind = OP_SWEEP & stage_c.set = stage_b.set & valid_now &
-          ((SWEEP_COMPARE_AT_C & filter.active & asid_now = filter.asid) |
-           (!SWEEP_COMPARE_AT_C & stage_c.wipe[w])) then
-        valid_now := false;
-      endif;
-      if stage_c.kind = OP_FENCE & stage_c.all & filter.active then
+      if cleared_by_c(stage_b.set, w, valid_now, asid_now) then
         valid_now := false;
       endif;
       if stage_c.kind = OP_FILL & stage_c.set = stage_b.set & stage_c.way = w &
@@ -236,6 +295,30 @@ begin
     endif;
   endif;
 
+  -- A page fence compares the words it read with its own set's valid bits
+  -- The words come from read_set, which differs from set only when the fence
+  -- read in a fill's write cycle. A word of an invalid way there is taken as
+  -- a mismatch.
+  if stage_b.kind = OP_FENCE & stage_b.fence = FK_PAGE then
+    for w: way_t do
+      valid_now := ways[stage_b.set][w].valid;
+      tag_now := valid_now & ways[stage_b.read_set][w].valid;
+      if tag_now then
+        asid_now := ways[stage_b.read_set][w].asid;
+      endif;
+      if cleared_by_c(stage_b.set, w, tag_now, asid_now) then
+        valid_now := false;
+      endif;
+      if stage_c.kind = OP_FILL & stage_c.set = stage_b.set & stage_c.way = w &
+          FENCE_BYPASS then
+        valid_now := true;
+        tag_now := true;
+        asid_now := stage_c.asid;
+      endif;
+      stage_b.wipe[w] := valid_now & tag_now & asid_now = stage_b.asid;
+    endfor;
+  endif;
+
   if stage_b.kind = OP_SWEEP & !SWEEP_COMPARE_AT_C then
     for w: way_t do
       stage_b.wipe[w] := filter.active & ways[stage_b.set][w].valid &
@@ -244,34 +327,50 @@ begin
   endif;
 end;
 
--- Fence entry marks walks and the older fills in stages B and C
-procedure fence_enters(all: boolean; set: set_t; asid: asid_t);
+-- Walk marks of a fence
+procedure mark_walk(f: head_t);
 begin
-  fences := fences + 1;
-  for s: set_t do
-    for w: way_t do
-      if ways[s][w].valid & ways[s][w].asid = asid & (all | s = set) &
-          ways[s][w].stale = 0 then
-        ways[s][w].stale := fences;
-      endif;
-    endfor;
-  endfor;
-  if stage_b.kind = OP_FILL & stage_b.asid = asid & (all | stage_b.set = set) &
-      stage_b.stale = 0 then
-    stage_b.stale := fences;
-  endif;
-  if stage_c.kind = OP_FILL & stage_c.asid = asid & (all | stage_c.set = set) &
-      stage_c.stale = 0 then
-    stage_c.stale := fences;
-  endif;
-  -- An address fence marks a walk by its leaf, which is the walk's set here
-  if walk.st != WK_IDLE & walk.asid = asid & (all | walk.set = set) then
+  if walk.st != WK_IDLE & fence_covers(f.fence, f.set, f.asid, walk.set, walk.asid) then
     walk.marked := true;
   endif;
 end;
 
+-- Fence step enters stage A: count, marks, and the record of what it covers
+-- The stale numbers are the model's record only. Ways and the fills ahead of
+-- the step, and the walk running at the step, hold translations that the
+-- fence covers.
+procedure fence_enters(f: head_t);
+begin
+  fences := fences + 1;
+  for s: set_t do
+    for w: way_t do
+      if ways[s][w].valid & ways[s][w].stale = 0 &
+          fence_covers(f.fence, f.set, f.asid, s, ways[s][w].asid) then
+        ways[s][w].stale := fences;
+      endif;
+    endfor;
+  endfor;
+  if stage_b.kind = OP_FILL & stage_b.stale = 0 &
+      fence_covers(f.fence, f.set, f.asid, stage_b.set, stage_b.asid) then
+    stage_b.stale := fences;
+  endif;
+  if stage_c.kind = OP_FILL & stage_c.stale = 0 &
+      fence_covers(f.fence, f.set, f.asid, stage_c.set, stage_c.asid) then
+    stage_c.stale := fences;
+  endif;
+  if walk.st != WK_IDLE & walk.stale = 0 &
+      fence_covers(f.fence, f.set, f.asid, walk.set, walk.asid) then
+    walk.stale := fences;
+  endif;
+  if MARKS_AFTER_STEP then
+    late_mark := f;
+  else
+    mark_walk(f);
+  endif;
+end;
+
 -- New operation into stage A
-procedure enter(kind: op_kind_t; set: set_t; asid: asid_t; all: boolean);
+procedure enter(kind: op_kind_t; set: set_t; asid: asid_t);
 begin
   clear_op(stage_a);
   switch kind
@@ -286,19 +385,28 @@ begin
       stage_a.kind := OP_FILL;
       stage_a.set := walk.set;
       stage_a.asid := walk.asid;
-      stage_a.stale := 0;
+      stage_a.stale := walk.stale;
       stage_a.hit := false;
     endif;
     undefine walk;
     walk.st := WK_IDLE;
   case OP_FENCE:
-    fence_enters(all, set, asid);
+    fence_enters(head);
     stage_a.kind := OP_FENCE;
-    stage_a.all := all;
-    stage_a.asid := asid;
-    if !all then
-      stage_a.set := set;
+    stage_a.fence := head.fence;
+    stage_a.asid := head.asid;
+    if head.fence = FK_PAGE then
+      stage_a.set := head.set;
+      -- The macros take the write address in a fill's write cycle
+      if stage_c.kind = OP_FILL then
+        stage_a.read_set := stage_c.set;
+      else
+        stage_a.read_set := head.set;
+      endif;
     endif;
+    undefine head;
+    head.valid := false;
+    head_waits := 0;
   case OP_SWEEP:
     stage_a.kind := OP_SWEEP;
     stage_a.set := issue_ptr;
@@ -308,25 +416,35 @@ begin
 end;
 
 -- One clock cycle
-procedure clock(kind: op_kind_t; set: set_t; asid: asid_t; all: boolean);
+procedure clock(kind: op_kind_t; set: set_t; asid: asid_t);
+var pending: head_t;
 begin
   stage_c_answer();
   stage_b_compare();
   stage_c_write();
   stage_c := stage_b;
   stage_b := stage_a;
-  enter(kind, set, asid, all);
+  pending := late_mark;
+  undefine late_mark;
+  late_mark.valid := false;
+  enter(kind, set, asid);
+  -- Marks one cycle late miss a completion that enters in this cycle
+  if pending.valid then
+    mark_walk(pending);
+  endif;
 end;
 
 startstate
 begin
   for s: set_t do
     for w: way_t do
-      ways[s][w].valid := false;
-      undefine ways[s][w].asid;
-      ways[s][w].stale := 0;
+      clear_way(s, w);
     endfor;
   endfor;
+  undefine head;
+  head.valid := false;
+  undefine late_mark;
+  late_mark.valid := false;
   clear_op(stage_a);
   clear_op(stage_b);
   clear_op(stage_c);
@@ -337,6 +455,7 @@ begin
   issue_ptr := 0;
   done_ptr := 0;
   fences := 0;
+  head_waits := 0;
 end;
 
 -- Walker, outside the pipeline
@@ -349,6 +468,7 @@ ruleset s: set_t; a: asid_t do
     walk.set := s;
     walk.asid := a;
     walk.marked := false;
+    walk.stale := 0;
   end;
 end;
 
@@ -359,56 +479,87 @@ begin
   walk.st := WK_DONE;
 end;
 
--- Clock cycles, one per operation entering stage A. The arbiter never
--- issues a set read into the cycle where a fill writes.
+-- Fence queue head into the head register, at a clock edge
 ruleset s: set_t; a: asid_t do
-  rule "lookup enters"
-    stage_b.kind != OP_FILL
+  rule "page fence reaches the head register"
+    !head.valid & fences < NF
   ==>
   begin
-    clock(OP_LOOKUP, s, a, false);
-  end;
-
-  rule "address fence enters"
-    fences < NF
-  ==>
-  begin
-    clock(OP_FENCE, s, a, false);
+    head.valid := true;
+    head.fence := FK_PAGE;
+    head.set := s;
+    head.asid := a;
   end;
 end;
 
 ruleset a: asid_t do
-  rule "ASID-wide fence enters"
-    fences < NF
+  rule "range fence reaches the head register"
+    !head.valid & fences < NF
   ==>
   begin
-    clock(OP_FENCE, 0, a, true);
+    head.valid := true;
+    head.fence := FK_RANGE;
+    head.asid := a;
+  end;
+
+  rule "address-space fence reaches the head register"
+    !head.valid & fences < NF
+  ==>
+  begin
+    head.valid := true;
+    head.fence := FK_SPACE;
+    head.asid := a;
+  end;
+end;
+
+-- Clock cycles, one per operation entering stage A. The arbiter never
+-- issues a set read into the cycle where a fill writes. A valid head register
+-- has top priority, and nothing else enters while it waits. A fence that
+-- reads no set may enter in a write cycle or wait.
+rule "fence step enters"
+  head.valid &
+  (head.fence != FK_PAGE | FENCE_READ_IN_WRITE | stage_b.kind != OP_FILL)
+==>
+begin
+  clock(OP_FENCE, 0, 0);
+end;
+
+ruleset s: set_t; a: asid_t do
+  rule "lookup enters"
+    !head.valid & stage_b.kind != OP_FILL
+  ==>
+  begin
+    clock(OP_LOOKUP, s, a);
   end;
 end;
 
 rule "walk completion enters"
-  walk.st = WK_DONE & stage_b.kind != OP_FILL
+  !head.valid & walk.st = WK_DONE & stage_b.kind != OP_FILL
 ==>
 begin
-  clock(OP_FILL, 0, 0, false);
+  clock(OP_FILL, 0, 0);
 end;
 
 rule "sweep read enters"
-  filter.active & stage_b.kind != OP_FILL
+  !head.valid & filter.active & stage_b.kind != OP_FILL
 ==>
 begin
-  clock(OP_SWEEP, 0, 0, false);
+  clock(OP_SWEEP, 0, 0);
 end;
 
 rule "bubble"
   true
 ==>
 begin
-  clock(OP_NONE, 0, 0, false);
+  -- Count the write cycles that hold the head register
+  if head.valid & stage_b.kind = OP_FILL then
+    head_waits := head_waits + 1;
+  endif;
+  clock(OP_NONE, 0, 0);
 end;
 
 invariant "no set read in a fill write cycle"
-  !(reads_set(stage_a.kind) & stage_c.kind = OP_FILL);
+  !(reads_set(stage_a) & stage_c.kind = OP_FILL);
 
 invariant "no translation held twice in a set"
   forall s: set_t do
@@ -419,6 +570,9 @@ invariant "no translation held twice in a set"
       endforall
     endforall
   endforall;
+
+invariant "head register waits out at most WAIT_LIMIT write cycles"
+  head_waits <= WAIT_LIMIT;
 
 invariant "sweep pointers agree when idle"
   (stage_a.kind = OP_SWEEP | stage_b.kind = OP_SWEEP | stage_c.kind = OP_SWEEP) |

@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/model}
 limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-1}
+filter=${MODEL_FILTER:-}
 mkdir -p "$build"
 passed=0
 failed=0
@@ -31,6 +32,9 @@ build_model() {
 run_model() {
   local model=$1 name=$2 expect=$3
   shift 3
+  if [ -n "$filter" ] && ! [[ $name =~ $filter ]]; then
+    return
+  fi
   echo "model: $name ($model $*)"
   if ! build_model "$model" "$name" "$@"; then
     echo "model: $name FAILED to build"
@@ -126,6 +130,14 @@ run_model dz_slice_pipe sweep_compare_at_b "lookup younger than a fence hit" \
   NASID=1 SWEEP_COMPARE_AT_C=false
 run_model dz_slice_pipe fill_without_bypass "no translation held twice" \
   NASID=1 FILL_BYPASS=false
+run_model dz_slice_pipe fence_read_in_write "lookup younger than a fence hit" \
+  NF=1 FENCE_READ_IN_WRITE=true
+run_model dz_slice_pipe marks_after_step "lookup younger than a fence hit" \
+  NASID=1 NF=1 MARKS_AFTER_STEP=true
+run_model dz_slice_pipe fence_without_bypass "lookup younger than a fence hit" \
+  NASID=1 NF=1 FENCE_BYPASS=false
+run_model dz_slice_pipe one_write_cycle "head register waits out at most" \
+  NASID=1 NF=1 WAIT_LIMIT=1
 
 echo "model: $passed passed, $failed failed"
 [ $failed -eq 0 ]
