@@ -168,9 +168,13 @@ not use (vsatp or hgatp for a V=0 miss, satp for a V=1 miss) leaves the miss fre
 field that tags or walks its translation has changed.
 
 A fence descriptor is applied in one cycle by match on address, ASID, VMID and V as its type requires.
-An address-specific HFENCE.VVMA compares V=1 entries at their VS-stage leaf size, because a guest may
-name any address in its superpage. A range of up to 16 pages matches every entry that overlaps the two
-aligned 16-page blocks holding its first and last page.
+A single-page SFENCE.VMA or HFENCE.VVMA matches an entry only when the entry's page, at the entry's own
+size, holds the fenced page. A V=1 entry is compared at its VS-stage leaf size instead, because a guest
+may name any address in its superpage. A range of 2 to 16 pages matches every entry that overlaps the
+two aligned 16-page blocks holding its first and last page, and a larger range matches the whole
+address space. An HFENCE.GVMA of any range matches every V=1 entry of its VMID, because an entry
+carries no guest-physical page, and a compare of the fence's guest-physical page with the entry's
+guest virtual page would keep an entry that the fence covers.
 
 The fence also judges every miss slot that has not answered its core, but only where it can reach
 the page the slot receives. The address-space match uses the same V, ASID and VMID terms as the entry
@@ -231,7 +235,11 @@ cores whose ASIDs mean different page tables never share an entry. A nofill requ
 
 The pipeline takes one operation per cycle from, in priority order, fence operations, walker
 completions, MSHR replays, new requests and sweep reads. Its stages are arbitration and set read, way
-compare with parity and filter check, and permission check with response. Stage 1 reads the set's valid
+compare with parity and filter check, and permission check with response. Fence operations come from
+the fence head register, which holds the next descriptor of the slice's fence queue in front of stage
+1. While the register is valid it has top priority and nothing else enters stage 1. A single-page
+fence reads its set in stage 1 like a lookup, so the register waits while a fill's write cycle holds
+the macros, and stage 1 stays empty in that cycle. Stage 1 reads the set's valid
 bits together with the SRAM words. A clear or fill that stage 2 makes to the same set in that cycle is
 merged into the bits read, and a way that a fill in stage 2 will overwrite is taken from the fill's word
 instead of the SRAM, so no operation sees a stale valid bit or word. Each way's permissions are checked
@@ -239,8 +247,10 @@ in parallel with its compare. The superpage array likewise checks every entry's 
 compare and reads the hit entry's fields through the match lines, because at most one entry matches.
 A 4 KiB completion counts as a set read even when a fence mark cancels its fill in the cycle it is
 chosen. A fill reads the set, then writes the way that already holds the same translation, or else a
-victim. It uses two SRAM cycles, and the arbiter keeps its write cycle free of set reads. The fill's
-match also covers fills still in the pipeline, in both arrays, so no translation is held twice. Sweep
+victim. It uses two SRAM cycles, and the arbiter keeps its write cycle free of set reads, the read of
+a single-page fence included. The single-port macros take the write address in that cycle, so a read
+issued then would return the words of the set being written. The fill's match also covers fills still
+in the pipeline, in both arrays, so no translation is held twice. Sweep
 reads get at least one in four SRAM read cycles while a sweep is pending. A way with a parity error is
 treated as invalid. Its valid bit is cleared and the error is counted and logged, so the lookup misses
 and the page is walked again. The slice sends the number of failing ways with the event, and the
@@ -353,9 +363,10 @@ by counting, and the sequencer counts what the hubs pass up to know how far each
 Each fence passes three phases.
 
 1. Slices. Each slice runs the fence as one pipeline operation, in order with lookups and fills. When
-   it enters, it marks every walk context and every walk completion still waiting to enter whose
-   address space the fence covers. A fence of a range marks a walk only through the leaf it reads or
-   the guest-physical pages it translated, as the next paragraphs describe. Its clears of valid bits
+   it enters stage 1 from the fence head register, it marks every walk context and every walk
+   completion still waiting to enter whose address space the fence covers. A fence of a range marks
+   a walk only through the leaf it reads or the guest-physical pages it translated, as the next
+   paragraphs describe. Its clears of valid bits
    take effect at the stage where fills set them, and younger lookups see them by bypass. It
    invalidates the superpage array and the walk caches by match (a fence of a range leaves the
    non-leaf caches in place), installs a sweep filter entry where a sweep is needed, counts the fence
@@ -447,15 +458,45 @@ the fences itself. A miss whose oldest counted fence has left the history is sta
 Every answer also carries an answer epoch, the slice's count of fence operations at the moment the
 answer's operation entered stage 1 of the pipeline. A fence takes stage 1 alone and marks walks in
 that cycle, so a walk completion taken into stage 1 can no longer be marked, and a fence that enters
-after a lookup clears nothing that the lookup reads. For every fence that the epoch counts, the answer
-is therefore not a covered translation read from the page tables before that fence reached the slice.
+after a lookup clears nothing that the lookup reads. A mark one cycle after the step would let a
+completion that enters in that cycle fill a translation the fence covers. For every fence that the
+epoch counts, the answer is therefore not a covered translation read from the page tables before that
+fence reached the slice.
 Answers and phase-1 acknowledgements leave the slice from the same register stage in pipeline order,
 so the answer epoch equals the number of acknowledgements the slice has sent before the answer,
 modulo 32. The L1 uses it to tell an answer that predates a covering fence from one that does not.
 
-A single-address fence, or a range of up to 16 pages, clears every way of each addressed set in the
-slice that the page hashes to. An address-specific HFENCE.VVMA also clears every way whose splinter
-flag is set. ASID-wide and VMID-wide fences, ranges above 16 pages, and every HFENCE.GVMA become sweeps.
+Fence head register
+~~~~~~~~~~~~~~~~~~~
+
+Each slice registers the head of its fence queue before it enters stage 1. The walk marks, the fence
+history entry, the fence count, the walk-cache compares and the stage-1 step all come from that one
+register in the same cycle, so no mark compare starts at the queue's read mux, and the marks and the
+step never come apart. The register waits as a whole while a fill's write cycle holds the macros, and
+nothing else enters stage 1 while it waits, so a write cycle leaves stage 1 empty. The register loads
+in the cycle it is empty or its step enters, so fences still enter one per cycle.
+
+The register adds one cycle to phase 1, and every fill whose write cycle falls on it adds one more.
+No fill enters stage 1 while the register is valid, but two fills can enter in the two cycles before
+it loads, so it waits out at most two write cycles. A fence therefore takes one to three cycles more
+in phase 1 than a step taken straight from the queue, three only when two fills precede it.
+
+Set-array clears
+~~~~~~~~~~~~~~~~
+
+A single-page SFENCE.VMA or HFENCE.VVMA reads its set in the slice that the page hashes to, in stage 1
+like a lookup. In stage 2 it clears only the ways whose entry it covers, which are those whose page,
+at the entry's size, holds the fenced page, whose ASID matches unless the entry is global, and whose
+VMID and V match as the fence's type requires. It also clears any way whose parity check fails in
+that read. A fill ahead of it in the pipeline is judged through the same bypass of the fill's valid
+bit and word that a lookup uses, so a fill that entered stage 1 before the fence is cleared when the
+fence covers it. Because it reads the macros, the fence never enters a fill's write cycle. The other
+slices hold no 4 KiB entry of the page and leave their set arrays alone.
+
+A range of 2 to 16 pages clears every way of all its sets in one step, without a read, because the
+valid bits are flops. Every fence is therefore one pipeline operation. An address-specific
+HFENCE.VVMA also clears every way whose splinter flag is set. ASID-wide and VMID-wide fences, ranges
+above 16 pages, and every HFENCE.GVMA become sweeps.
 A fence of all addresses and all address spaces clears every valid bit at once. On a build with
 ``HYP_EN=0`` an HFENCE.VVMA or HFENCE.GVMA takes one pipeline step that clears nothing, installs no
 filter entry and is acknowledged in order, because the set array keeps no V bit per way and its
@@ -509,6 +550,10 @@ report.
      - 1
    * - Phase 1: broadcast through the hub, slice operation, acknowledge through the hub
      - 10
+   * - Phase 1: fence head register
+     - 1
+   * - Phase 1: write cycles of fills ahead of the head register
+     - 0 to 2
    * - Phase 2: broadcast through the hub, L1 invalidate, acknowledge through the hub
      - 7
    * - Drain request and acknowledge, beyond the core's drain time
@@ -516,7 +561,7 @@ report.
    * - Done to the issuer
      - 1
    * - Total (target 32 plus drain)
-     - 21
+     - 22 to 24
 
 Each hub adds one cycle on the way out and one on the way back in each phase, which is four cycles in
 all. An ASID-wide or VMID-wide fence differs only in its slice operation, which installs a filter

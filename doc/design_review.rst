@@ -261,3 +261,49 @@ judged by address) was reviewed in the same way before it was built.
      - None needed, because a compare that software made stale fails and writes nothing, and the
        done pulse waits for the answer. The microarchitecture now says so.
      - ``top_fence_waits_ad_update``
+
+Later review: fence marks from a register and exact single-page invalidates
+---------------------------------------------------------------------------
+
+Three changes were reviewed in the same way before they were built: the head of each slice's fence
+queue registered before stage 1, a single-page fence that reads its set and clears only the ways it
+covers, and an L1 that matches a single-page fence on the exact page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - A fill to set S2 writes its way in the cycle a single-page fence of set S1 enters stage 1.
+       Fences have top priority, so the fence's read takes the SRAM address of the write, compares the
+       words of S2 with the valid bits of S1 and misses the fenced way. The fence is acknowledged,
+       and a later lookup of the page hits the old entry.
+     - High
+     - The fence step is a set read and never enters a fill's write cycle. The head register waits
+       as a whole, so the step, the walk marks, the history entry, the fence count and the
+       walk-cache invalidates stay in one cycle.
+     - ``top_exact_fill_offsets`` (a fence against a fill in another set at every offset, the write
+       cycle included), ``a_no_read_in_write_cycle`` and the mark-cycle assertion of the L2
+       pipeline checker, ``unit_l2_slice_seed1`` (single-page fences against fills),
+       ``make model`` ``pipe_one_fence``, ``fence_read_in_write`` and ``marks_after_step``
+   * - Two cores each issue a 2-page range that crosses a 16-page block and a third a single-page
+       fence in the same cycle. A range takes one stage-1 step per set, eight per crossing range at
+       four slices and sixteen at two, so the single-page fence waits sixteen steps and misses its 32
+       cycles plus drain.
+     - Medium
+     - A range of 2 to 16 pages clears every way of all its sets in one step, without a read, so
+       every fence is one pipeline operation.
+     - ``top_perf_fence_crossing``, ``top_perf_fence_crossing_c2s2``, ``unit_l2_slice_seed1``
+       (range clears)
+   * - A guest page at guest virtual address 0x1000 maps to guest-physical 0x8000_0000. The
+       hypervisor remaps the guest-physical page and issues a single-page HFENCE.GVMA of
+       0x8000_0000. An L1 that matches every single-page fence on the exact page compares the
+       guest-physical page with the guest virtual one, keeps the entry and returns the old host
+       page after done.
+     - High
+     - The exact-page match applies to SFENCE.VMA and HFENCE.VVMA only. An HFENCE.GVMA of any
+       range matches every V=1 entry of its VMID in the L1.
+     - ``top_exact_gvma_gpa``, ``unit_l1_tlb_seed1`` (single-page fences of each type)

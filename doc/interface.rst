@@ -432,6 +432,58 @@ cycles plus that drain, under the load that the test plan describes (section Mea
 On a build with ``HYP_EN=0``, HFENCE.VVMA and HFENCE.GVMA complete with their drain and invalidate
 nothing.
 
+What a fence of a few pages removes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fence of one page, or of 2 to 16 pages, leaves most of the cached translations in place, and you can
+rely on the rules below to tell which ones stay. They apply to SFENCE.VMA and HFENCE.VVMA. Every
+HFENCE.GVMA removes all combined V=1 translations of its VMID, as stated above, and a fence of more
+than 16 pages may remove every translation of its address space.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fence
+     - Removed from the L1 TLBs
+     - Removed from the L2
+   * - One page
+     - Only the translations of the address space the fence covers whose page, at the entry's size,
+       holds the fenced page. At V=1 the size is that of the VS-stage leaf.
+     - In the slice the page hashes to, only the covered 4 KiB entries of that page. The other ways
+       of its set stay, except a way whose parity check fails during the fence. In every slice, the
+       superpage entries that the L1 rule removes. An HFENCE.VVMA also removes every 4 KiB entry of
+       a V=1 translation smaller than its VS-stage leaf, in every slice.
+   * - 2 to 16 pages
+     - The translations of the address space that overlap the two aligned 16-page blocks holding the
+       first and last page of the range.
+     - Any 4 KiB entry, of any address space, in a set whose index is that of a page of those two
+       blocks, in every slice. In every slice, the superpage entries of the address space that
+       overlap the range (at V=1 by the VS-stage leaf). An HFENCE.VVMA also removes every 4 KiB
+       entry of a V=1 translation smaller than its VS-stage leaf.
+
+A 4 KiB translation is held in the L2 in one slice and one set, both chosen from its virtual page
+number (the guest virtual page at V=1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_SLICES``
+     - Slice
+     - Set (``SET_BITS`` = 8)
+   * - 4
+     - VPN[1:0] XOR VPN[11:10] XOR VPN[13:12]
+     - VPN[9:2]
+   * - 2
+     - VPN[0] XOR VPN[10] XOR VPN[12]
+     - VPN[8:1]
+   * - 1
+     - 0
+     - VPN[7:0]
+
+With a smaller ``SET_BITS``, the set is that many VPN bits just above the slice bits. Pages whose
+VPNs differ only in bits 14 and above share their slice and their set, so four such pages fill the
+four ways of one set.
+
 Starvation guard
 ~~~~~~~~~~~~~~~~
 

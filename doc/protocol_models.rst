@@ -64,11 +64,24 @@ carries these rules of the fence design.
      - A fence of all addresses and every HFENCE.GVMA (by VMID) restart the slot. An address fence
        is recorded, and restarts the slot only if the answer's page, at its size, overlaps it.
 
-``dz_slice_pipe.m`` is a cycle-by-cycle model of one slice pipeline. Each rule is one clock cycle in
-which one operation enters stage A. It holds the valid bits and tags of the set array, the three
-stage registers, one walk, the filter entry and both sweep pointers, and it has exactly the bypasses
-and the stall that the architecture states. Its walk's leaf lies in the walk's set, so an address
-fence marks the walk only when it names that set, and a fence of all addresses marks it by ASID.
+``dz_slice_pipe.m`` is a cycle-by-cycle model of one slice pipeline. Each clock rule is one cycle in
+which at most one operation enters stage A, which arbitrates and reads the set. Stage B compares the
+ways, and stage C writes the valid bits and, for a fill, the SRAM word, so a fill's stage C is its
+write cycle. The model holds the valid bits and tags of the set array, the fence head register in
+front of stage A, the three stage registers, one walk, the filter entry and both sweep pointers, and
+it has exactly the bypasses and stalls that the architecture states.
+
+A fence reaches the head register from the slice's fence queue, and the step, the walk marks and the
+fence count all come from that register in the cycle the step enters stage A. While the register is
+valid nothing else enters stage A. A single-page fence reads its set in stage A like a lookup and so
+waits out a fill's write cycle, compares the words it read with its set's valid bits in stage B,
+seeing a fill in stage C by the bypass that lookups use, and in stage C clears only the ways whose
+entry it covers. A range fence clears every way of every set of the model in one step without a read,
+and an address-space fence installs the filter entry, or flushes the array when the filter is full.
+These two read nothing and may enter in a write cycle or wait it out, which covers a slice that
+holds every fence there and one that holds only the reading ones. The walk's leaf lies in the walk's
+set, so a single-page fence marks the walk only when it names that set, and a range or address-space
+fence marks it by ASID.
 
 Running the models
 ------------------
@@ -80,7 +93,8 @@ stutter test, because the cores can always hit in their L1s. A configuration pas
 reports no error within the time limit (``MODEL_TIME_LIMIT``, 300 s by default). The configurations
 that reproduce a counterexample pass only when Rumur reports that counterexample. A setting that
 names no constant of the model fails the configuration. ``MODEL_THREADS`` sets the checker threads
-(one by default) and ``BUILD_DIR`` the output folder (``build/model`` by default). The script prints
+(one by default), ``BUILD_DIR`` the output folder (``build/model`` by default), and ``MODEL_FILTER``
+a regular expression that selects configurations by name (all of them by default). The script prints
 one line per configuration and closes with ``model: N passed, M failed``.
 
 Properties
@@ -122,6 +136,14 @@ Properties
    * - Ownership
      - No translation is held twice in a set (pipeline model).
      - Invariant over the ways of each set.
+   * - Ownership
+     - No set read, a single-page fence's included, enters stage A in a fill's write cycle (pipeline
+       model).
+     - Invariant over the stage registers.
+   * - Progress
+     - The fence head register waits out at most two write cycles (pipeline model).
+     - The model counts the cycles in which a write cycle holds the register, and an invariant
+       bounds the count. The ``one_write_cycle`` configuration shows that two can occur.
    * - Order
      - Phase 2 follows phase 1 and the drain follows phase 2 for every fence, acknowledgements never
        pass the stream, and done comes in stream order.
@@ -188,7 +210,16 @@ column, and the specification states it.
      - Clears every valid bit of the set array and retires every entry, as the architecture states.
    * - Arbitration order in the pipeline model
      - Any order, which includes the priority order of the arbiter, except that no set read enters the
-       cycle in which a fill writes.
+       cycle in which a fill writes, and that nothing else enters stage A while the fence head
+       register is valid. A stage A left empty is always allowed, so the model also covers a fence
+       that waits longer than it must.
+   * - Where the fence step's marks and count take effect in the pipeline model
+     - In the cycle the step enters stage A from the head register. Ways of the array, fills in
+       stages B and C and the walk running in that cycle hold translations that the fence covers,
+       and the model records them as such.
+   * - What a single-page fence reads in a write cycle (``fence_read_in_write`` only)
+     - The words of the set being written, since the single-port macros take the write address. A
+       way whose word there is invalid is taken as a mismatch.
 
 Configurations and results
 --------------------------
@@ -200,9 +231,14 @@ slices. The second slice would hold no translation and only delay phase 2, which
 the model may delay anyway, so it adds states but no behavior. Configurations with two pages run
 with two slices. A superpage with non-leaf edits and both fence kinds at two pages and two fences
 ran past five minutes (it was stopped at 7.9 million states with its queue still growing), so
-non-leaf edits run at one page, and two pages run with one fence. The counts and times are those of
-one ``make model`` run with two checker threads (``MODEL_THREADS=2``) on a shared eight-core
-machine, and the times are wall-clock times that include the liveness proofs.
+non-leaf edits run at one page, and two pages run with one fence. The counts and times of the message
+model are those of one ``make model`` run with two checker threads (``MODEL_THREADS=2``) on a shared
+eight-core machine, and the times are wall-clock times that include the liveness proofs. The pipeline
+model's rows come from a later run of its configurations alone
+(``MODEL_FILTER='^(pipe_|sweep_|fill_|fence_|marks_|one_)'``) with one checker thread on the same
+machine under heavy load, so their times are long for their state counts. The pipeline model with
+two ASIDs and two fences ran past five minutes (it was stopped at over ten million states with its
+queue still growing), so it runs with one of the two.
 
 .. list-table::
    :header-rows: 1
@@ -305,16 +341,18 @@ machine, and the times are wall-clock times that include the liveness proofs.
      - 11 s
      - no error
    * - ``pipe_one_asid``
-     - Pipeline, one ASID, two fences (filter full path)
-     - 195,885
-     - 880,411
-     - 1 s
+     - Pipeline with the fence head register, one ASID, two fences of any kind (back-to-back
+       fences, the filter full path)
+     - 381,877
+     - 1,456,025
+     - 8 s
      - no error
    * - ``pipe_one_fence``
-     - Pipeline, two ASIDs, one fence
-     - 2,426,457
-     - 12,745,639
-     - 23 s
+     - Pipeline with the fence head register, two ASIDs, one fence of any kind (a single-page fence
+       in a set that holds a translation it does not cover)
+     - 3,391,497
+     - 15,740,089
+     - 125 s
      - no error
 
 Each counterexample configuration turns one rule off and passes only when Rumur reports the
@@ -397,18 +435,44 @@ counterexample that the findings below describe.
      - counterexample found
    * - ``sweep_compare_at_b``
      - Pipeline, a sweep read compares with the filter in stage B
-     - 95,278
-     - 403,323
-     - 1 s
+     - 219,013
+     - 771,549
+     - 6 s
      - counterexample found
    * - ``fill_without_bypass``
      - Pipeline, a fill does not see the fill ahead of it
-     - 72,168
-     - 297,030
+     - 148,446
+     - 495,222
+     - 3 s
+     - counterexample found
+   * - ``fence_read_in_write``
+     - Pipeline, a single-page fence may read its set in a fill's write cycle
+     - 424,616
+     - 1,551,999
+     - 14 s
+     - counterexample found
+   * - ``marks_after_step``
+     - Pipeline, the walk marks come one cycle after the fence step
+     - 6,466
+     - 18,180
+     - 0 s
+     - counterexample found
+   * - ``fence_without_bypass``
+     - Pipeline, a single-page fence does not see the fill ahead of it
+     - 8,808
+     - 24,702
+     - 0 s
+     - counterexample found
+   * - ``one_write_cycle``
+     - Pipeline, the head register may wait out only one write cycle
+     - 5,806
+     - 16,459
      - 0 s
      - counterexample found
 
-The run ended with ``model: 29 passed, 0 failed`` and took about 13 minutes, builds included.
+The full run ended with ``model: 29 passed, 0 failed`` and took about 13 minutes, builds included.
+It held the pipeline model before the fence head register, whose four configurations the later run
+replaced. The later run ended with ``model: 8 passed, 0 failed`` and took about four minutes.
 
 What the models leave out
 -------------------------
@@ -443,6 +507,17 @@ What the models leave out
   leaves out the superpage array (its fills follow the same bypass rule), parity, MSHR replays, the
   permission stage and the one-in-four guarantee for sweep reads. Its walk's leaf is its set, so the
   leaf size and the outstanding-read record of the fence rules are checked in the message model only.
+* The pipeline model's fence head register is loaded by a rule of its own, which stands for the
+  fence queue behind it. The queue's depth, the fence history entry and the walk-cache invalidates
+  are not modeled, nor is the slice that a page hashes to, so every single-page fence names a set of
+  the model. The model checks that the step, the marks and the count share one cycle, and the
+  history and the walk caches are taken from that cycle by the architecture's rule.
+* A single-page fence's clear of a way that fails parity, and the splinter clear of an address
+  HFENCE.VVMA, are not modeled. Both only clear more. A range fence covers every set of the model,
+  so a range over some of the sets only is not checked apart from the single-page fence.
+* Nothing but the fence enters stage A while the head register is valid, as the architecture states.
+  An arbiter that let a superpage completion, which reads no set, pass a waiting fence is not
+  checked.
 * The fence broadcast tree is not modeled, nor is the one-cycle delay of the starvation flag through
   its hubs. In the message model a descriptor reaches each destination in one atomic step, and the
   sequencer counts each slice's and each L1's acknowledgements itself. The section below says why
@@ -663,3 +738,57 @@ Nested TLB cleared at 4 KiB
   The top-level test ``top_fence_gvma_superpage`` applies the stimulus of that review case, with a
   G-stage superpage fenced at another offset.
 
+Findings of the fence head register and exact clears
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline model with the fence head register and the set-read single-page fence found the four
+cases below. The first three confirm a rule of the revised pipeline by turning it off. The fourth
+shows that the head register can wait out two write cycles, which the phase-1 budget of the
+microarchitecture (section Shootdown sequencer) counts.
+
+Single-page fence reads in a fill's write cycle (pipeline model)
+  A walk fills page P into way 0 of set S1. A second walk fills page Q, of another ASID, into way 0
+  of set S2 one cycle later. A single-page fence of P reaches the head register, and its step enters
+  stage 1 in the write cycle of Q's fill. The single-port macros take the write address, so the fence
+  compares the words of S2 with the valid bits of S1, finds no way of its ASID and clears nothing. A
+  later lookup of P hits the old entry. This is the first case of the latest review in the design
+  review document (section Later review: fence marks from a register and exact single-page
+  invalidates), and it confirms the rule that a fence's set read never enters a fill's write cycle
+  (``fence_read_in_write``).
+
+  To reproduce it, cache P in the L2 and let a walk of Q, a page of the same slice in another set,
+  complete so that its fill writes its way in the cycle the fence's step reaches stage 1. Issue a
+  single-page SFENCE.VMA of P at every offset around that write cycle and load P after each done.
+  Every load must miss the L2 and walk. The top-level test ``top_exact_fill_offsets`` applies this
+  stimulus at every offset, the write cycle included.
+
+Walk marks one cycle after the fence step (pipeline model)
+  A walk of page P runs when a single-page fence of P enters stage 1 from the head register. If the
+  marks reach the walk one cycle after the step, the walk's completion can enter stage 1 in that
+  cycle, behind the fence's clear and still unmarked, and fill the translation the fence covers. A
+  later lookup of P hits it. This confirms the rule that the marks, the count and the step come from
+  the head register in one cycle (``marks_after_step``).
+
+  To reproduce it, apply the stimulus above with P's own walk completing in the cycle after the
+  fence's step. The assertion of the L2 pipeline checker that a fence marks walks in its stage-1
+  cycle checks the rule in every simulation.
+
+Single-page fence without the fill bypass (pipeline model)
+  A fill of page P enters stage 1 one cycle ahead of a single-page fence of P. The fence reads its set
+  before the fill writes it, so without the bypass that lookups use it finds no covered way and leaves
+  the fill's entry valid, although the fill was built from the page tables before the fence. A later
+  lookup of P hits it. This confirms the rule that a fence judges the fills ahead of it through the
+  lookup bypass (``fence_without_bypass``).
+
+  To reproduce it, apply the first stimulus with the fill of P itself one cycle ahead of the fence's
+  step, after P's PTE has been changed.
+
+Head register waits out two write cycles (pipeline model)
+  Two walk completions enter stage 1 in consecutive cycles, and a fence reaches the head register in
+  the next cycle. No fill enters while the register is valid, but both write cycles fall on it, so its
+  step enters stage 1 two cycles late (``one_write_cycle``). With the register's own cycle, phase 1
+  of a fence takes up to three cycles more than a step taken straight from the queue.
+
+  To reproduce it, let two walks of one slice complete back to back under ``top_perf_fence`` and
+  issue a single-address fence in the cycle after the second completion. The fence's time then
+  includes both write cycles.
