@@ -237,8 +237,8 @@ eight-core machine, and the times are wall-clock times that include the liveness
 model's rows come from a later run of its configurations alone
 (``MODEL_FILTER='^(pipe_|sweep_|fill_|fence_|marks_|one_)'``) with one checker thread on the same
 machine under heavy load, so their times are long for their state counts. The pipeline model with
-two ASIDs and two fences ran past five minutes (it was stopped at over ten million states with its
-queue still growing), so it runs with one of the two.
+two ASIDs and two fences ran past five minutes (it was stopped after ten minutes at 23.5 million
+states, with 3.3 million still queued), so it runs with one of the two.
 
 .. list-table::
    :header-rows: 1
