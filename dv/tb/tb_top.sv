@@ -395,6 +395,7 @@ module tb_top
   `include "dz_tests_fence_drain.svh"
   `include "dz_tests_corner.svh"
   `include "dz_tests_model.svh"
+  `include "dz_tests_findings.svh"
   `include "dz_tests_precision.svh"
   `include "dz_tests_no_hyp.svh"
   `include "dz_tests_ad_error.svh"
@@ -479,6 +480,11 @@ module tb_top
   `DZ_TEST(model_released_ctx)
   `DZ_TEST(model_sweep_race)
   `DZ_TEST(model_starve)
+  `DZ_TEST(model_no_outstanding_mark)
+  `DZ_TEST(model_held_only_judged)
+  `DZ_TEST(model_leaf_size_4k)
+  `DZ_TEST(model_history_forgets)
+  `DZ_TEST(model_gpa_size_4k)
   `DZ_TEST(fence_gvma_leaf_inflight)
   `DZ_TEST(fence_gvma_superpage)
   `DZ_TEST(fence_slot_superpage)
