@@ -353,6 +353,7 @@ task automatic recycle_case(string test, int hold, int extra, int n);
     $display("[%0d] %s: %0d fences of ASID 99 done by %0d", cycle, test, extra, last_done);
 
   // The stimulus: where the miss was when the fences entered
+  wait_req(held, 200000);
   if (hold == HOLD_WALK && index >= 0) begin
     axi_rec_t read = axi_log[read_slice][index];
     check(
@@ -368,7 +369,7 @@ task automatic recycle_case(string test, int hold, int extra, int n);
   end
   if (hold != HOLD_WALK) begin
     first = precise_first_read(root_pte, reqs[held].accept_cycle);
-    check(first == 0 || first > last_done, $sformatf(
+    check(first != 0 && first > last_done, $sformatf(
           "%s: the held miss took no walker before the last fence was done (root read at %0d, done %0d)",
           what,
           first,
@@ -377,7 +378,6 @@ task automatic recycle_case(string test, int hold, int extra, int n);
   end
 
   // The held miss is answered once, from its own tables, by a walk after the recycling fence
-  wait_req(held, 200000);
   expect_ok(held, old_pa, `DZ_SIZE_4K, 0, {what, ": held miss answered from its own tables"});
   first = precise_first_read(leaf_old, fences[fid].accept_cycle);
   check(first != 0 && first < reqs[held].rsp_cycle, $sformatf(
