@@ -199,7 +199,7 @@ judged by address) was reviewed in the same way before it was built.
      - High
      - Every guest-physical tag keeps the size of its G-stage leaf, and the fence's range is
        compared at that size.
-     - ``top_fence_gvma_superpage``
+     - ``top_fence_gvma_superpage``, ``top_model_gpa_size_4k``
    * - A nested walk spends about a thousand cycles in its upper levels while address fences of
        other pages of its address space arrive every 150 cycles. Each fence marks the walk by the
        reach it still has, so it restarts until the starvation guard engages, and fences then miss
@@ -209,8 +209,9 @@ judged by address) was reviewed in the same way before it was built.
        address fences that enter while a PTE read is outstanding and marks the walk only when that
        read returns a leaf (the VS-stage leaf at V=1) that overlaps one of them. An L1 miss slot
        is restarted only when the fence overlaps the page it receives.
-     - ``top_fence_nested_no_restart``, ``top_fence_slot_superpage``, the guard's engagement count
-       in every ``make perf-live`` run
+     - ``top_fence_nested_no_restart``, ``top_fence_slot_superpage``,
+       ``top_model_no_outstanding_mark``, ``top_model_leaf_size_4k``, the guard's engagement count in
+       every ``make perf-live`` run
    * - The request epoch makes every miss that waited across any fence, and every walk that spans
        any fence, fill nothing, whatever the fence covers. At one fence per 80 cycles nothing fills,
        the working set erodes and walks go to the root.
@@ -218,8 +219,8 @@ judged by address) was reviewed in the same way before it was built.
      - Each slice keeps its recent fence descriptors, with a saturating count. A miss is refused a
        fill only for the fences that cover it, which are the fences of all addresses of its address
        space and the address fences that overlap its leaf page.
-     - ``top_fence_unrelated_fill``, the slice unit test ``unit_l2_slice_seed1``, the serial runs of
-       ``make perf-live``
+     - ``top_fence_unrelated_fill``, ``top_model_held_only_judged``, ``top_model_history_forgets``,
+       the slice unit test ``unit_l2_slice_seed1``, the serial runs of ``make perf-live``
    * - Every MSHR of a slice is busy and one miss is refused. Each time an MSHR frees, a newer miss
        picked in the freed pulse's cycle takes it, and the refused entry becomes eligible one cycle
        later, so it can lose every freed MSHR and the specification's wait bound does not hold.

@@ -475,8 +475,8 @@ Each finding below is a counterexample trace, retold as a stimulus that a direct
 can apply. The first four changed the protocol, and their fixes are part of the specification. The
 next two confirm rules the architecture already had. The last seven come from the fence precision
 rules. One of them (a G-stage leaf of unknown size) shows a choice that the rules leave open and
-that must be made one way, and the other six confirm a rule by turning it off. Five of the last
-seven have no directed test yet, as their entries say.
+that must be made one way, and the other six confirm a rule by turning it off. Each entry names the
+directed test that applies its stimulus.
 
 Abandoned walk answers its core
   A walk is marked while it is still reading, then finds a leaf with A clear. It may no longer issue
@@ -585,8 +585,12 @@ G-stage translation of unknown size compared at 4 KiB
   table to host page H1 with that VS-stage leaf pointing to another guest page, rewrites the 2 MiB
   G-stage leaf to H1 and issues HFENCE.GVMA for guest-physical 0x8010_0000 with a page count of one.
   After done, core 0 (V=1, same VMID and ASID) loads from the same guest virtual page. Its response,
-  and core 1's if it comes after done, must carry the translation through H1. No directed test
-  applies this stimulus yet.
+  and core 1's if it comes after done, must carry the translation through H1. The top-level test
+  ``top_model_gpa_size_4k`` applies this stimulus with the fence 1 and 60 cycles after the G-stage
+  leaf read's address, and each read takes its data when its address is accepted, so the read in
+  flight returns the old leaf. It also checks that a walk after the fence reads the G-stage leaf
+  again before core 1 is answered, and that core 1's I side gets the translation through H1 after
+  done.
 
 Fence not recorded while a stage-1 read is outstanding
   A walk issues its leaf read, and an address SFENCE.VMA for the page enters the slice while the read
@@ -601,8 +605,12 @@ Fence not recorded while a stage-1 read is outstanding
   PTE read latency of about 100 cycles and an AtomicCompare write response 100 cycles after its read
   data. Core 1 loads from P. Once its walk has issued the leaf read, core 0 issues SFENCE.VMA for P.
   The fence's done must come after the write response, or the walk must issue no AtomicCompare and
-  core 1 must be answered by a walk that starts after the fence. No directed test applies this
-  stimulus yet.
+  core 1 must be answered by a walk that starts after the fence. The top-level test
+  ``top_model_no_outstanding_mark`` applies this stimulus with the fence 1, 40 and 80 cycles after
+  the leaf read's address. It pairs each AtomicCompare of the leaf in the memory model's log with
+  the leaf read it follows. When that read began before the fence, done must come after the write
+  response, and otherwise a leaf read after the fence must come before core 1's answer. Memory must
+  hold A before that answer.
 
 Fences judged only while a miss has no walk
   A miss from the old address space takes a walker before its ASID is recycled. The recycling fence
@@ -615,7 +623,10 @@ Fences judged only while a miss has no walk
 
   To reproduce it, apply the held-refill stimulus above, with free MSHRs and slow memory, so that
   core 0's miss has taken a walker and has its leaf read outstanding when the recycling fence
-  enters. No directed test applies this stimulus yet.
+  enters. The top-level test ``top_model_held_only_judged`` applies this stimulus at 200 cycles of
+  memory latency. The held miss must be answered once from its own tables, by a walk that reads the
+  leaf after the fence. Then core 1 and core 0, under the recycled ASID, must each get the new page
+  on a load and a fetch of P, and core 1's load must walk the new tables.
 
 Superpage leaf compared at 4 KiB
   A walk of page P0 reads the top-level PTE, which is a superpage leaf over P0 and P1 with A clear,
@@ -629,8 +640,11 @@ Superpage leaf compared at 4 KiB
   To reproduce it, enable menvcfg.ADUE and map a 2 MiB leaf at 0x4000_0000 with A clear. Give the
   AtomicCompare write response a delay of about 100 cycles. Core 1 loads from 0x4000_0000. Once the
   walk has issued its AtomicCompare, core 0 issues SFENCE.VMA for 0x4010_0000, a page that hashes to
-  another slice. The fence's done must come after the write response. No directed test applies
-  this stimulus yet.
+  another slice. The fence's done must come after the write response. The top-level test
+  ``top_model_leaf_size_4k`` applies this stimulus to a load and to a store. The read data comes
+  after 50 cycles and the write response 100 cycles after it, so the fence enters while the walk
+  still holds its leaf. Besides done after the write response, a walk after the fence must read the
+  leaf again before core 1 is answered, and both pages must then return the superpage.
 
 Held miss judged by the newest fence only
   A miss is held in its slice while the operating system recycles its ASID with a fence of all
@@ -641,7 +655,12 @@ Held miss judged by the newest fence only
 
   To reproduce it, apply the held-refill stimulus above, with more SFENCE.VMA fences of another ASID
   than the slice's fence history holds, issued after the recycling fence and before the held miss
-  takes a walker. No directed test applies this stimulus yet.
+  takes a walker. The top-level test ``top_model_history_forgets`` issues 40 such fences, eight
+  more than the history holds, from every core. It runs once with the miss in its ingress entry
+  while six cores fill every MSHR of the slice, and once with the miss in an MSHR while four slow
+  walks from core 0's I side hold every walker. The memory model's log must show the held miss's
+  first PTE read after the last of those fences is done, and the checks of
+  ``top_model_held_only_judged`` follow.
 
 G-stage page recorded when its leaf is consumed
   A walk's G-stage leaf read of G0 is outstanding when the hypervisor remaps G0 and an HFENCE.GVMA for

@@ -220,9 +220,12 @@ Protocol model counterexamples
 ------------------------------
 
 The tests below retell the counterexamples of the protocol models as directed top-level tests, from
-the stimulus given in the protocol models document (section Findings). They need two cores and two
-slices, so they run at the ``default`` configuration only, except the sweep race, which also runs at
-``c1s1``. Two findings of the fence precision rules are covered by the fence precision tests below.
+the stimulus given in the protocol models document (section Findings). The first five need two
+cores and two slices, so they run at the ``default`` configuration only, except the sweep race,
+which also runs at ``c1s1``. The five tests of the fence precision findings run at ``default`` and
+``c1s1``. At one core, core 0 both misses and fences, and at one slice the fenced page of a
+superpage shares the walk's slice. Two more findings of the fence precision rules are covered by the
+fence precision tests below.
 The G-stage page recorded when its leaf is consumed is retold by ``top_fence_gvma_leaf_inflight``,
 and the nested TLB cleared at 4 KiB by ``top_fence_gvma_superpage``.
 
@@ -277,13 +280,47 @@ and the nested TLB cleared at 4 KiB by ``top_fence_gvma_superpage``.
        as long as the miss on 150-cycle memory is outstanding, and checks the restart bound and the guard
        in the same way.
      - ``top_starve_guard``, ``top_model_starve``
-
-Five findings have a stimulus in the protocol models document but no directed test yet: the fence
-not recorded while a stage-1 read is outstanding (``no_outstanding_mark``), fences judged only while
-a miss has no walk (``held_only_judged``), the superpage leaf compared at 4 KiB (``leaf_size_4k``),
-the held miss judged by the newest fence only (``history_forgets``) and the G-stage translation of
-unknown size compared at 4 KiB (``gpa_size_4k``). Only their ``make model`` configurations check
-them.
+   * - Fence not recorded while a stage-1 read is outstanding.
+     - A 4 KiB leaf with A and D clear is read with 100 cycles of latency, and each AtomicCompare's
+       write response comes 100 cycles after its read data. Core 0 fences the page 1, 40 and 80
+       cycles after the address of core 1's leaf read. Every AtomicCompare of the leaf that follows
+       a leaf read from before the fence must answer before done. If there is none, core 1 must be
+       answered after a leaf read that began after the fence. Memory must hold A before the answer.
+     - ``top_model_no_outstanding_mark``
+   * - Fences judged only while a miss has no walk.
+     - With 200 cycles of memory latency, core 0 misses on page P under ASID 40 and leaves the
+       address space while the leaf read of its walk is outstanding. Core 1, in the same ASID
+       domain, fences all addresses of ASID 40. The held miss must be answered from its own tables
+       by a walk that reads the leaf after the fence. Core 1 and then core 0 switch to new tables
+       under ASID 40, and a load and a fetch of P from each must return the new page, core 1's load
+       by a walk of the new tables.
+     - ``top_model_held_only_judged``
+   * - Superpage leaf compared at 4 KiB.
+     - A load and a store each walk to a 2 MiB leaf with A and D clear. The AtomicCompare's read
+       data comes after 50 cycles and its write response 100 cycles after that. Once the compare is
+       issued, core 0 fences a 4 KiB page of the superpage outside the walk's 16-page block, in
+       another slice where there is one. Done must come after the write response, a leaf read after
+       the fence must come before core 1's answer, and memory must hold A (and D) before it. Both
+       pages must then return the superpage.
+     - ``top_model_leaf_size_4k``
+   * - Held miss judged by the newest fence only.
+     - The held miss of ``top_model_held_only_judged`` is kept from a walker, and after the fence
+       of all addresses every core issues SFENCE.VMA of single pages of ASID 99, 40 in all, eight
+       more than the fence history holds. The miss waits once in its ingress entry while six cores
+       keep every MSHR of the slice busy with 200-cycle walks, and once in an MSHR while four
+       600-cycle walks from core 0's I side hold every walker. Its first PTE read must come after
+       the last of those fences is done, and the checks of ``top_model_held_only_judged`` follow.
+       At ``c1s1`` only the second case runs, since one core cannot fill the MSHRs of a slice.
+     - ``top_model_history_forgets``
+   * - G-stage translation of unknown size compared at 4 KiB.
+     - A guest's VS leaf table lies at guest-physical 0x8000_0000 in a 2 MiB G-stage leaf, and
+       memory answers in 100 cycles, taking a read's data when it accepts the address. Core 0 moves
+       the table to a second host block, where it names another data page, and fences
+       guest-physical 0x8010_0000 by HFENCE.GVMA 1 and 60 cycles after the address of core 1's
+       G-stage leaf read. A walk after the fence must read the G-stage leaf again before core 1 is
+       answered, core 1's answer must be the new translation if it comes after done, and a load
+       from core 0 and a fetch from core 1 afterwards must return the new page.
+     - ``top_model_gpa_size_4k``
 
 Fence precision
 ---------------
