@@ -272,6 +272,5 @@ seconds.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| five counterexamples of the protocol models have no directed test: `no_outstanding_mark`, `held_only_judged`, `leaf_size_4k`, `history_forgets` and `gpa_size_4k` (`make model`) | their stimuli are written out in the protocol models document (section Findings), but no top-level test applies them yet, so only their `make model` configurations check the rules they confirm |
 | `make perf-live` and `make regress` have not been run on this release, so the live fence rows come from the release before it and no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result here | a `make regress` run of the release before this one was stopped before any seed ran, and a `make perf-live` run of this release was stopped while it compiled, to leave the machine to CI, synthesis and layout. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
 | `bash .ci/run` under `taskset -c 0,1` has been timed only on the release before this one, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. This release compiles the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies at -O0 instead of -O1, which took 41% of the CPU time on the no_hyp coverage build, and keeps -O1 for the default and two-core builds, whose tests run longest. It has not been timed on two cores. On six cores shared with synthesis and layout runs, this release's run passed every stage in 3,593 s: coverage 2,909 s (2,292 s building the 17 testbenches, 608 s running the 161 tests, 160 passing and the one failure listed in dv/known_failing.txt, whose run at -O0 now sets the length of the test phase), mutants 797 s (30 of 30 killed), formal 694 s (10 of 10), lint 622 s, isa 964 s and elab 1,063 s |
