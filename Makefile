@@ -81,9 +81,16 @@ mutants:
 	python3 scripts/mutants.py run --jobs $$(nproc) --unit $$units
 
 # SymbiYosys proofs at small sizes with their covers, and the deliberate bugs they must catch
-.PHONY: formal formal-mutants
+.PHONY: formal formal-mutants formal-deep formal-deep-mutants
 formal:
 	@dv/formal/run.sh
 
 formal-mutants:
 	@dv/formal/run.sh --mutants
+
+# Deeper slice fence proof on a cut harness, run outside CI
+formal-deep:
+	@dv/formal/run.sh --deep
+
+formal-deep-mutants:
+	@dv/formal/run.sh --deep --mutants

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Run every SymbiYosys proof and its reachability covers.
-# usage: run.sh [--mutants]
-#   A proof line is "PROOF SBY_FILE TASK" in dv/formal/proofs.txt. With --mutants each row of
-#   dv/formal/mutants.txt is applied to a copy of the tree and its proof must fail. FORMAL_JOBS runs
-#   that many proofs at once (default 2).
+# usage: run.sh [--deep] [--mutants]
+#   A proof line is "PROOF SBY_FILE TASK STATUS GROUP" in dv/formal/proofs.txt. Without --deep the
+#   proofs of group ci run, with it those of group deep. With --mutants each row of
+#   dv/formal/mutants.txt whose proof is in that group is applied to a copy of the tree and its proof
+#   must fail. FORMAL_JOBS runs that many proofs at once (default 2). FORMAL_TIMEOUT limits each run
+#   (default 900 s, or 3600 s with --deep).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
@@ -34,7 +36,7 @@ run_sby() {
   start=$(date +%s)
   rm -rf "$dir"
   (cd "$src/$(dirname "$sby")" &&
-    timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "$dir" "$(basename "$sby")" "$task" >/dev/null 2>&1)
+    timeout "$limit" sby -f -d "$dir" "$(basename "$sby")" "$task" >/dev/null 2>&1)
   report "$name" "$dir" "$want" $(($(date +%s) - start))
 }
 
@@ -61,17 +63,35 @@ throttle() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 }
 
+group=ci
+label="formal"
+limit=${FORMAL_TIMEOUT:-900}
+if [ "${1:-}" = "--deep" ]; then
+  group=deep
+  label="formal deep"
+  limit=${FORMAL_TIMEOUT:-3600}
+  shift
+fi
+
+# Name the proofs of the chosen group
+group_proofs=" "
+while read -r name sby task want proof_group; do
+  case "$name" in '' | '#'*) continue ;; esac
+  [ "${proof_group:-ci}" = "$group" ] && group_proofs="$group_proofs$name "
+done <dv/formal/proofs.txt
+
 if [ "${1:-}" = "--mutants" ]; then
-  label="formal mutants"
+  label="$label mutants"
   while IFS=$'\t' read -r id proof sby task file old new; do
     case "$id" in '' | '#'*) continue ;; esac
+    case "$group_proofs" in *" $proof "*) ;; *) continue ;; esac
     throttle
     run_mutant "$id" "$proof" "$sby" "$task" "$file" "$old" "$new" &
   done <dv/formal/mutants.txt
 else
-  label="formal"
-  while read -r name sby task want; do
+  while read -r name sby task want proof_group; do
     case "$name" in '' | '#'*) continue ;; esac
+    [ "${proof_group:-ci}" = "$group" ] || continue
     throttle
     run_sby "$name" "$sby" "$task" "$root" "$want" &
   done <dv/formal/proofs.txt

@@ -451,6 +451,36 @@ module dz_l2_slice_fv #(
     );
   end
 
+  // Fenced page: filled before the watched fence, looked up again after its acknowledgement
+  reg [SLOTS-1:0] slot_nofill[PORTS];
+  reg fill_seen;
+  reg [`DZ_VPN_W-1:0] fill_vpn;
+  reg [`DZ_ASID_W-1:0] fill_asid;
+  reg relook_valid;
+  reg relook_entry;
+  wire fill_now = m_ret_valid && ret_port_ok && m_ret_fill && !slot_nofill[ret_port][m_ret_slot] &&
+      ret_marked && ret_covered && !star_seen && !star_now;
+  wire relook_now = req_accept && star_acked && fill_seen && (s_req_vpn == fill_vpn) &&
+      (s_req_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W] == fill_asid);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_seen <= 1'b0;
+      relook_valid <= 1'b0;
+    end else begin
+      if (fill_now) begin
+        fill_seen <= 1'b1;
+        fill_vpn  <= slot_vpn[ret_port][m_ret_slot];
+        fill_asid <= slot_asid[ret_port][m_ret_slot];
+      end
+      if (relook_now) begin
+        relook_valid <= 1'b1;
+        relook_entry <= accept_entry;
+      end
+    end
+    if (req_accept) slot_nofill[s_req_port_in][s_req_slot] <= s_req_nofill;
+  end
+
   // Watched request for the bound
   reg watch_late;
   always @(*) begin
@@ -516,21 +546,37 @@ module dz_l2_slice_fv #(
       // Give the marker only to reads made before the watched fence or to old tables
       if (m_axi_rvalid && pte_marked) assume ((!star_seen && !star_now) || addr_marked);
 
-      // Answer memory within its bound, and send no fence, for the bound check
-      if (CHECK == 2) begin
+      // Answer memory within its bound, for the bound check and the deep fence check
+      if (CHECK != 0) begin
         for (i = 0; i < IDS; i = i + 1) begin
           if (read_open[i] && (read_age[i] >= MEM_BOUND - 1)) begin
             assume (m_axi_rvalid && (m_axi_rid == i));
           end
         end
         assume (m_axi_arready);
-        assume (!s_fence_valid);
         assume (m_axi_rresp == `DZ_AXI_RESP_OKAY);
 
-        // End every walk at its first PTE, and send no request to a page already live
+        // End every walk at its first PTE
         if (m_axi_rvalid && (LEVELS == 1)) begin
           assume (!m_axi_rdata[`DZ_PTE_V] || m_axi_rdata[`DZ_PTE_R] || m_axi_rdata[`DZ_PTE_X]);
         end
+      end
+
+      // Keep one request and one fence at a time, requests at the current epoch and allowed to
+      // fill, for the deep fence check
+      if (CHECK == 1) begin
+        if (s_req_valid && !req_stall) begin
+          assume (slot_live[0] == {SLOTS{1'b0}});
+          assume (entry_held == {ENTRIES{1'b0}});
+          assume (!s_req_nofill);
+          assume (!s_req_epoch_back);
+        end
+        if (s_fence_valid) assume (unacked == 0);
+      end
+
+      // Send no fence and no request to a page already live, for the bound check
+      if (CHECK == 2) begin
+        assume (!s_fence_valid);
         if (s_req_valid) begin
           for (k = 0; k < SLOTS; k = k + 1) begin
             if (slot_live[0][k]) assume (slot_vpn[0][k] != s_req_vpn);
@@ -543,12 +589,12 @@ module dz_l2_slice_fv #(
   // Properties
   always @(*) begin
     if (!rst) begin
-      if (CHECK == 0) begin
+      if (CHECK != 2) begin
         a_no_stale_after_fence :
         assert (!(star_counted && m_ret_valid && ret_marked && ret_covered));
         a_answer_epoch_acked : assert (!m_ret_valid || (m_ret_epoch == acked_count));
       end
-      if (CHECK == 0) begin
+      if (CHECK != 2) begin
         a_answer_has_request :
         assert (!m_ret_valid || (ret_port_ok && slot_live[ret_port][m_ret_slot]));
         a_release_has_request :
@@ -570,18 +616,26 @@ module dz_l2_slice_fv #(
   // Reachability
   always @(*) begin
     if (!rst) begin
-      if (CHECK == 0) begin
+      if (CHECK != 2) begin
         c_marked_before : cover (m_ret_valid && ret_marked && ret_covered && !star_seen);
-        c_marked_read_late : cover (m_axi_rvalid && pte_marked && star_seen && !star_acked);
         c_answer_after_fence :
         cover (star_acked && m_ret_valid && (m_ret_fault == `DZ_FAULT_NONE) && ret_covered);
         c_early_answered_late :
         cover (star_acked && m_ret_valid && slot_early[0][m_ret_slot] && ret_covered);
       end
-      if (CHECK == 0) begin
-        c_retry : cover (s_retry_valid);
+      if (CHECK != 2) begin
         c_answer_walked : cover (m_ret_valid && m_ret_fill);
+      end
+
+      // Read a marked PTE after the fence and overlap requests, which the deep check rules out
+      if (CHECK == 0) begin
+        c_marked_read_late : cover (m_axi_rvalid && pte_marked && star_seen && !star_acked);
+        c_retry : cover (s_retry_valid);
         c_two_walks : cover (m_axi_arvalid && (read_open != 0));
+      end
+      if (CHECK == 1) begin
+        c_fill_fence_lookup :
+        cover (s_release_valid && relook_valid && (release_entry == relook_entry));
       end
       if (CHECK == 2) begin
         c_watch_walked : cover (m_ret_valid && m_ret_fill && slot_watch[ret_port][m_ret_slot]);
