@@ -847,7 +847,8 @@ Formal properties
 (``dz_l2_slice``) with their reachability covers, two runs at a time (``FORMAL_JOBS``). It prints one
 line per run and closes with ``formal: N passed, M failed``. A failed, undecided or timed-out run
 counts as failed. ``make formal-mutants`` applies each deliberate bug of ``dv/formal/mutants.txt`` to a
-copy of the tree and passes only when the proof named in its row fails.
+copy of the tree and passes only when the proof named in its row fails. ``make formal-deep`` and
+``make formal-deep-mutants`` do the same for the deep slice fence proof, which runs outside CI.
 
 Every proof is bounded, and a depth counts the reset cycle. A bounded proof shows that no trace of
 that many cycles from reset breaks the property. It says nothing about longer traces.
@@ -886,7 +887,7 @@ that many cycles from reset breaks the property. It says nothing about longer tr
        the answer epoch equals the number of fences the slice acknowledged before the answer, so
        the first property holds for every fence acknowledged before the answer
      - ``dz_l2_slice``, slice 0 of 4, 4 sets, 2 superpage entries, 2 MSHRs, 4 walkers, one entry
-       per walk cache, 1 filter entry, ``HYP_EN=0``
+       per walk cache, 1 filter entry, 4 history entries, ``HYP_EN=0``
      - abc bmc3
      - 16 cycles
      - passes
@@ -898,6 +899,12 @@ that many cycles from reset breaks the property. It says nothing about longer tr
      - as above
      - abc bmc3
      - 16 cycles
+     - passes
+   * - The slice fence and response properties above, in the deep proof (``make formal-deep``) on
+       the cut harness described below
+     - as above, with 2 sets
+     - abc bmc3
+     - 22 cycles
      - passes
    * - ``a_answer_in_bound`` (slice): with no fence in its life, a request that is not handed back is
        answered within ``3 + 4 + LEVELS * (MEM_BOUND + 4) + 4`` cycles of its acceptance, which is
@@ -920,6 +927,24 @@ of the fence proof grew about 2.5 times per step beyond step 14, and an earlier 
 harness had not finished step 17 after two minutes, so the fence proof stops at 16 cycles to stay
 within five minutes. abc pdr on the slice fence proof ran for 15 minutes at low priority on the
 loaded machine and did not close.
+
+The deep slice proof runs the slice fence harness with cuts that shorten and narrow its traces, so
+that a page can be filled, fenced and looked up again within the proven depth. It uses two sets,
+memory that accepts every read address at once and answers it in the next cycle without error, and
+walks that end at their first PTE, so every fill is a 1 GiB or 512 GiB page in the superpage array.
+It presents one request at a time, at the current epoch and allowed to fill, and sends one fence at
+a time. In its shortest trace a page is filled at step 13, the fence arrives at step 14 and is
+acknowledged at step 17, and a request for the page accepted at step 18 gets its disposition at
+step 20, the cycle in which a stale hit would be answered. At 22 cycles the proof took 217 s to
+324 s and its covers about 150 s, at load averages of 18 to 27, and the solver time per step still
+grew up to 2.7 times per step. Added to ``make formal`` with two jobs, the two runs raised its time
+from 223 s to 548 s on the same machine, so the deep proof runs outside CI.
+
+The cut harness leaves out fills of the set array, because a 4 KiB or 64 KiB leaf takes at least
+three PTE reads, and with them walks of several levels, walk-cache hits and marked reads of old
+tables. It also leaves out slow and failed reads, requests that overlap, merge or are handed back,
+requests whose epoch misses a fence, requests that may not fill, and a fence queued behind another.
+The slice fence proof covers those cases up to its depth of 16 cycles.
 
 The fence properties are checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
@@ -983,6 +1008,13 @@ The proofs rest on these assumptions, stated in the harnesses.
        without error, every PTE ends the walk (``LEVELS`` 1), no request is sent to a page that a
        live request already names, so no request waits on another's walk, and no fence arrives.
      - slice bound
+   * - Memory accepts every read address at once and answers it in the next cycle without error,
+       and every PTE ends the walk.
+     - slice deep
+   * - A request is presented only while no slot is live and no ingress entry is held. Its epoch is
+       the number of fences the slice has acknowledged, and its nofill bit is clear. A fence is sent
+       only when the slice has acknowledged every earlier one.
+     - slice deep
 
 The covers below run with the assumptions of their proof and show that the interesting traces are
 reachable. Each must be reached for its run to pass.
@@ -1019,18 +1051,26 @@ reachable. Each must be reached for its run to pass.
      - L1 bound
      - the watched request misses and is answered from its slot
    * - ``c_marked_before``
-     - slice fence
+     - slice fence, slice deep
      - a covered translation with the marker is answered before the chosen fence
    * - ``c_marked_read_late``
      - slice fence
      - a marked PTE is read from an old table after the chosen fence arrived
    * - ``c_answer_after_fence``, ``c_early_answered_late``
-     - slice fence
+     - slice fence, slice deep
      - a covered translation is answered after the acknowledgement, also to a request accepted
        before the fence arrived
-   * - ``c_retry``, ``c_answer_walked``, ``c_two_walks``
+   * - ``c_answer_walked``
+     - slice fence, slice deep
+     - an answer from a walk
+   * - ``c_retry``, ``c_two_walks``
      - slice fence
-     - a request handed back with every MSHR busy, an answer from a walk, and two reads open
+     - a request handed back with every MSHR busy, and two reads open
+   * - ``c_fill_fence_lookup``
+     - slice deep
+     - a covered translation with the marker is answered from a walk that may fill, before the
+       chosen fence arrives, and a request for the same page and ASID, accepted after the slice
+       acknowledged that fence, gets its disposition
    * - ``c_watch_walked``
      - slice bound
      - a watched request is answered from a walk
@@ -1038,16 +1078,19 @@ reachable. Each must be reached for its run to pass.
 The L1 response proof uses a three-bit tag. With two bits only four requests can be open, so a
 fifth miss can never wait in the holding register and ``c_hold_full`` is unreachable. The L1 covers
 are reached at step 10 or earlier. The slice fence covers are reached at step 13, which is the
-shortest walk from reset to an answer.
+shortest walk from reset to an answer. The deep proof reaches its other covers at step 13 and
+``c_fill_fence_lookup`` at step 20, so its trace is 21 cycles long, one cycle inside the proven
+depth.
 
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
 the L1 bound proof never sees all four slots busy or a request waiting in the holding register.
 
 What the slice proofs reach at their depth is limited. A walk from reset to its answer takes 13
-cycles, so within 16 cycles the fence proof covers walks in flight when the fence arrives and
-lookups that pass the fence in the pipeline, but not a translation that is filled into the L2,
-fenced and then looked up again, which needs about 22 cycles. That case is checked in simulation by
-the twin checker below and by the scoreboard.
+cycles, so within 16 cycles the fence proof covers walks in flight when the fence arrives, fills
+that race the fence and lookups that pass the fence in the pipeline, but no lookup accepted after
+the acknowledgement. The deep proof reaches that lookup for a superpage. A 4 KiB or 64 KiB page
+that is filled into the set array, fenced and then looked up again is checked in simulation only,
+by the twin checker below and by the scoreboard.
 
 .. list-table:: Deliberate bugs, ``make formal-mutants``
    :header-rows: 1
@@ -1091,10 +1134,25 @@ the twin checker below and by the scoreboard.
    * - F11: a held V=1 answer is judged at the size of the combined page instead of its VS-stage leaf
      - L1 ``a_no_stale_after_fence``
      - fails at step 8
+   * - F12: the superpage array ignores fences
+     - slice deep ``a_no_stale_after_fence``
+     - fails at step 16
+   * - F13: F5 in the deep proof
+     - slice deep ``a_no_stale_after_fence``
+     - fails at step 13
+   * - F14: F9 in the deep proof
+     - slice deep ``a_answer_epoch_acked``
+     - fails at step 13
+   * - F15: F12 in the slice fence proof
+     - slice ``a_no_stale_after_fence``
+     - fails at step 15
 
 F5 to F8 are faults at the slice's ports, written into the copy of the harness, because the proofs
 and their bugs are written from the specification and the module ports alone. F9 changes the stage-1
-stamp in ``dz_l2_issue``.
+stamp in ``dz_l2_issue``. F12 to F14 run with ``make formal-deep-mutants``. F12 and F15 drop the
+fence's clear in the superpage array. Both proofs catch it with a fill that races the fence and a
+lookup that passes the fence in the pipeline before the acknowledgement, so no deliberate bug is
+caught by the deep proof alone.
 
 Each property is also written as concurrent SVA for simulation. ``dv/checkers/dz_l1_tlb_prop_chk.sv``
 is bound to every L1 TLB and ``dv/checkers/dz_l2_slice_prop_chk.sv`` to every slice in every top-level
