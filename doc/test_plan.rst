@@ -904,7 +904,7 @@ that many cycles from reset breaks the property. It says nothing about longer tr
        the cut harness described below
      - as above, with 2 sets
      - abc bmc3
-     - 22 cycles
+     - 23 cycles
      - passes
    * - ``a_answer_in_bound`` (slice): with no fence in its life, a request that is not handed back is
        answered within ``3 + 4 + LEVELS * (MEM_BOUND + 4) + 4`` cycles of its acceptance, which is
@@ -935,10 +935,11 @@ walks that end at their first PTE, so every fill is a 1 GiB or 512 GiB page in t
 It presents one request at a time, at the current epoch and allowed to fill, and sends one fence at
 a time. In its shortest trace a page is filled at step 13, the fence arrives at step 14 and is
 acknowledged at step 17, and a request for the page accepted at step 18 gets its disposition at
-step 20, the cycle in which a stale hit would be answered. At 22 cycles the proof took 217 s to
-324 s and its covers about 150 s, at load averages of 18 to 27, and the solver time per step still
-grew up to 2.7 times per step. Added to ``make formal`` with two jobs, the two runs raised its time
-from 223 s to 548 s on the same machine, so the deep proof runs outside CI.
+step 20, the cycle in which a stale hit would be answered. At 23 cycles the proof took 442 s, 383 s
+of them in the solver and 160 s in its last step, and its covers about 150 s, at a load average of
+about 25. At 22 cycles the proof took 217 s to 324 s, and adding it with its covers to
+``make formal`` raised the time of that target from 223 s to 548 s on the same machine, so the deep
+proof runs outside CI.
 
 The cut harness leaves out fills of the set array, because a 4 KiB or 64 KiB leaf takes at least
 three PTE reads, and with them walks of several levels, walk-cache hits and marked reads of old
@@ -1079,8 +1080,9 @@ The L1 response proof uses a three-bit tag. With two bits only four requests can
 fifth miss can never wait in the holding register and ``c_hold_full`` is unreachable. The L1 covers
 are reached at step 10 or earlier. The slice fence covers are reached at step 13, which is the
 shortest walk from reset to an answer. The deep proof reaches its other covers at step 13 and
-``c_fill_fence_lookup`` at step 20, so its trace is 21 cycles long, one cycle inside the proven
-depth.
+``c_fill_fence_lookup`` at step 20, so its trace is 21 cycles long, two cycles inside the proven
+depth. The covers run to the same depth, so a fence acknowledged three cycles later would leave the
+cover unreached and fail the run.
 
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
 the L1 bound proof never sees all four slots busy or a request waiting in the holding register.

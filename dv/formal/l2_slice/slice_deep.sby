@@ -6,9 +6,9 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 23
 cover: mode cover
-cover: depth 22
+cover: depth 23
 
 [engines]
 prove: abc pdr
