@@ -935,11 +935,11 @@ walks that end at their first PTE, so every fill is a 1 GiB or 512 GiB page in t
 It presents one request at a time, at the current epoch and allowed to fill, and sends one fence at
 a time. In its shortest trace a page is filled at step 13, the fence arrives at step 14 and is
 acknowledged at step 17, and a request for the page accepted at step 18 gets its disposition at
-step 20, the cycle in which a stale hit would be answered. At 23 cycles the proof took 442 s, 383 s
-of them in the solver and 160 s in its last step, and its covers about 150 s, at a load average of
-about 25. At 22 cycles the proof took 217 s to 324 s, and adding it with its covers to
-``make formal`` raised the time of that target from 223 s to 548 s on the same machine, so the deep
-proof runs outside CI.
+step 20, the cycle in which a stale hit would be answered. At 23 cycles the proof took 351 s to
+442 s, up to 383 s of them in the solver and 160 s in its last step, and its covers 122 s to 150 s,
+at load averages of 23 to 26. ``make formal-deep`` ran both in 351 s. At 22 cycles the proof took
+217 s to 324 s, and adding it with its covers to ``make formal`` raised the time of that target from
+223 s to 548 s on the same machine, so the deep proof runs outside CI.
 
 The cut harness leaves out fills of the set array, because a 4 KiB or 64 KiB leaf takes at least
 three PTE reads, and with them walks of several levels, walk-cache hits and marked reads of old
