@@ -113,6 +113,31 @@ package dz_ref_pkg;
     longint unsigned table_gpa_span[$];
     int unsigned ad_updates;
 
+    // A/D updates the walk made, in order, each with the cycle of the read before it
+    longint unsigned update_addr[$];
+    longint unsigned update_compare[$];
+    longint unsigned update_swap[$];
+    longint unsigned update_floor[$];
+
+    // Update to look for: the walk stops once it makes exactly this one
+    bit target_on;
+    longint unsigned target_addr;
+    longint unsigned target_compare;
+    longint unsigned target_swap;
+    bit target_hit;
+
+    // Last G-stage leaf read, and the one that mapped the stage-1 leaf's own table
+    longint unsigned g_leaf_addr;
+    longint unsigned g_leaf_pte;
+    bit table_leaf_known;
+    longint unsigned table_leaf_addr;
+    longint unsigned table_leaf_pte;
+
+    // Judge a VS-stage update by the G-stage leaf that mapped the leaf's table, as a nested-TLB
+    // hit would, instead of by G-stage reads after the leaf
+    bit reuse_table_leaf;
+    bit nested_update;
+
     // Forget the last walk but keep the read plan for the next one
     function void clear();
       words.delete();
@@ -129,6 +154,40 @@ package dz_ref_pkg;
       table_gpa_base.delete();
       table_gpa_span.delete();
       ad_updates = 0;
+      update_addr.delete();
+      update_compare.delete();
+      update_swap.delete();
+      update_floor.delete();
+      target_hit = 0;
+      g_leaf_addr = 0;
+      g_leaf_pte = 0;
+      table_leaf_known = 0;
+      table_leaf_addr = 0;
+      table_leaf_pte = 0;
+      nested_update = 0;
+    endfunction
+
+    // Look for one AtomicCompare in the next walks
+    function void set_target(longint unsigned addr, longint unsigned compare,
+                             longint unsigned swap);
+      target_on = 1;
+      target_addr = addr & ~64'h7;
+      target_compare = compare;
+      target_swap = swap;
+    endfunction
+
+    // Record an update and return 1 when it is the one looked for
+    function bit take_update(longint unsigned addr, longint unsigned compare,
+                             longint unsigned swap);
+      update_addr.push_back(addr & ~64'h7);
+      update_compare.push_back(compare);
+      update_swap.push_back(swap);
+      update_floor.push_back(
+          read_cycles.size() > 0 ? read_cycles[read_cycles.size()-1] : first_cycle);
+      if (target_on && target_addr == (addr & ~64'h7) && target_compare == compare &&
+          target_swap == swap)
+        target_hit = 1;
+      return target_hit;
     endfunction
 
     // Set the cycles of the next walk's reads
@@ -316,6 +375,11 @@ package dz_ref_pkg;
     return !pte[`DZ_PTE_A] || (is_write(access) && !pte[`DZ_PTE_D]);
   endfunction
 
+  // Swap value of an update: A set, and D set for a store or AMO
+  function automatic longint unsigned ad_value(longint unsigned pte, int unsigned access);
+    return pte | (64'h1 << `DZ_PTE_A) | (is_write(access) ? (64'h1 << `DZ_PTE_D) : 64'h0);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Physical address of a leaf for an input address
@@ -330,6 +394,19 @@ package dz_ref_pkg;
   endfunction
 
   // G stage
+
+  // Record a translated page at its G-stage leaf size, a VS-stage table's or the data page
+  function automatic void g_record_page(ref_trace trace, longint unsigned gpa, int unsigned size,
+                                        bit implicit);
+    if (implicit) begin
+      trace.table_gpa_base.push_back(gpa & ~(size_span(size) - 1));
+      trace.table_gpa_span.push_back(size_span(size));
+    end else begin
+      trace.gpa_known = 1;
+      trace.gpa_base  = gpa & ~(size_span(size) - 1);
+      trace.gpa_span  = size_span(size);
+    end
+  endfunction
 
   // Translate a guest-physical address, returning 1 and the fault on a fault
   function automatic bit g_translate(ref_ctx_t ctx, ref_build_t build, longint unsigned gpa,
@@ -380,6 +457,10 @@ package dz_ref_pkg;
       end
 
       // Check the leaf
+      trace.g_leaf_addr = pte_addr;
+      trace.g_leaf_pte = pte;
+      pa = leaf_address(pte, level, gpa, size);
+      pbmt = int'((pte >> `DZ_PTE_PBMT_LO) & 64'h3);
       if (!g_allows(pte, access, ctx.mxr)) begin
         fault_rsp = rsp_fault(FAULT_GUEST, gpa, implicit);
         return 1;
@@ -389,27 +470,50 @@ package dz_ref_pkg;
           fault_rsp = rsp_fault(FAULT_GUEST, gpa, implicit);
           return 1;
         end
+
+        // Stop at the update looked for, with the page it translates recorded for fences
+        if (trace.target_on) g_record_page(trace, gpa, size, implicit);
+        if (trace.take_update(pte_addr, pte, ad_value(pte, access))) begin
+          fault_rsp = rsp_fault(FAULT_NONE, 0, 0);
+          return 1;
+        end
         if (ad_update_fails(pte_addr)) begin
           fault_rsp = rsp_fault(FAULT_ACCESS, 0, 0);
           return 1;
         end
         trace.ad_updates++;
+        if (trace.target_on) return 0;
       end
-      pa   = leaf_address(pte, level, gpa, size);
-      pbmt = int'((pte >> `DZ_PTE_PBMT_LO) & 64'h3);
-      // Record the page at its G-stage leaf size, a VS-stage table's or the data page
-      if (implicit) begin
-        trace.table_gpa_base.push_back(gpa & ~(size_span(size) - 1));
-        trace.table_gpa_span.push_back(size_span(size));
-      end else begin
-        trace.gpa_known = 1;
-        trace.gpa_base  = gpa & ~(size_span(size) - 1);
-        trace.gpa_span  = size_span(size);
-      end
+      g_record_page(trace, gpa, size, implicit);
       return 0;
     end
     fault_rsp = rsp_fault(FAULT_GUEST, gpa, implicit);
     return 1;
+  endfunction
+
+  // Judge a VS-stage update by the G-stage leaf that mapped the PTE's table for its read
+  // This is the translation a nested-TLB hit gives: no G-stage read after the VS-stage leaf.
+  function automatic bit g_update_from_table_leaf(ref_ctx_t ctx, ref_build_t build,
+                                                  longint unsigned gpa, ref_trace trace,
+                                                  output ref_rsp_t fault_rsp);
+    longint unsigned pte = trace.table_leaf_pte;
+    fault_rsp = rsp_fault(FAULT_NONE, 0, 0);
+    if (!g_allows(pte, ACC_STORE, ctx.mxr)) begin
+      fault_rsp = rsp_fault(FAULT_GUEST, gpa, 1);
+      return 1;
+    end
+    if (!needs_ad(pte, ACC_STORE)) return 0;
+    if (!build.svadu_en || !ctx.madue) begin
+      fault_rsp = rsp_fault(FAULT_GUEST, gpa, 1);
+      return 1;
+    end
+    if (trace.take_update(trace.table_leaf_addr, pte, ad_value(pte, ACC_STORE))) return 1;
+    if (ad_update_fails(trace.table_leaf_addr)) begin
+      fault_rsp = rsp_fault(FAULT_ACCESS, 0, 0);
+      return 1;
+    end
+    trace.ad_updates++;
+    return 0;
   endfunction
 
   // Stage 1 at V=0 or the VS stage at V=1
@@ -440,6 +544,9 @@ package dz_ref_pkg;
                 ctx, build, pte_addr, ACC_LOAD, 1, trace, pte_pa, g_size, g_pbmt, fault_rsp
             ))
           return fault_rsp;
+        trace.table_leaf_known = 1;
+        trace.table_leaf_addr  = trace.g_leaf_addr;
+        trace.table_leaf_pte   = trace.g_leaf_pte;
       end
 
       // Read and check the PTE
@@ -456,13 +563,30 @@ package dz_ref_pkg;
       if (needs_ad(pte, req.access)) begin
         if (!build.svadu_en || !adue) return rsp_fault(FAULT_PAGE, 0, 0);
 
-        // Check the update as an implicit store at the G stage
+        // Check the update as an implicit store at the G stage, by G-stage reads after the leaf
+        // or by the leaf that mapped the table
         if (nested) begin
-          if (g_translate(
-                  ctx, build, pte_addr, ACC_STORE, 1, trace, pte_pa, g_size, g_pbmt, fault_rsp
-              ))
-            return fault_rsp;
+          trace.nested_update = 1;
+          if (trace.reuse_table_leaf) begin
+            if (g_update_from_table_leaf(ctx, build, pte_addr, trace, fault_rsp)) return fault_rsp;
+          end else begin
+            if (g_translate(
+                    ctx, build, pte_addr, ACC_STORE, 1, trace, pte_pa, g_size, g_pbmt, fault_rsp
+                ))
+              return fault_rsp;
+          end
         end
+
+        // Stop at the update looked for, with the leaf's page recorded for fences
+        if (trace.target_on) begin
+          int unsigned leaf_size;
+          void'(leaf_address(pte, level, req.va, leaf_size));
+          trace.s1_known = 1;
+          trace.s1_span  = size_span(leaf_size);
+          trace.s1_base  = req.va & ~(trace.s1_span - 1);
+        end
+        if (trace.take_update(pte_pa, pte, ad_value(pte, req.access)))
+          return rsp_fault(FAULT_NONE, 0, 0);
         if (ad_update_fails(pte_pa)) return rsp_fault(FAULT_ACCESS, 0, 0);
         trace.ad_updates++;
       end

@@ -167,8 +167,21 @@ module dz_scoreboard
     longint unsigned done;
   } fence_log_t;
 
+  // An AtomicCompare being sent: its address and the data beats that have come
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned sent;
+  } update_address_t;
+
+  typedef struct {
+    longint unsigned data;
+    longint unsigned sent;
+  } update_beat_t;
+
   // State
   pending_t pending[NUM_PORTS][int];
+  update_address_t update_addresses[NUM_SLICES][$];
+  update_beat_t update_beats[NUM_SLICES][$];
   fence_log_t fences_open[NUM_CORES][$];
   fence_log_t fences_done[$];
   ref_ctx_t ctx_now[NUM_CORES];
@@ -187,6 +200,7 @@ module dz_scoreboard
   int requests;
   int fences_seen;
   int local_answers;
+  int updates_checked;
   int candidate_max;
   int plan_max;
 
@@ -205,6 +219,7 @@ module dz_scoreboard
     requests = 0;
     fences_seen = 0;
     local_answers = 0;
+    updates_checked = 0;
     candidate_max = 0;
     plan_max = 0;
     build.hyp_en = HYP_EN != 0;
@@ -285,82 +300,160 @@ module dz_scoreboard
     end
   endfunction
 
-  // Accept a response if it equals a walk whose reads are ordered in the window
-  // A state is memory at the end of a cycle. The window runs from the cycle before acceptance to
-  // the response, and a covering fence done before the response moves its start to the cycle
-  // before that fence was accepted. With +sb_window=fence a translation may instead come from any
-  // state since the last covering fence, for tests that edit tables without fencing. Each PTE read
-  // of the walk sees its word at its own cycle, and the cycles never decrease in walk order.
-  function automatic bit response_matches(pending_t entry, ref_rsp_t seen,
-                                          longint unsigned responded, output string expected);
-    // Faults are never cached, so a fault comes from a walk after the request in either mode
-    bit fresh = !window_from_fence || seen.fault != FAULT_NONE;
-    longint unsigned base = (fresh && entry.accepted > 0) ? entry.accepted - 1 : 0;
-    longint unsigned last = responded;
+  // Result of a walk: its response, or the updates it made when an update is looked for
+  function automatic string walk_string(ref_trace trace, ref_rsp_t model);
+    string text;
+    if (!trace.target_on) begin
+      text = rsp_string(model);
+      foreach (trace.update_addr[u])
+      text = {
+        text,
+        $sformatf(
+            " update %h %h->%h", trace.update_addr[u], trace.update_compare[u], trace.update_swap[u]
+        )
+      };
+      return text;
+    end
+    if (trace.local_answer) return "no walk";
+    text = trace.update_addr.size() == 0 ? "no update" : "updates";
+    foreach (trace.update_addr[u])
+    text = {
+      text,
+      $sformatf(" %h %h->%h", trace.update_addr[u], trace.update_compare[u], trace.update_swap[u])
+    };
+    return text;
+  endfunction
+
+  // Return 1 when a word held the bits wanted at some cycle from floor to last
+  function automatic bit word_held(longint unsigned addr, longint unsigned wanted,
+                                   longint unsigned floor, longint unsigned last);
+    cycle_q_t edits;
+    if ((mem_read_at(addr, floor) & wanted) == wanted) return 1;
+    mem_edit_cycles(addr, floor + 1, last, edits);
+    foreach (edits[e]) if ((mem_read_at(addr, edits[e]) & wanted) == wanted) return 1;
+    return 0;
+  endfunction
+
+  // Return 1 when every update the walk made holds in memory by the judged cycle
+  // The PTE must hold the A and D bits the update sets at some cycle from the update's last read
+  // on. A translation of a NAPOT PTE may come from any PTE of its 64 KiB group, as Svnapot allows,
+  // so one of the sixteen words holding them is enough.
+  function automatic bit updates_made(ref_trace trace, longint unsigned judged);
+    longint unsigned ad_bits = (64'h1 << `DZ_PTE_A) | (64'h1 << `DZ_PTE_D);
+    foreach (trace.update_addr[u]) begin
+      longint unsigned addr = trace.update_addr[u];
+      longint unsigned wanted = trace.update_swap[u] & ad_bits;
+      bit made = word_held(addr, wanted, trace.update_floor[u], judged);
+      if (((trace.update_compare[u] >> `DZ_PTE_N) & 64'h1) != 0)
+        for (int j = 0; j < 16; j++)
+        if (word_held((addr & ~64'h78) + 8 * j, wanted, trace.update_floor[u], judged)) made = 1;
+      if (!made) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Walk once with the trace's read plan, judging the reads of a VS-stage update both ways
+  // Return 1 when the walk gives the response seen, a translation only with its updates made, or
+  // makes the update the trace looks for, with its first read at or after the window start. The
+  // trace keeps the walk last made.
+  function automatic bit walk_once(pending_t entry, ref_rsp_t seen, longint unsigned base,
+                                   longint unsigned judged, longint unsigned first_cycle,
+                                   cycle_q_t plan, bit reuse, ref_trace trace,
+                                   output ref_rsp_t model);
+    longint unsigned first;
+    trace.reuse_table_leaf = reuse;
+    model = ref_translate_reads(entry.req, entry.ctx, build, first_cycle, plan, trace);
+    trace.reuse_table_leaf = 0;
+    first = trace.read_cycles.size() > 0 ? trace.read_cycles[0] : first_cycle;
+    if (first < window_start(entry, trace, base, judged)) return 0;
+    if (trace.target_on) return trace.target_hit;
+
+    // A translation needs every update its walk made
+    if (!rsp_equal(model, seen)) return 0;
+    return model.fault != FAULT_NONE || updates_made(trace, judged);
+  endfunction
+
+  // Search the walks whose reads are ordered in the window
+  // A state is memory at the end of a cycle, and the window runs from base to last. A covering
+  // fence done before the judged cycle moves its start to the cycle before that fence was
+  // accepted. Each PTE read of the walk sees its word at its own cycle, and the cycles never
+  // decrease in walk order. The G-stage translation of a VS-stage update is either read after the
+  // VS-stage leaf like any other read or taken from the leaf that mapped the leaf's table, as a
+  // nested-TLB hit gives it. With the trace's target set, the search looks for a walk that makes
+  // that AtomicCompare instead of one that gives the response seen. The two phases below run as
+  // single_states and read_plans select them.
+  function automatic bit walk_search(pending_t entry, ref_rsp_t seen, longint unsigned base,
+                                     longint unsigned last, longint unsigned judged,
+                                     bit single_states, bit read_plans, ref_trace trace,
+                                     output string expected);
     bit candidates[longint unsigned];
     bit tried[longint unsigned];
     cycle_q_t edits;
     cycle_q_t fence_points;
     cycle_q_t plans[$];
+    bit plan_reuse[$];
     cycle_q_t empty_plan;
     int plans_tried = 0;
-    ref_trace trace = new();
     expected = "";
-
-    // Start no earlier than the end of the latest reset
-    if (base < reset_cycle) base = reset_cycle;
 
     // Start from both ends of the window and every fence point inside it
     candidates[base] = 1;
     candidates[last] = 1;
     foreach (fences_done[i])
-    if (fences_done[i].done < responded && fences_done[i].accepted - 1 > base &&
+    if (fences_done[i].done < judged && fences_done[i].accepted - 1 > base &&
           fences_done[i].accepted - 1 <= last) begin
       candidates[fences_done[i].accepted-1] = 1;
       fence_points.push_back(fences_done[i].accepted - 1);
     end
 
     // Try single states first, newest first, because nearly every answer is one
-    while (candidates.num() > 0 && tried.num() < MAX_CANDIDATES) begin
+    while (single_states && candidates.num() > 0 && tried.num() < MAX_CANDIDATES) begin
       longint unsigned at;
       ref_rsp_t model;
       void'(candidates.last(at));
       candidates.delete(at);
       tried[at] = 1;
-      model = ref_translate(entry.req, entry.ctx, build, at, trace);
       if (tried.num() > candidate_max) candidate_max = tried.num();
-      if (at >= window_start(entry, trace, base, responded) && rsp_equal(model, seen)) begin
-        if (trace.local_answer) local_answers++;
-        return 1;
-      end
+      if (walk_once(entry, seen, base, judged, at, empty_plan, 0, trace, model)) return 1;
       if (expected.len() < 400)
-        expected = {expected, $sformatf(" [cycle %0d: %s]", at, rsp_string(model))};
+        expected = {expected, $sformatf(" [cycle %0d: %s]", at, walk_string(trace, model))};
 
       // Add every edit in the window of a word this walk read
       foreach (trace.words[w]) begin
         mem_state_cycles(trace.words[w], base + 1, last, edits);
         foreach (edits[e]) if (!tried.exists(edits[e])) candidates[edits[e]] = 1;
       end
+
+      // Judge a VS-stage update by the table's G-stage leaf too, which reads a subset of words
+      if (trace.nested_update && walk_once(
+              entry, seen, base, judged, at, empty_plan, 1, trace, model
+          ))
+        return 1;
     end
 
     // Search walks whose reads take non-decreasing cycles of their own
     // A plan fixes the cycles of the first reads, and every later read takes the cycle of the read
     // before it. Each plan spawns plans that move one later read to a cycle where its word takes a
     // new value, or the first read to a fence point. Every ordered walk in the window reads the
-    // same values as one plan whose first read is no earlier, so the search is complete.
+    // same values as one plan whose first read is no earlier, so the search is complete. A plan
+    // whose walk checks a VS-stage update spawns the same plan judged by the table's G-stage leaf.
+    if (!read_plans) return 0;
     plans.push_back(empty_plan);
+    plan_reuse.push_back(0);
     while (plans.size() > 0 && plans_tried < MAX_READ_PLANS) begin
       cycle_q_t plan;
       ref_rsp_t model;
-      longint unsigned first;
-      plan = plans.pop_back();
+      bit reuse;
+      plan  = plans.pop_back();
+      reuse = plan_reuse.pop_back();
       plans_tried++;
-      model = ref_translate_reads(entry.req, entry.ctx, build, base, plan, trace);
-      first = trace.read_cycles.size() > 0 ? trace.read_cycles[0] : base;
-      if (first >= window_start(entry, trace, base, responded) && rsp_equal(model, seen)) begin
+      if (walk_once(entry, seen, base, judged, base, plan, reuse, trace, model)) begin
         if (plans_tried > plan_max) plan_max = plans_tried;
-        if (trace.local_answer) local_answers++;
         return 1;
+      end
+      if (!reuse && trace.nested_update) begin
+        plans.push_back(plan);
+        plan_reuse.push_back(1);
       end
 
       // Move each read after the plan to a later cycle
@@ -375,6 +468,7 @@ module dz_scoreboard
           for (int r = 0; r < k; r++) child.push_back(trace.read_cycles[r]);
           child.push_back(moves[m]);
           plans.push_back(child);
+          plan_reuse.push_back(reuse);
         end
       end
     end
@@ -385,6 +479,140 @@ module dz_scoreboard
       };
     else expected = {expected, $sformatf(" [no ordered walk of %0d plans matches]", plans_tried)};
     return 0;
+  endfunction
+
+  // Accept a response if it equals a walk whose reads are ordered in the window
+  // The window runs from the cycle before acceptance to the response. With +sb_window=fence a
+  // translation may instead come from any state since the last covering fence, for tests that
+  // edit tables without fencing.
+  function automatic bit response_matches(pending_t entry, ref_rsp_t seen,
+                                          longint unsigned responded, output string expected);
+    // Faults are never cached, so a fault comes from a walk after the request in either mode
+    bit fresh = !window_from_fence || seen.fault != FAULT_NONE;
+    longint unsigned base = (fresh && entry.accepted > 0) ? entry.accepted - 1 : 0;
+    ref_trace trace = new();
+
+    // Start no earlier than the end of the latest reset
+    if (base < reset_cycle) base = reset_cycle;
+    if (!walk_search(entry, seen, base, responded, responded, 1, 1, trace, expected)) return 0;
+    if (trace.local_answer) local_answers++;
+    return 1;
+  endfunction
+
+  // Check one AtomicCompare against the walks of every outstanding request
+  // The walk read the PTE before the block sent the AtomicCompare, so its reads end the cycle
+  // before. A fence done before then moves the window of every walk it covers, because a walk
+  // that the fence marks starts no update after it. Predicted updates enter the memory history
+  // through the memory model, and an update that no walk makes fails.
+  function automatic void check_update(int slice, longint unsigned addr, longint unsigned compare,
+                                       longint unsigned swap, longint unsigned sent);
+    ref_trace trace = new();
+    string report = "";
+    int walks = 0;
+    updates_checked++;
+    trace.set_target(addr, compare, swap);
+
+    // Try one walk per request at the last cycle, then the single states of every request, then
+    // the read plans of every request
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (pending[p][t]) begin
+          pending_t entry = pending[p][t];
+          longint unsigned base = (!window_from_fence && entry.accepted > 0) ?
+              entry.accepted - 1 : 0;
+          longint unsigned last = sent - 1;
+          ref_rsp_t none;
+          ref_rsp_t model;
+          cycle_q_t empty_plan;
+          string expected;
+          if (base < reset_cycle) base = reset_cycle;
+          if (entry.accepted >= sent || last < base) continue;
+          none = rsp_fault(FAULT_NONE, 0, 0);
+          if (pass == 0) begin
+            if (walk_once(
+                    entry, none, base, sent, last, empty_plan, 0, trace, model
+                ) || (trace.nested_update && walk_once(
+                    entry, none, base, sent, last, empty_plan, 1, trace, model
+                ))) begin
+              note(1, "");
+              if (verbose)
+                $display(
+                    "scoreboard: slice %0d AtomicCompare %h %h->%h ok for %s tag %0d",
+                    slice,
+                    addr,
+                    compare,
+                    swap,
+                    port_name(
+                        p
+                    ),
+                    t
+                );
+              return;
+            end
+            continue;
+          end
+          if (pass == 2) walks++;
+          if (walk_search(
+                  entry, none, base, last, sent, pass == 1, pass == 2, trace, expected
+              )) begin
+            note(1, "");
+            if (verbose)
+              $display(
+                  "scoreboard: slice %0d AtomicCompare %h %h->%h ok for %s tag %0d by search",
+                  slice,
+                  addr,
+                  compare,
+                  swap,
+                  port_name(
+                      p
+                  ),
+                  t
+              );
+            return;
+          end
+          if (pass == 1 && report.len() < 2000)
+            report = {
+              report,
+              $sformatf("\n  %s tag %0d %s:%s", port_name(p), t, req_string(entry), expected)
+            };
+        end
+      end
+    end
+    note(0, $sformatf(
+         "slice %0d AtomicCompare to %h compare %h swap %h sent at cycle %0d matches no walk of the %0d outstanding requests%s",
+         slice,
+         addr,
+         compare,
+         swap,
+         sent,
+         walks,
+         report
+         ));
+  endfunction
+
+  // Pair AtomicCompare addresses with their two data beats in order, and check each pair
+  function automatic void take_updates();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (m_axi_awvalid[s] && m_axi_awready[s]) begin
+        update_address_t address;
+        address.addr = 64'(m_axi_awaddr[s*`DZ_PA_W+:`DZ_PA_W]);
+        address.sent = cycle;
+        update_addresses[s].push_back(address);
+      end
+      if (m_axi_wvalid[s] && m_axi_wready[s]) begin
+        update_beat_t beat;
+        beat.data = m_axi_wdata[s*`DZ_AXI_DATA_W+:`DZ_AXI_DATA_W];
+        beat.sent = cycle;
+        update_beats[s].push_back(beat);
+      end
+      while (update_addresses[s].size() > 0 && update_beats[s].size() >= 2) begin
+        update_address_t address = update_addresses[s].pop_front();
+        update_beat_t compare_beat = update_beats[s].pop_front();
+        update_beat_t swap_beat = update_beats[s].pop_front();
+        longint unsigned sent = address.sent < compare_beat.sent ? address.sent : compare_beat.sent;
+        check_update(s, address.addr, compare_beat.data, swap_beat.data, sent);
+      end
+    end
   endfunction
 
   // Check one response
@@ -502,11 +730,18 @@ module dz_scoreboard
       reset_cycle = cycle;
       check_reset_outputs();
       for (int p = 0; p < NUM_PORTS; p++) pending[p].delete();
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        update_addresses[s].delete();
+        update_beats[s].delete();
+      end
       for (int c = 0; c < NUM_CORES; c++) begin
         fences_open[c].delete();
         ctx_now[c] = '{default: 0};
       end
     end else begin
+      // Check AtomicCompares while the requests whose walks sent them are outstanding
+      take_updates();
+
       // Check responses before taking requests of the same cycle
       for (int c = 0; c < NUM_CORES; c++) begin
         if (m_irsp_valid[c])
@@ -613,8 +848,8 @@ module dz_scoreboard
       note(0, $sformatf("%s tag %0d never answered: %s", port_name(p), t, req_string(pending[p][t])
            ));
     $display(
-        "scoreboard: %0d requests, %0d responses, %0d local answers, %0d fences, at most %0d walk candidates and %0d read plans",
-        requests, responses, local_answers, fences_seen, candidate_max, plan_max);
+        "scoreboard: %0d requests, %0d responses, %0d local answers, %0d fences, %0d AtomicCompares, at most %0d walk candidates and %0d read plans",
+        requests, responses, local_answers, fences_seen, updates_checked, candidate_max, plan_max);
     $display("scoreboard: %0d passed, %0d failed", passed, failed);
     return failed;
   endfunction

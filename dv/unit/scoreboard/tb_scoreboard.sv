@@ -53,6 +53,9 @@ module tb_scoreboard;
   logic [13:0] s_fence_vmid = 0;
   logic m_drain_req = 0, m_drain_ack = 0;
   logic m_axi_awvalid = 0, m_axi_wvalid = 0, m_axi_arvalid = 0, m_axi_bready = 0, m_axi_rready = 0;
+  logic m_axi_awready = 0, m_axi_wready = 0, m_axi_wlast = 0;
+  logic [55:0] m_axi_awaddr = 0;
+  logic [63:0] m_axi_wdata = 0;
   logic s_apb_pready = 0;
 
   initial begin
@@ -128,9 +131,9 @@ module tb_scoreboard;
       .m_drain_req(m_drain_req),
       .m_drain_ack(m_drain_ack),
       .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(1'b0),
+      .m_axi_awready(m_axi_awready),
       .m_axi_awid(2'b0),
-      .m_axi_awaddr(56'b0),
+      .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(8'b0),
       .m_axi_awsize(3'b0),
       .m_axi_awburst(2'b0),
@@ -138,10 +141,10 @@ module tb_scoreboard;
       .m_axi_awprot(3'b0),
       .m_axi_awatop(6'b0),
       .m_axi_wvalid(m_axi_wvalid),
-      .m_axi_wready(1'b0),
-      .m_axi_wdata(64'b0),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
       .m_axi_wstrb(8'b0),
-      .m_axi_wlast(1'b0),
+      .m_axi_wlast(m_axi_wlast),
       .m_axi_bvalid(1'b0),
       .m_axi_bready(m_axi_bready),
       .m_axi_bid(2'b0),
@@ -307,12 +310,33 @@ module tb_scoreboard;
     s_fence_done = 0;
   endtask
 
+  // Drive one AtomicCompare: the address with the compare beat, then the swap beat
+  task automatic atomic_compare(longint unsigned addr, longint unsigned compare,
+                                longint unsigned swap);
+    @(negedge clk);
+    m_axi_awvalid = 1;
+    m_axi_awready = 1;
+    m_axi_awaddr  = 56'(addr);
+    m_axi_wvalid  = 1;
+    m_axi_wready  = 1;
+    m_axi_wdata   = compare;
+    m_axi_wlast   = 0;
+    @(negedge clk);
+    m_axi_awvalid = 0;
+    m_axi_wdata   = swap;
+    m_axi_wlast   = 1;
+    @(negedge clk);
+    m_axi_wvalid = 0;
+    m_axi_wlast  = 0;
+  endtask
+
   // Host pages of the nested cases
   localparam longint unsigned HOST_A = 64'h9_2000_0000;
   localparam longint unsigned HOST_B0 = 64'h9_3000_0000;
   localparam longint unsigned HOST_B1 = 64'h9_3100_0000;
   localparam longint unsigned HOST_C0 = 64'h9_4000_0000;
   localparam longint unsigned HOST_C1 = 64'h9_4100_0000;
+  localparam longint unsigned HOST_D = 64'h9_5000_0000;
   localparam longint unsigned LEAF_NC = PTE_LEAF_RWX | PTE_PBMT_NC;
   localparam longint unsigned LEAF_IO = PTE_LEAF_RWX | PTE_PBMT_IO;
   localparam int VMID = 7;
@@ -331,6 +355,14 @@ module tb_scoreboard;
 
   longint unsigned root;
   longint unsigned leaf;
+  longint unsigned ad_leaf;
+  longint unsigned ad_pte;
+  longint unsigned ad_pointer;
+  longint unsigned vs_ad_gpa;
+  longint unsigned vs_ad_leaf;
+  longint unsigned vs_ad_pte;
+  longint unsigned g_ad_leaf;
+  longint unsigned g_ad_pte;
   longint unsigned pointer_leaf;
   longint unsigned pointer;
   longint unsigned other_table;
@@ -438,11 +470,83 @@ module tb_scoreboard;
     respond(16, FAULT_NONE, 64'h9_0000_5, SIZE_4K);
     expect_counts(0, 1, "value from before a covering fence fails after a later fence too");
 
-    // A/D: walk assumes the update succeeds
-    void'(pt_map(PT_SV48, root, 64'h3000, 64'h9_0000_3000, 0, PTE_V | PTE_R | PTE_W, cycle));
+    // A/D: a translation needs the update its walk makes
+    ad_leaf = pt_map(PT_SV48, root, 64'h3000, 64'h9_0000_3000, 0, PTE_V | PTE_R | PTE_W, cycle);
+    ad_pte  = mem_read(ad_leaf);
     request(18, 64'h3008, ACC_STORE, PRIV_S);
+    atomic_compare(ad_leaf, ad_pte, ad_pte | PTE_A | PTE_D);
+    mem_write(ad_leaf, ad_pte | PTE_A | PTE_D, cycle);
     respond(18, FAULT_NONE, 64'h9_0000_3, SIZE_4K);
-    expect_counts(1, 0, "store to a leaf with A and D clear, ADUE set");
+    expect_counts(2, 0, "store to a leaf with A and D clear, ADUE set, after its update");
+    void'(pt_map(
+        PT_SV48, root, 64'ha000, 64'h9_0000_a000, 0, PTE_V | PTE_R | PTE_W | PTE_A, cycle
+    ));
+    request(19, 64'ha008, ACC_STORE, PRIV_S);
+    respond(19, FAULT_NONE, 64'h9_0000_a, SIZE_4K);
+    expect_counts(0, 1, "store to a leaf with D clear answered without its update fails");
+
+    // AtomicCompares judged against the walks of outstanding requests
+    ad_leaf = pt_map(PT_SV48, root, 64'h7000, 64'h9_0000_7000, 0, PTE_V | PTE_R | PTE_W, cycle);
+    ad_pte = mem_read(ad_leaf);
+    ad_pointer = pt_find(PT_SV48, root, 64'h7000, 1);
+    // Each memory write below is the one the memory model makes for an AtomicCompare that wins.
+    request(33, 64'h7008, ACC_LOAD, PRIV_S);
+    atomic_compare(ad_leaf, ad_pte, ad_pte | PTE_A);
+    mem_write(ad_leaf, ad_pte | PTE_A, cycle);
+    respond(33, FAULT_NONE, 64'h9_0000_7, SIZE_4K);
+    expect_counts(2, 0, "update of the leaf a load walk reads, A set, passes");
+    @(negedge clk);
+    mem_write(ad_leaf, ad_pte, cycle);
+    request(34, 64'h7008, ACC_LOAD, PRIV_S);
+    atomic_compare(ad_leaf, ad_pte, ad_pte | PTE_A | PTE_D);
+    mem_write(ad_leaf, ad_pte | PTE_A | PTE_D, cycle);
+    respond(34, FAULT_NONE, 64'h9_0000_7, SIZE_4K);
+    expect_counts(1, 1, "update that sets D for a load fails");
+    @(negedge clk);
+    mem_write(ad_leaf, ad_pte, cycle);
+    request(35, 64'h1234, ACC_LOAD, PRIV_S);
+    atomic_compare(ad_leaf, ad_pte, ad_pte | PTE_A);
+    atomic_compare(ad_pointer, mem_read(ad_pointer), mem_read(ad_pointer) | PTE_A);
+    respond(35, FAULT_NONE, 64'h9_0000_8, SIZE_4K);
+    expect_counts(1, 2, "updates of a PTE the walk never reads and of its non-leaf PTE fail");
+    request(36, 64'h7008, ACC_FETCH, PRIV_S);
+    atomic_compare(ad_leaf, ad_pte, ad_pte | PTE_A);
+    respond(36, FAULT_PAGE, 0, SIZE_4K);
+    expect_counts(1, 1, "update of a leaf the access may not use fails");
+
+    // Lost compare: the other agent sets A, and the walk retries on the value returned
+    request(37, 64'h7008, ACC_STORE, PRIV_S);
+    @(negedge clk);
+    m_axi_awvalid = 1;
+    m_axi_awready = 1;
+    m_axi_awaddr  = 56'(ad_leaf);
+    m_axi_wvalid  = 1;
+    m_axi_wready  = 1;
+    m_axi_wdata   = ad_pte;
+    mem_write(ad_leaf, ad_pte | PTE_A, cycle);
+    @(negedge clk);
+    m_axi_awvalid = 0;
+    m_axi_wdata   = ad_pte | PTE_A | PTE_D;
+    m_axi_wlast   = 1;
+    @(negedge clk);
+    m_axi_wvalid = 0;
+    m_axi_wlast  = 0;
+    atomic_compare(ad_leaf, ad_pte | PTE_A, ad_pte | PTE_A | PTE_D);
+    mem_write(ad_leaf, ad_pte | PTE_A | PTE_D, cycle);
+    atomic_compare(ad_leaf, ad_pte | PTE_D, ad_pte | PTE_A | PTE_D);
+    respond(37, FAULT_NONE, 64'h9_0000_7, SIZE_4K);
+    expect_counts(3, 1, "lost compare and its retry pass, a compare the PTE never held fails");
+
+    // A covering fence done before the update leaves only the new PTE to compare
+    request(38, 64'h7008, ACC_STORE, PRIV_S);
+    @(negedge clk);
+    mem_write(ad_leaf, pt_make_pte(64'h9_0000_8000, PTE_V | PTE_R | PTE_W), cycle);
+    fence(5, 64'h7000, 2);
+    atomic_compare(ad_leaf, ad_pte | PTE_A, ad_pte | PTE_A | PTE_D);
+    atomic_compare(ad_leaf, mem_read(ad_leaf), mem_read(ad_leaf) | PTE_A | PTE_D);
+    mem_write(ad_leaf, mem_read(ad_leaf) | PTE_A | PTE_D, cycle);
+    respond(38, FAULT_NONE, 64'h9_0000_8, SIZE_4K);
+    expect_counts(2, 1, "after a covering fence only the new PTE may be updated");
 
     // Watchdog
     u_scoreboard.timeout_cycles = 20;
@@ -494,8 +598,7 @@ module tb_scoreboard;
         pt_map_guest(
             PT_SV48, vsroot, PT_SV48X4, groot, 64'h5000, 64'h7000_0000, 0, PTE_LEAF_RWX, cycle)
     );
-    g_leaf_a =
-        pt_map(PT_SV48X4, groot, 64'h7000_0000, HOST_A, 0, PTE_V | PTE_R | PTE_W | PTE_U, cycle);
+    g_leaf_a = pt_map(PT_SV48X4, groot, 64'h7000_0000, HOST_A, 0, PTE_GSTAGE, cycle);
     vs_leaf_b = pt_gpa_to_pa(
         PT_SV48X4,
         groot,
@@ -606,6 +709,56 @@ module tb_scoreboard;
     respond_full(59, FAULT_NONE, HOST_B1 >> 12, SIZE_4K, 1, 0, 0);
     expect_counts(1, 1, "HFENCE.GVMA of the table page: old copy fails, new copy passes");
     u_scoreboard.window_from_fence = 0;
+
+    // VS-stage updates are implicit stores at the G stage
+    // The VS leaf's table sits in a guest page of its own, so its G-stage leaf can lose D or W.
+    vs_ad_gpa = pt_map_guest(
+        PT_SV48,
+        vsroot,
+        PT_SV48X4,
+        groot,
+        64'h40_9000,
+        64'h7400_0000,
+        0,
+        PTE_V | PTE_R | PTE_W,
+        cycle
+    );
+    void'(pt_map(PT_SV48X4, groot, 64'h7400_0000, HOST_D, 0, PTE_GSTAGE, cycle));
+    vs_ad_leaf = pt_gpa_to_pa(PT_SV48X4, groot, vs_ad_gpa);
+    vs_ad_pte  = mem_read(vs_ad_leaf);
+    g_ad_leaf  = pt_find(PT_SV48X4, groot, vs_ad_gpa & ~64'hfff, 0);
+    g_ad_pte   = pt_make_pte(vs_ad_leaf & ~64'hfff, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A);
+    @(negedge clk);
+    mem_write(g_ad_leaf, g_ad_pte, cycle);
+    request_virt(39, 64'h40_9008, ACC_LOAD);
+    atomic_compare(g_ad_leaf, g_ad_pte, g_ad_pte | PTE_D);
+    mem_write(g_ad_leaf, g_ad_pte | PTE_D, cycle);
+    atomic_compare(vs_ad_leaf, vs_ad_pte, vs_ad_pte | PTE_A);
+    mem_write(vs_ad_leaf, vs_ad_pte | PTE_A, cycle);
+    respond_full(39, FAULT_NONE, HOST_D >> 12, SIZE_4K, 0, 0, 0);
+    expect_counts(3, 0, "G-stage D of the VS leaf's page, then the VS leaf's A, pass");
+    @(negedge clk);
+    mem_write(vs_ad_leaf, vs_ad_pte, cycle);
+    mem_write(g_ad_leaf, pt_make_pte(vs_ad_leaf & ~64'hfff, PTE_V | PTE_R | PTE_U | PTE_A | PTE_D),
+              cycle);
+    request_virt(61, 64'h40_9008, ACC_LOAD);
+    atomic_compare(vs_ad_leaf, vs_ad_pte, vs_ad_pte | PTE_A);
+    respond_full(61, FAULT_GUEST, 0, SIZE_4K, 0, vs_ad_gpa, 1);
+    expect_counts(1, 1, "VS leaf update without G-stage W fails, the guest page fault passes");
+
+    // A reset discards the request whose walk could have made the update
+    request(62, 64'h7008, ACC_STORE, PRIV_S);
+    @(negedge clk);
+    rst = 1;
+    s_dreq_ready = 0;
+    s_ctx_ready = 0;
+    s_fence_ready = 0;
+    repeat (2) @(negedge clk);
+    rst = 0;
+    s_ctx_ready = 1;
+    s_fence_ready = 1;
+    atomic_compare(ad_leaf, mem_read(ad_leaf), mem_read(ad_leaf) | PTE_A | PTE_D);
+    expect_counts(0, 1, "update after a reset that discarded its request fails");
 
     // Outstanding at the end
     request(21, 64'h1234, ACC_LOAD, PRIV_S);
