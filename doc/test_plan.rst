@@ -385,7 +385,31 @@ plans. A plan fixes the cycles of a walk's first reads, and each later read take
 read before it. A plan leads to plans that move one later read to a cycle where its word takes a new
 value, or the first read to a fence point, so every ordered walk in the window is matched by a plan
 that reads the same values. The search stops after 4,096 plans. A response that no plan matches
-fails, and so does one whose search was stopped, with the count in its message.
+fails, and so does one whose search was stopped, with the count in its message. A translation also
+needs the A/D updates of its walk, so a walk matches it only if each PTE that the walk updates holds
+the bits that the update sets at some cycle between the read before the update and the response.
+For a NAPOT PTE any PTE of its 64 KiB group may hold them, because Svnapot lets a translation come
+from any of them.
+
+The scoreboard checks every AtomicCompare that the block sends. It pairs each AW address of a slice
+with the next two W beats, the compare value and the swap value, and accepts the AtomicCompare only
+if a walk of a request that is still outstanding makes exactly that update. The walk's reads follow
+the rule above in the request's window and end in the cycle before the AtomicCompare was sent. The
+reference model makes an update where the interface specification (section Walk results) and Svadu
+call for one. The leaf must be valid and well formed, pass its permission check and need A, or D
+for a store or AMO, with the ADUE bit of its stage set. The compare value is the PTE as the walk read
+it, and the swap value sets A, and D for a store or AMO. A VS-stage update is an implicit store at
+the G stage, so the G-stage leaf of the PTE's page needs W and D, and with menvcfg.ADUE set the walk
+sets that D bit first. Its G-stage translation is judged by G-stage reads after the VS-stage leaf
+read, like the walk's other reads, or by the G-stage leaf that mapped the VS-stage leaf's table for
+its read, as a nested-TLB hit gives it. An AtomicCompare that lost is retried by the walk that reads
+the PTE again once the other agent has changed it, so the retry's compare value is the new PTE. Any
+outstanding request may account for an AtomicCompare, so a walk that serves merged requests passes
+as the walk of any of them, and a nofill or restarted walk as one more walk of its request. A
+covering fence done before the AtomicCompare was sent moves the window of the walk as it moves a
+response's, because a walk that the fence marks starts no update after it. A reset discards every
+request, so an AtomicCompare after it needs a request accepted since. An AtomicCompare that no walk
+makes fails, so the block's own writes enter the memory history only where the model predicts them.
 
 The scoreboard's own test (``unit_scoreboard_directed``) drives its ports with hand-built page tables
 and edits, and takes its expected results from those tables. Besides the single-stage cases it
@@ -395,6 +419,15 @@ old VS-stage leaf with a newer G-stage leaf. A newer VS-stage leaf with a G-stag
 edit made before it must fail, as must a PPN that no leaf held and a VS-stage leaf from before the
 request. After the page that holds the VS-stage leaf table is moved to a copy, the old copy's
 translation must pass until an HFENCE.GVMA of that page in the walk's VMID is done, and fail after it.
+
+The test also sends AtomicCompares on the slice's AW and W channels and writes memory as the memory
+model does for one that wins. An update of a PTE that the walk never reads, of a non-leaf PTE it
+reads, one that sets D for a load, one for an access that the leaf does not permit, one whose compare
+value the PTE never held, one from before a covering fence, a VS-stage update whose table's G-stage
+leaf lacks W, and one sent after a reset that discarded its request must fail, as must a store's
+translation answered without its D update. An update that sets A for a load, a store's update, a
+lost compare and its retry on the returned PTE, and a G-stage D update of the VS-stage leaf's page
+followed by the VS-stage update must pass.
 
 Each core switches among the spaces below, and each seed draws new permissions, A, D, G and PBMT
 bits, conflict sets and timing.

@@ -101,8 +101,9 @@ testbench), and the block is tested at the top level by
 dv/tb/tb_top.sv with task-driven core BFMs, an AXI memory BFM with AtomicCompare, a PTE-editing second
 agent and an APB BFM. Expected values come from one transaction-level reference model
 (dv/model/dz_ref_pkg.sv), and a scoreboard checks every response against a walk of the page tables
-whose PTE reads see their words at non-decreasing cycles of its window, exactly one response per
-request, and the fence contract. Bound checkers in dv/checkers/
+whose PTE reads see their words at non-decreasing cycles of its window and whose A/D updates are in
+memory, every AtomicCompare against the updates that the walks of outstanding requests can make,
+exactly one response per request, and the fence contract. Bound checkers in dv/checkers/
 carry the concurrent assertions of every unit and are bound in every simulation. Top-level tests run
 at eight cores and four slices, at one core and one slice, and with each build option removed at two
 cores and two slices.
@@ -261,7 +262,7 @@ seconds.
 | the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 55 cycles (`make perf-live FILTER=top_perf_fence_burst_single`); one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | a breakdown at two cores and two slices showed the slow hits waiting in the L1 holding register while all four miss slots of their port held walks of the fenced page, of cold pages and of pages the fence removed with it. Each single-page fence still clears all four ways of its page's set in the owning slice without a tag compare, and drops the page's aligned 16-page block from every L1 and from the walks it marks, so eight fences at once remove many more pages than they name. A tag compare on the set clear and page-exact compares are not built |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 108 to 621 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,586 to 10,180 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
-| the scoreboard judges the G-stage translation that a VS-stage A/D update makes again by the tables at one point, not by the ordered-read rule of its other reads, and the block's own AtomicCompare writes enter the memory history it searches | so an answer whose update combines G-stage values never held together, or an A/D write that the block should not have made, can pass the scoreboard; the directed tests that read memory back after updates (`top_ad`, `top_corner_ad_race`) check the written values |
+| the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
 | the full block misses the 300 ps setup margin at +194.0 ps before layout (`make synth`) | the same path family as the reduced build's below, from the head of a slice's fence queue through the walk marking into the walk context, now ending at the held walk results that this release moved into their own module. ABC maps the 32-entry stage-1 walk cache for 34 minutes and the 64-entry nested TLB for 57 minutes, so a run takes 71 minutes on a shared machine |
