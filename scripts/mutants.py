@@ -152,7 +152,7 @@ def draw(args):
 
 
 def test_command(test):
-    """Return (top, file list, verilator args, plusargs) of a test.
+    """Return (top, file list, verilator args, plusargs, C++ optimization) of a test.
 
     A full name follows run_tests.sh (unit_<unit>_<name>, top_<name>). The short names
     unit_<unit> and top stand for the first test listed for that unit or the top level.
@@ -162,14 +162,16 @@ def test_command(test):
         for line in tests.read_text().splitlines():
             fields = line.split()
             if fields and test in (f"unit_{unit}_{fields[0]}", f"unit_{unit}"):
-                return f"tb_{unit}", f"dv/unit/{unit}/files.f", [], fields[1:]
+                return f"tb_{unit}", f"dv/unit/{unit}/files.f", [], fields[1:], "-O0"
     tests = ROOT / "dv/tb/tests.txt"
     for line in tests.read_text().splitlines() if tests.exists() else []:
         fields = line.split()
         if fields and test in (f"top_{fields[0]}", "top"):
             configs = (ROOT / "dv/tb/configs.txt").read_text().splitlines()
-            gargs = next((c.split()[2:] for c in configs if c.split()[:1] == [fields[1]]), [])
-            return "tb_top", "dv/tb/files.f", gargs, fields[2:]
+            config = next((c.split() for c in configs if c.split()[:1] == [fields[1]]), None)
+            if config is None:
+                return None
+            return "tb_top", "dv/tb/files.f", config[2:], fields[2:], config[1]
     return None
 
 
@@ -202,31 +204,36 @@ def prepare(row):
 def build_all(prepared):
     """Build every prepared copy with the shared parallel build script.
 
-    Copies of one testbench share most of their generated C++, so one copy of each testbench is
-    built in a first round and the others follow and take its unchanged objects from ccache.
+    Each copy is built with the Verilator arguments and C++ optimization of its testbench's
+    coverage build, so that after `make coverage` ccache serves every object that a one-line change
+    leaves alone. One copy of each testbench is built in a first round, and the others follow and
+    take its unchanged objects from the cache as well.
     """
     first, rest, seen = {}, {}, set()
     for row_id, command in prepared.items():
         key = (command[0], command[1], tuple(command[2]))
         (rest if key in seen else first)[row_id] = command
         seen.add(key)
+    environment = dict(os.environ, COVERAGE="1")
     for phase, builds in (("first", first), ("rest", rest)):
         if not builds:
             continue
         listing = WORK / f"builds_{phase}.txt"
-        # Compile the copies at -O0, because the mutant tests are short
         with open(listing, "w") as out:
-            for row_id, (top, files, gargs, _) in builds.items():
-                out.write(f"{WORK / row_id}|obj|{top}|{files}|{' '.join(gargs)}|-O0\n")
+            for row_id, (top, files, gargs, _, opt) in builds.items():
+                out.write(f"{WORK / row_id}|obj|{top}|{files}|{' '.join(gargs)}|{opt}\n")
         log(f"building {len(builds)} copies ({phase} of each testbench)")
-        subprocess.run([str(ROOT / "scripts/build_all.sh"), str(listing)], check=False)
+        subprocess.run([str(ROOT / "scripts/build_all.sh"), str(listing)], env=environment,
+                       check=False)
 
 
 def run_test(row, command, timeout):
     scratch = WORK / row["id"]
-    top, _, _, plusargs = command
+    top, plusargs = command[0], command[3]
     if not (scratch / "obj" / f"V{top}").exists():
         return "build-error"
+    # Write the coverage data of the copy into its build folder, which is removed after the run
+    plusargs = plusargs + ["+verilator+coverage+file+obj/coverage.dat"]
     try:
         with open(scratch / "run.log", "w") as out:
             code = subprocess.run([f"obj/V{top}"] + plusargs, cwd=scratch, stdout=out,

@@ -172,14 +172,16 @@ dv/mutants/mutants.tsv holds 30 deliberate one-line RTL bugs drawn once by `scri
 They are test bugs, never part of the design. `make mutants` applies each one to a copy of rtl/ and
 runs the test named in its row. A build error or a wall-clock time-out does not count as a kill.
 
-Nearly all of the CPU time of CI goes into compiling the C++ that Verilator generates, so the
-mutant copies are built in two rounds. One copy of each testbench is built in the first round, and
-the other copies then take every unchanged object from the shared ccache in build/ccache. Measured with
-`/usr/bin/time` on copies of rtl/, a second copy of the ctrl testbench took 6.5 CPU-seconds to
-compile against 47 for the first (13 of its 14 objects from the cache). A one-line mutant leaves 38
-to 40 of the 45 generated files of the L2 slice testbench unchanged, and 27 of the 36 of the walker
-testbench. When a mutant changes the model's class header, the objects that include it are
-compiled again.
+Nearly all of the CPU time of CI goes into compiling the C++ that Verilator generates, so each
+mutant copy is built with exactly the Verilator arguments and C++ flags of its testbench's coverage
+build. The shared ccache in build/ccache then serves every object that the one-line change leaves
+alone, from the coverage builds that CI has just made, and the copy's test runs with coverage counting
+that is discarded. One copy of each testbench is built first, and the others follow. Measured with
+`/usr/bin/time` at two compile jobs after `make coverage FILTER=unit_walker`, the ten mutants tested
+by the walker testbench took 295 CPU-seconds to verilate and build, 174 of their 200 objects from the
+cache, against 458 CPU-seconds and 140 of 320 objects when the copies were built at -O0 without
+coverage. When a change alters the generated class header, every object that includes it is compiled
+again.
 The generated C++ of the default and two-core top-level builds is compiled at -O1. The one-core
 build, the builds with one option removed, the unit testbenches and the mutant copies are compiled at
 -O0, because their tests are short (dv/tb/configs.txt gives the level of each top-level
