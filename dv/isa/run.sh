@@ -17,10 +17,12 @@ for tool in riscv64-unknown-elf-gcc dtc verilator; do
 done
 [ -n "$spike" ] && [ -x "$spike" ] || { echo "isa: Spike not found (PyPI package spike)"; echo "isa: 0 passed, 1 failed"; exit 1; }
 
-# Generate the images and the model's answers
+# Generate the images and the model's answers. The generator is compiled at -O0 in two compile units,
+# because it runs for a fraction of a second.
 echo "isa: generating cases with the reference model"
-verilator --binary -Wno-fatal -Irtl/include dv/model/dz_tb_mem_pkg.sv dv/model/dz_ref_pkg.sv \
-  dv/isa/gen_isa_cases.sv --top-module gen_isa_cases -Mdir "$out/gen" >"$out/gen.log" 2>&1 ||
+verilator --binary --build-jobs 2 -Wno-fatal -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" -Irtl/include \
+  dv/model/dz_tb_mem_pkg.sv dv/model/dz_ref_pkg.sv dv/isa/gen_isa_cases.sv --top-module gen_isa_cases \
+  -Mdir "$out/gen" >"$out/gen.log" 2>&1 ||
   { tail -20 "$out/gen.log"; echo "isa: 0 passed, 1 failed"; exit 1; }
 "$out/gen/Vgen_isa_cases" +image="$out/isa_cases.h" +expect="$out/isa_expected.txt" | grep '^gen_isa_cases'
 stale=0
