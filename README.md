@@ -180,7 +180,9 @@ that is discarded. One copy of each testbench is built first, and the others fol
 `/usr/bin/time` at two compile jobs after `make coverage FILTER=unit_walker`, the ten mutants tested
 by the walker testbench took 295 CPU-seconds to verilate and build, 174 of their 200 objects from the
 cache, against 458 CPU-seconds and 140 of 320 objects when the copies were built at -O0 without
-coverage. When a change alters the generated class header, every object that includes it is compiled
+coverage. With tasks and functions kept as calls (below), the ten copies of the ctrl, memory port
+and L1 TLB testbenches took 263 of their 278 objects from the cache, and all ten mutants were killed.
+When a change alters the generated class header, every object that includes it is compiled
 again.
 
 Verilator keeps the testbench's tasks and the RTL's functions as calls (`-fno-inline-funcs-eager`)
