@@ -360,6 +360,69 @@ memory model's log gives every PTE read with its address and cycles.
        SFENCE.VMA of a remapped page afterwards must give the new mapping.
      - ``top_hfence_no_hyp``
 
+Exact invalidation
+------------------
+
+A single-page SFENCE.VMA or HFENCE.VVMA removes only the translations it covers, in the L1s at each
+entry's page size and in the L2 among the four ways of its set, while an HFENCE.GVMA still removes
+every V=1 translation of its VMID. These directed top-level tests check those rules of the interface
+specification (section Fences). Each runs at the ``default`` and ``c1s1`` configurations. Every core
+is given ASID domain 0, memory answers in 20 cycles, and the memory model's log gives every PTE read
+with its address and cycles. A retention check needs an L2 hit (at most 8 cycles and no PTE read
+while the request is open) or an L1 hit (the cycle after acceptance), and every answer is compared
+with the reference model. The pages of one L2 set are derived from the slice select and set index
+of the microarchitecture, and each test that relies on them first fills five such pages and checks
+that at least one of them is walked again when all five are read back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Rule
+     - What the test does and checks
+     - Test
+   * - A single-page fence clears only the ways of its set that it covers.
+     - Core 0 fills the four ways of one set of one slice with the fenced page, another page of its
+       ASID, the fenced address under another ASID and a global page. The fenced page is remapped
+       and fenced by an SFENCE.VMA of its ASID. The other three must then hit the L2 from core 0's I
+       side and, with two cores or more, from core 1's D side, and the fenced page must be walked
+       again and return its new mapping.
+     - ``top_exact_set_ways``
+   * - A fence never misses a fill that meets its set step, in the same set or in another set of
+       the slice.
+     - A walk's leaf is remapped and the page fenced by a single-page SFENCE.VMA accepted at every
+       offset from 16 cycles before the leaf's R beat to 16 after it (``+exact_span=N``), checked
+       against the log and retried with the timing corrected when missed. After done both sides of
+       core 0 and the issuing core must see the new mapping. The same sweep is run with the walk
+       filling another set of the same slice while a held page of that slice is remapped and
+       fenced, so that the fence step can meet the fill's write cycle. After each done the held page
+       must be walked again and return its new mapping.
+     - ``top_exact_fill_offsets``
+   * - A way whose parity check fails during a single-page fence is dropped, counted and walked
+       again.
+     - Four pages fill one set and one parity-covered bit of one way is flipped in the RAM model,
+       as the slice unit test does, once for each way in a new set. The fenced page is remapped and
+       fenced. ``PARITY_COUNT`` must have risen by one at done and ``PARITY_LOG`` must name the slice,
+       set and way, unless the way held the fenced page. Every page must then return the model's
+       answer, the fenced page and at most one other page must be walked again, the others must hit
+       the L2, and the error must not be counted a second time. Over the four rounds exactly three
+       must drop another page.
+     - ``top_exact_parity``
+   * - A single-page fence removes from the L1s only the translations that contain its page, and a
+       range of 2 to 16 pages keeps every page outside its two 16-page blocks.
+     - Every core holds 16 pages of one aligned block on both sides, and a 2 MiB page of another
+       ASID over them. One page and the 2 MiB page are remapped and the page is fenced for every
+       ASID. The other 15 must still hit every L1, and the page and the 2 MiB page must return their
+       new mappings. After a flush every core holds pages of four consecutive blocks, and a range of
+       three pages across the boundary of the middle two is remapped and fenced. The pages of the
+       outer two blocks must still hit every L1 and the three pages must return their new mappings.
+     - ``top_exact_l1_block``
+   * - A single-page HFENCE.GVMA removes every V=1 translation of its VMID.
+     - A guest page at GVA 0x1000 on GPA 0x8000_0000, and a page at GVA 0x8000_0000 on another GPA,
+       are held on both sides of every core. The hypervisor moves GPA 0x8000_0000 to a new host page
+       and fences it by address. Every core and side must then get the new host page for GVA 0x1000.
+     - ``top_exact_gvma_gpa``
+
 Random regression
 -----------------
 
@@ -557,6 +620,15 @@ gives their figures.
        pages and address spaces the load does not use, under the L2 load, against 32 and 300 cycles
        beyond drain.
      - default
+   * - ``top_perf_fence_crossing``
+     - Under the L2 load of ``top_perf_fence`` with memory at 50 to 70 cycles, 16 rounds
+       (``+crossing_rounds=N``) in which two cores (one at two cores) each present a 2-page range
+       across a 16-page block boundary and another core a single-page fence in the same cycle, all
+       on remapped pages of the working set, with the roles rotating among the cores. Each figure is
+       the done cycle minus the presentation cycle minus the slowest drain, so it includes the
+       acceptance wait. The single-page fences are measured against 32 cycles and the ranges against
+       300, and every fenced page must return its new mapping after done.
+     - default, c2s2
 
 The fence figures of the live runs below are taken under the load that the requirements state for the loaded L2-hit
 latency. Half of the cores run ASID 1 on a working set of 384 host pages, and the other half run a

@@ -399,6 +399,7 @@ module tb_top
   `include "dz_tests_no_hyp.svh"
   `include "dz_tests_ad_error.svh"
   `include "dz_tests_sweep.svh"
+  `include "dz_tests_exact.svh"
 
   // Test selection
   string test_name;
@@ -486,6 +487,12 @@ module tb_top
   `DZ_TEST(fence_nested_no_restart)
   `DZ_TEST(ad_compare_error)
   `DZ_TEST(sweep_filter_full)
+  `DZ_TEST(exact_set_ways)
+  `DZ_TEST(exact_fill_offsets)
+  `DZ_TEST(exact_parity)
+  `DZ_TEST(exact_l1_block)
+  `DZ_TEST(exact_gvma_gpa)
+  `DZ_TEST(perf_fence_crossing)
 
   // Watchdog
   always @(posedge clk) begin
