@@ -406,7 +406,9 @@ that at least one of them is walked again when all five are read back.
        set and way, unless the way held the fenced page. Every page must then return the model's
        answer, the fenced page and at most one other page must be walked again, the others must hit
        the L2, and the error must not be counted a second time. Over the four rounds exactly three
-       must drop another page.
+       must drop another page. A first round corrupts every way of a set that holds one page and
+       checks that a lookup walks the page again and counts one error, which shows that the
+       injection reaches the array.
      - ``top_exact_parity``
    * - A single-page fence removes from the L1s only the translations that contain its page, and a
        range of 2 to 16 pages keeps every page outside its two 16-page blocks.
