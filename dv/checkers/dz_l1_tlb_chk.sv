@@ -73,6 +73,7 @@ module dz_l1_tlb_chk #(
     input wire [   ENTRIES-1:0] entry_s1bare,
     input wire [ `DZ_VPN_W-1:0] entry_vpn   [ENTRIES],
     input wire [`DZ_SIZE_W-1:0] entry_size  [ENTRIES],
+    input wire [`DZ_SIZE_W-1:0] entry_s1_size[ENTRIES],
     input wire [`DZ_ASID_W-1:0] entry_asid  [ENTRIES],
     input wire [`DZ_VMID_W-1:0] entry_vmid  [ENTRIES]
 );
@@ -110,18 +111,18 @@ module dz_l1_tlb_chk #(
   // Fence stream as this L1 sees it, counted without wrap
   longint                   fence_count;
   longint                   fence_index;
-  longint                   send_epoch  [SLOTS];
-  longint                   send_index  [SLOTS];
-  logic                     slot_virt   [SLOTS];
-  logic   [ `DZ_ASID_W-1:0] slot_asid   [SLOTS];
-  logic   [ `DZ_VMID_W-1:0] slot_vmid   [SLOTS];
-  logic   [  `DZ_VPN_W-1:0] slot_vpn    [SLOTS];
+  longint                   send_epoch      [SLOTS];
+  longint                   send_index      [SLOTS];
+  logic                     slot_virt       [SLOTS];
+  logic   [ `DZ_ASID_W-1:0] slot_asid       [SLOTS];
+  logic   [ `DZ_VMID_W-1:0] slot_vmid       [SLOTS];
+  logic   [  `DZ_VPN_W-1:0] slot_vpn        [SLOTS];
   bit     [      SLOTS-1:0] slot_live;
-  longint                   answer_epoch[SLOTS];
-  logic   [`DZ_FAULT_W-1:0] answer_fault[SLOTS];
-  logic   [ `DZ_SIZE_W-1:0] answer_size [SLOTS];
-  logic   [ `DZ_SIZE_W-1:0] answer_leaf [SLOTS];
-  int                       restarts    [SLOTS];
+  longint                   answer_epoch    [SLOTS];
+  logic   [`DZ_FAULT_W-1:0] answer_fault    [SLOTS];
+  logic   [ `DZ_SIZE_W-1:0] answer_size     [SLOTS];
+  logic   [ `DZ_SIZE_W-1:0] answer_leaf     [SLOTS];
+  int                       restarts        [SLOTS];
   logic                     epochs_ok;
   logic                     window_ok;
   logic                     answer_ok;
@@ -130,6 +131,12 @@ module dz_l1_tlb_chk #(
   logic                     starve_ok;
   logic   [ `DZ_ASID_W-1:0] miss_asid;
   logic   [ `DZ_VMID_W-1:0] miss_vmid;
+  logic   [    ENTRIES-1:0] entry_fenced;
+  logic   [    ENTRIES-1:0] entry_apart;
+  logic   [    ENTRIES-1:0] valid_after;
+  logic   [    ENTRIES-1:0] valid_after_reg;
+  logic   [    ENTRIES-1:0] apart_reg;
+  logic                     fence_one_page;
 
   // Address space covered by a fence, restated apart from the RTL
   function automatic logic space_of(fence_rec_t f, logic virt, logic [`DZ_ASID_W-1:0] asid,
@@ -369,6 +376,71 @@ module dz_l1_tlb_chk #(
 
   assign credit_any = 4'(m_miss_credit);
 
+  // Entry page at the size a fence compares: the VS-stage leaf for HFENCE.VVMA
+  function automatic longint unsigned entry_offset(int i);
+    return longint'(page_mask((fence_type == `DZ_FENCE_HVVMA) ? entry_s1_size[i] : entry_size[i]));
+  endfunction
+
+  // Entry a fence must clear by the L1 rule, restated apart from the RTL
+  // A single page is matched exactly at the entry's size. A range of 2 to 16 pages is widened to
+  // the aligned 16-page blocks that hold its first and last page, the block after the last one
+  // wrapping to block 0. HFENCE.GVMA, a fence of all addresses and a range over 16 pages match
+  // every page of the address space.
+  function automatic logic entry_rule(int i);
+    longint unsigned offset;
+    longint unsigned base;
+    longint unsigned first_block;
+    longint unsigned last_block;
+    longint unsigned block;
+    logic space;
+    logic reached;
+    case (fence_type)
+      `DZ_FENCE_SFENCE:
+      space = !entry_virt[i] && (fence_asid_all || (!entry_global[i] && (entry_asid[i] == fence_asid)));
+      `DZ_FENCE_HVVMA:
+      space = entry_virt[i] && (entry_vmid[i] == fence_vmid) &&
+          (fence_asid_all || (!entry_global[i] && (entry_asid[i] == fence_asid)));
+      `DZ_FENCE_HGVMA: space = entry_virt[i] && (fence_vmid_all || (entry_vmid[i] == fence_vmid));
+      default: space = 1'b0;
+    endcase
+    if (!space) return 1'b0;
+    if ((fence_type == `DZ_FENCE_HGVMA) || fence_addr_all || (fence_range > `DZ_FENCE_RANGE_MAX)) begin
+      return 1'b1;
+    end
+    offset = entry_offset(i);
+    base   = longint'(entry_vpn[i]) & ~offset;
+    if (fence_range <= 1) return (longint'(fence_vpn) & ~offset) == base;
+    first_block = longint'(fence_vpn) >> 4;
+    last_block = (longint'(fence_vpn) + longint'(fence_range) - 1) >> 4;
+    reached = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      block = (first_block + b) % (64'd1 << (`DZ_VPN_W - 4));
+      if ((b == 0 || last_block != first_block) &&
+          (((base >> 4) & ~(offset >> 4)) == (block & ~(offset >> 4)))) begin
+        reached = 1'b1;
+      end
+    end
+    return reached;
+  endfunction
+
+  // Entries a fence clears, and entries whose page does not hold the fenced page
+  always_comb begin
+    fence_one_page = !fence_addr_all && (fence_range <= 1) &&
+        ((fence_type == `DZ_FENCE_SFENCE) || (fence_type == `DZ_FENCE_HVVMA));
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_fenced[i] = entry_valid[i] && entry_rule(i);
+      entry_apart[i] = entry_valid[i] &&
+          ((longint'(fence_vpn) & ~entry_offset(i)) != (longint'(entry_vpn[i]) & ~entry_offset(i)));
+    end
+    valid_after = entry_valid & ~entry_fenced;
+  end
+
+  // Hold the expected valid bits for the cycle after the fence
+  always @(posedge clk) begin
+    valid_after_reg <= valid_after;
+    apart_reg <= entry_apart;
+  end
+
   // Track open tags
   always @(posedge clk) begin
     if (rst) begin
@@ -463,6 +535,11 @@ module dz_l1_tlb_chk #(
   assert property (@(posedge clk) disable iff (rst) fence_ack |-> $past(fence_valid));
   a_fence_beats_fill :
   assert property (@(posedge clk) disable iff (rst) !(fill_valid && fence_valid));
+  a_fence_clears_by_rule :
+  assert property (@(posedge clk) disable iff (rst) fence_valid |=> entry_valid == valid_after_reg);
+  a_single_page_fence_exact :
+  assert property (@(posedge clk) disable iff (rst)
+                   fence_valid && fence_one_page |=> (entry_valid & apart_reg) == apart_reg);
 
   // Answer epochs and restarts
   a_miss_epoch_counts_fences :
@@ -546,6 +623,7 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .entry_s1bare(array.s1bare_reg),
     .entry_vpn(array.vpn_reg),
     .entry_size(array.size_reg),
+    .entry_s1_size(array.s1_size_reg),
     .entry_asid(array.asid_reg),
     .entry_vmid(array.vmid_reg)
 );

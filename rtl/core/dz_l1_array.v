@@ -137,6 +137,8 @@ module dz_l1_array #(
   wire [    BLOCK_W-1:0] fence_block_first;
   wire [    BLOCK_W-1:0] fence_block_last;
   wire [   BLOCK_BITS:0] fence_span;
+  wire                   fence_one_page;
+  wire [  PAGE_BITS-1:0] fence_block_mask;
 
   // Compare every entry against both context keys
   // Pick by V only after the compare, so the V input never reaches the tag comparators.
@@ -231,8 +233,15 @@ module dz_l1_array #(
   assign fence_block_last = fence_block_first + 1'b1;
   assign fence_first_base = {fence_block_first, {BLOCK_BITS{1'b0}}};
 
+  // Widen the compare to whole blocks for a range of two pages or more
+  // A single page compares every VPN bit above the entry's page offset. Only the range bits feed
+  // this mask, so the entry compares see no adder.
+  assign fence_one_page = fence_range[`DZ_FENCE_RANGE_W-1:1] == {(`DZ_FENCE_RANGE_W - 1) {1'b0}};
+  assign fence_block_mask = {{(PAGE_BITS - BLOCK_BITS) {1'b0}}, {BLOCK_BITS{!fence_one_page}}};
+
   // Match every entry against the fence
-  // Type 3 is reserved and matches nothing.
+  // Type 3 is reserved and matches nothing. HFENCE.GVMA names a guest-physical page, which the
+  // entries do not hold, so it matches every address.
   always @* begin : match_fence
     integer i;
     reg [PAGE_BITS-1:0] mask;
@@ -250,9 +259,10 @@ module dz_l1_array #(
         asid_reg[i],
         vmid_reg[i]
       );
-      mask = page_mask((fence_type == `DZ_FENCE_HVVMA) ? s1_size_reg[i] : size_reg[i]) | 27'hF;
+      mask = page_mask((fence_type == `DZ_FENCE_HVVMA) ? s1_size_reg[i] : size_reg[i]) |
+          fence_block_mask;
       address_hit = (fence_type == `DZ_FENCE_HGVMA) || fence_every_page ||
-          vpn_equal(vpn_reg[i], fence_first_base, mask) ||
+          vpn_equal(vpn_reg[i], fence_vpn, mask) ||
           (fence_two_blocks && vpn_equal(vpn_reg[i], {fence_block_last, {BLOCK_BITS{1'b0}}}, mask));
       fence_hit[i] = space_hit && address_hit;
     end

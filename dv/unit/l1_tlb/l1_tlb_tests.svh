@@ -1089,6 +1089,316 @@ task automatic test_random(int count);
   end_test("random");
 endtask
 
+// Held translation of a request, as the L1 may hold it
+function automatic entry_t held_entry(bit [63:0] va, bit virt, ctx_t c);
+  ret_t   ret = translate(va[49:12], `DZ_ACC_LOAD, `DZ_PRIV_S, virt, c);
+  entry_t e = '{default: 0};
+  e.virt = virt;
+  e.asid = virt ? asid_of(vsatp_of(c)) : asid_of(satp_of(c));
+  e.vmid = vmid_of(hgatp_of(c));
+  e.s1bare = first_stage_bare(virt, c);
+  e.global_page = ret.global_page;
+  e.size = ret.size;
+  e.s1_size = ret.s1_size;
+  e.vpn = va[49:12] & ~offset_mask(ret.size);
+  return e;
+endfunction
+
+// Entry the L1 invalidate rule clears, computed on page numbers
+// A single-page SFENCE.VMA or HFENCE.VVMA clears an entry whose page, at its size (the VS-stage
+// leaf size for HFENCE.VVMA), holds the fenced page. A range of 2 to 16 pages clears an entry that
+// overlaps the aligned 16-page blocks from the one holding its first page to the one holding its
+// last. HFENCE.GVMA, a fence of all addresses and a longer range clear the whole address space.
+function automatic bit rule_clears(fence_t f, entry_t e);
+  longint unsigned span = pages_in((f.kind == `DZ_FENCE_HVVMA) ? e.s1_size : e.size);
+  longint unsigned base = (64'(e.vpn) / span) * span;
+  longint unsigned first = 64'(f.vpn);
+  longint unsigned low = (first / 16) * 16;
+  longint unsigned high = ((first + 64'(f.range) - 1) / 16) * 16 + 15;
+  bit asid_hit = f.asid_all || (!e.global_page && e.asid == f.asid);
+  case (f.kind)
+    `DZ_FENCE_SFENCE: if (e.virt || !asid_hit) return 0;
+    `DZ_FENCE_HVVMA: if (!e.virt || e.vmid != f.vmid || !asid_hit) return 0;
+    `DZ_FENCE_HGVMA: return e.virt && (f.vmid_all || e.vmid == f.vmid);
+    default: return 0;
+  endcase
+  if (f.addr_all || f.range > `DZ_FENCE_RANGE_MAX) return 1;
+  if (f.range <= 1) return first >= base && first < base + span;
+  return base <= high && base + span - 1 >= low;
+endfunction
+
+// Send one load and report whether the L1 answered it from its array
+task automatic probe(bit [63:0] va, bit virt, ctx_t c, output bit hit);
+  int mark = response_log.size();
+  push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, virt, c, 0);
+  wait_idle(500);
+  hit = 0;
+  if (response_log.size() != mark + 1) fail($sformatf("no single response for va %h", va));
+  else hit = response_log[mark].hit;
+endtask
+
+// Fill pages, apply one fence, and check every page against the rule
+// Each page must hit before the fence. After it, a page hits exactly when the rule keeps its
+// entry, and the caller's count of cleared pages checks that the case is the one it meant.
+task automatic fence_pages(bit [63:0] vas[$], bit virts[$], ctx_t ctxs[$], fence_t f,
+                           int want_cleared, string what);
+  bit hit;
+  bit clears;
+  int cleared = 0;
+  foreach (vas[i]) probe(vas[i], virts[i], ctxs[i], hit);
+  foreach (vas[i]) begin
+    probe(vas[i], virts[i], ctxs[i], hit);
+    if (!hit) fail($sformatf("%s: va %h not filled", what, vas[i]));
+  end
+  f.at = cyc;
+  fence_queue.push_back(f);
+  wait_idle(100);
+  foreach (vas[i]) begin
+    clears = rule_clears(f, held_entry(vas[i], virts[i], ctxs[i]));
+    cleared += int'(clears);
+    probe(vas[i], virts[i], ctxs[i], hit);
+    if (hit == clears) begin
+      fail($sformatf(
+           "%s: va %h hit %0d after a fence of %h over %0d pages", what, vas[i], hit, f.vpn, f.range
+           ));
+    end
+  end
+  if (cleared != want_cleared) begin
+    fail($sformatf("%s: the rule clears %0d pages, not %0d", what, cleared, want_cleared));
+  end
+endtask
+
+// V=0 context with loads allowed on every valid leaf
+function automatic ctx_t load_context(bit [15:0] asid);
+  ctx_t c = context_v0(`DZ_MODE_SV48, asid);
+  c[`DZ_CTX_SUM] = 1;
+  c[`DZ_CTX_MXR] = 1;
+  return c;
+endfunction
+
+// Page that a V=0 load translates as a 4 KiB page outside the global region
+function automatic bit plain_page(bit [`DZ_VPN_W-1:0] vpn, ctx_t c);
+  ret_t ret = translate(vpn, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
+  return vpn[21:18] != 4'hF && ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_4K;
+endfunction
+
+// Single-page fence of a 4 KiB page: its own entry goes and the other 15 of its block stay
+task automatic test_exact_page();
+  ctx_t c = load_context(16'h21);
+  bit [`DZ_VPN_W-1:0] block;
+  bit [63:0] vas[$];
+  bit virts[$];
+  ctx_t ctxs[$];
+  fence_t f;
+  int found;
+  bit [63:0] r;
+  begin_test("exact_page");
+  for (int round = 0; round < 3; round++) begin
+    reset_dut(2);
+    found = 0;
+    for (int tries = 0; tries < 20000 && found == 0; tries++) begin
+      r = rnd();
+      block = {16'h0, r[21:4], 4'h0};
+      found = 1;
+      for (int p = 0; p < 16; p++) if (!plain_page(block | 38'(p), c)) found = 0;
+    end
+    if (found == 0) begin
+      fail("no block of 16 valid 4 KiB pages found");
+      break;
+    end
+    vas.delete();
+    virts.delete();
+    ctxs.delete();
+    for (int p = 0; p < 16; p++) begin
+      vas.push_back({14'h0, block | 38'(p), 12'(rnd())});
+      virts.push_back(0);
+      ctxs.push_back(c);
+    end
+    f = fence_at_page(`DZ_FENCE_SFENCE, block | 38'(urange(0, 15)), 0, c);
+    fence_pages(vas, virts, ctxs, f, 1, $sformatf("exact page %h", f.vpn));
+  end
+  end_test("exact_page");
+endtask
+
+// Single-page fence inside a superpage entry, away from the request's own 16-page block
+task automatic test_exact_superpage();
+  bit [2:0] sizes[3] = '{`DZ_SIZE_64K, `DZ_SIZE_2M, `DZ_SIZE_1G};
+  ctx_t c;
+  bit [63:0] va;
+  bit [`DZ_VPN_W-1:0] vpn;
+  bit [63:0] vas[$];
+  bit virts[$];
+  ctx_t ctxs[$];
+  fence_t f;
+  begin_test("exact_superpage");
+  foreach (sizes[z]) begin
+    if (sizes[z] == `DZ_SIZE_64K && SVNAPOT_EN == 0) continue;
+    for (int round = 0; round < 2; round++) begin
+      if (!find_fresh(sizes[z], c, va)) break;
+      vpn = va[49:12];
+      if (sizes[z] == `DZ_SIZE_64K) vpn = vpn ^ 38'(urange(1, 15));
+      else vpn = other_block(vpn, sizes[z]);
+      f = fence_at_page(`DZ_FENCE_SFENCE, vpn, 0, c);
+      vas = '{va};
+      virts = '{0};
+      ctxs = '{c};
+      fence_pages(vas, virts, ctxs, f, 1, $sformatf("size %0d page %h", sizes[z], f.vpn));
+    end
+  end
+  end_test("exact_superpage");
+endtask
+
+// 4 KiB combined page in a 2 MiB VS-stage leaf, V=1
+function automatic bit find_splinter(ctx_t c, bit [`DZ_VPN_W-1:0] avoid[$], output bit [63:0] va);
+  bit [`DZ_VPN_W-1:0] vpn;
+  bit [63:0] r;
+  ret_t ret;
+  bit clash;
+  for (int tries = 0; tries < 50000; tries++) begin
+    r = rnd();
+    vpn = {16'h0, r[21:0]};
+    ret = translate(vpn, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c);
+    clash = 0;
+    foreach (avoid[i]) if (page_holds(avoid[i], `DZ_SIZE_2M, vpn)) clash = 1;
+    if (!clash && ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_4K &&
+        ret.s1_size == `DZ_SIZE_2M && !ret.global_page) begin
+      va = {14'h0, vpn, r[43:32]};
+      return 1;
+    end
+  end
+  fail("no 4 KiB combined page in a 2 MiB VS-stage leaf found");
+  return 0;
+endfunction
+
+// Single-page HFENCE.VVMA of another 4 KiB page of the VS-stage leaf clears the combined entry,
+// and an entry in another leaf stays
+task automatic test_exact_leaf();
+  ctx_t c = context_v1(`DZ_MODE_SV48, 16'h22, `DZ_MODE_SV48, 14'h22);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] within_leaf;
+  bit [63:0] other_leaf;
+  bit [63:0] vas[$];
+  bit virts[$];
+  ctx_t ctxs[$];
+  fence_t f;
+  begin_test("exact_leaf");
+  c[`DZ_CTX_VSUM] = 1;
+  for (int round = 0; round < 4; round++) begin
+    if (!find_splinter(c, avoid, within_leaf)) break;
+    avoid.push_back(within_leaf[49:12]);
+    if (!find_splinter(c, avoid, other_leaf)) break;
+    avoid.push_back(other_leaf[49:12]);
+    f = fence_at_page(`DZ_FENCE_HVVMA, other_block(within_leaf[49:12], `DZ_SIZE_2M), 1, c);
+    vas = '{within_leaf, other_leaf};
+    virts = '{1, 1};
+    ctxs = '{c, c};
+    fence_pages(vas, virts, ctxs, f, 1, $sformatf("VS leaf page %h", f.vpn));
+  end
+  end_test("exact_leaf");
+endtask
+
+// Single-page HFENCE.GVMA of a guest-physical page that no guest virtual page equals clears
+// every V=1 entry of its VMID, and no entry of another VMID or of V=0
+task automatic test_exact_gvma();
+  ctx_t spaces[4];
+  bit space_virt[4] = '{1, 1, 1, 0};
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] vas[$];
+  bit virts[$];
+  ctx_t ctxs[$];
+  bit [63:0] va;
+  leaf_t leaf;
+  fence_t f;
+  int want = 0;
+  begin_test("exact_gvma");
+  spaces[0] = context_v1(`DZ_MODE_SV48, 16'h23, `DZ_MODE_SV48, 14'h23);
+  spaces[1] = context_v1(`DZ_MODE_BARE, 16'h0, `DZ_MODE_SV48, 14'h23);
+  spaces[2] = context_v1(`DZ_MODE_SV48, 16'h23, `DZ_MODE_SV48, 14'h24);
+  spaces[3] = load_context(16'h23);
+  for (int k = 0; k < 4; k++) spaces[k][`DZ_CTX_VSUM] = 1;
+  for (int round = 0; round < 3; round++) begin
+    reset_dut(2);
+    vas.delete();
+    virts.delete();
+    ctxs.delete();
+    want = 0;
+    for (int k = 0; k < 4; k++) begin
+      for (int n = 0; n < 2; n++) begin
+        va = find_page(space_virt[k], spaces[k], `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+        avoid.push_back(va[49:12]);
+        vas.push_back(va);
+        virts.push_back(space_virt[k]);
+        ctxs.push_back(spaces[k]);
+        if (k < 2) want++;
+      end
+    end
+
+    // Name the guest-physical page behind the first page, moved off every guest virtual page
+    leaf = leaf_of(vas[0][49:12], 1, spaces[0]);
+    f = '{default: 0};
+    f.kind = `DZ_FENCE_HGVMA;
+    f.vpn = leaf.gpa_base | (vas[0][49:12] & offset_mask(leaf.size));
+    foreach (vas[i]) if (f.vpn == vas[i][49:12]) f.vpn = f.vpn ^ 38'h8_0000;
+    f.range = 5'(urange(0, 1));
+    f.vmid  = 14'h23;
+    fence_pages(vas, virts, ctxs, f, want, $sformatf("guest-physical page %h", f.vpn));
+  end
+  end_test("exact_gvma");
+endtask
+
+// Three-page range across a block boundary clears every entry in both blocks and keeps the
+// entries of the blocks on either side
+task automatic test_range_blocks();
+  ctx_t c = load_context(16'h25);
+  bit [`DZ_VPN_W-1:0] region;
+  bit [`DZ_VPN_W-1:0] block;
+  bit [`DZ_VPN_W-1:0] page;
+  bit [63:0] vas[$];
+  bit virts[$];
+  ctx_t ctxs[$];
+  fence_t f;
+  int found;
+  int picked;
+  bit [63:0] r;
+  begin_test("range_blocks");
+  for (int round = 0; round < 3; round++) begin
+    reset_dut(2);
+    found = 0;
+    for (int tries = 0; tries < 20000 && found == 0; tries++) begin
+      r = rnd();
+      region = {16'h0, r[21:9], 9'h0};
+      block = region | {29'h0, 5'(urange(1, 29)), 4'h0};
+      vas.delete();
+      virts.delete();
+      ctxs.delete();
+      found = 1;
+
+      // Take two valid pages from each of the four blocks
+      for (int b = -1; b <= 2 && found == 1; b++) begin
+        picked = 0;
+        for (int p = 0; p < 16 && picked < 2; p++) begin
+          page = block + 38'(16 * b) + 38'((p * 7 + int'(r[35:32])) % 16);
+          if (plain_page(page, c)) begin
+            vas.push_back({14'h0, page, 12'(rnd())});
+            virts.push_back(0);
+            ctxs.push_back(c);
+            picked++;
+          end
+        end
+        if (picked < 2) found = 0;
+      end
+    end
+    if (found == 0) begin
+      fail("no four blocks of valid 4 KiB pages found");
+      break;
+    end
+    f = fence_at_page(`DZ_FENCE_SFENCE, block | 38'(urange(14, 15)), 0, c);
+    f.range = 3;
+    fence_pages(vas, virts, ctxs, f, 4, $sformatf("range from %h", f.vpn));
+  end
+  end_test("range_blocks");
+endtask
+
 task automatic run_all(int random_count);
   test_bare_combinations();
   test_hit_under_miss();
@@ -1101,6 +1411,11 @@ task automatic run_all(int random_count);
   test_range_crossing();
   if (HYP_EN != 0) test_leaf_judging();
   if (HYP_EN != 0) test_gvma_judging();
+  test_exact_page();
+  test_exact_superpage();
+  if (HYP_EN != 0) test_exact_leaf();
+  if (HYP_EN != 0) test_exact_gvma();
+  test_range_blocks();
   test_starvation();
   test_guard_by_page();
   test_restart_saturation();
