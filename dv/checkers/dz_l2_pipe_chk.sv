@@ -43,7 +43,8 @@ module dz_l2_pipe_chk #(
 
     input logic                        is_fence,
     input logic [`DZ_FENCE_TYPE_W-1:0] fence_type,
-    input logic                        clear_set,
+    input logic                        clear_range,
+    input logic                        fence_read,
     input logic                        clear_all,
     input logic                        clear_splinter,
     input logic                        m_install_valid,
@@ -127,7 +128,7 @@ module dz_l2_pipe_chk #(
   a_no_hyp_hfence_inert :
   assert property (@(posedge clk) disable iff (rst)
       HYP_EN == 0 && is_fence && fence_type != `DZ_FENCE_SFENCE |->
-      !clear_set && !clear_all && !clear_splinter && !m_install_valid && !m_flush);
+      !clear_range && !fence_read && !clear_all && !clear_splinter && !m_install_valid && !m_flush);
 
   // Quiet outputs in reset
   a_reset_quiet :
@@ -156,7 +157,8 @@ bind dz_l2_pipe dz_l2_pipe_chk #(
     .lookup_hit     (u_compare.lookup_hit),
     .is_fence       (u_compare.is_fence),
     .fence_type     (u_compare.fence_type),
-    .clear_set      (u_compare.clear_set),
+    .clear_range    (u_compare.clear_range),
+    .fence_read     (u_compare.fence_read),
     .clear_all      (u_compare.clear_all),
     .clear_splinter (u_compare.clear_splinter),
     .*

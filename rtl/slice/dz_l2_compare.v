@@ -74,7 +74,9 @@ module dz_l2_compare #(
 
     // Stage-1 links
     output wire                   step_valid,
+    output wire                   step_read,
     output wire [   SET_BITS-1:0] step_set,
+    output wire [  `DZ_VPN_W-1:0] step_vpn,
     input  wire                   sram_read,
     input  wire [   SET_BITS-1:0] s1_set,
     output wire                   write_valid,
@@ -199,9 +201,10 @@ module dz_l2_compare #(
   localparam [`DZ_MODE_W-1:0] MODE_BARE = `DZ_MODE_BARE;
 
   // Fence stage-2 decode
-  wire fence_first;
-  wire fence_last;
-  wire clear_set;
+  wire fence_read;
+  wire clear_range;
+  wire [SET_BITS-1:0] range_first_set;
+  wire [SET_BITS-1:0] range_last_set;
   wire clear_all;
   wire clear_splinter;
   wire [`DZ_FENCE_TYPE_W-1:0] fence_type;
@@ -254,7 +257,10 @@ module dz_l2_compare #(
       .s_fence_vmid        (s_fence_vmid),
       .s_fence_vmid_all    (s_fence_vmid_all),
       .step_valid          (step_valid),
+      .write_cycle         (write_valid),
+      .step_read           (step_read),
       .step_set            (step_set),
+      .step_vpn            (step_vpn),
       .m_mark_valid        (m_mark_valid),
       .m_mark_type         (m_mark_type),
       .m_mark_asid         (m_mark_asid),
@@ -267,9 +273,10 @@ module dz_l2_compare #(
       .m_mark_last         (m_mark_last),
       .is_fence            (is_fence),
       .filter_full         (filter_full),
-      .fence_first         (fence_first),
-      .fence_last          (fence_last),
-      .clear_set           (clear_set),
+      .fence_read          (fence_read),
+      .clear_range         (clear_range),
+      .range_first_set     (range_first_set),
+      .range_last_set      (range_last_set),
       .valid_clear_all     (clear_all),
       .valid_clear_splinter(clear_splinter),
       .fence_type          (fence_type),
@@ -346,12 +353,13 @@ module dz_l2_compare #(
   wire [`DZ_SIZE_W-1:0] hit_s1_size;
 
   dz_l2_lookup #(
-      .PARITY_EN (PARITY_EN),
-      .SET_BITS  (SET_BITS),
-      .SP_ENTRIES(SP_ENTRIES),
-      .SP_INDEX_W(SP_INDEX_W),
-      .TAG_W     (TAG_W),
-      .RAM_W     (RAM_W)
+      .PARITY_EN     (PARITY_EN),
+      .SET_BITS      (SET_BITS),
+      .SP_ENTRIES    (SP_ENTRIES),
+      .SP_INDEX_W    (SP_INDEX_W),
+      .TAG_W         (TAG_W),
+      .RAM_W         (RAM_W),
+      .BLOCK_SET_BITS(4 - SLICE_BITS)
   ) u_lookup (
       .clk              (clk),
       .rst              (rst),
@@ -381,7 +389,9 @@ module dz_l2_compare #(
       .check_way_match  (check_way_match),
       .clear_all        (clear_all),
       .clear_splinter   (clear_splinter),
-      .clear_set        (clear_set),
+      .clear_range      (clear_range),
+      .range_first_set  (range_first_set),
+      .range_last_set   (range_last_set),
       .sweep            (is_sweep),
       .fill_set         (fill_set),
       .fill_sp          (fill_sp),
@@ -393,7 +403,8 @@ module dz_l2_compare #(
       .fill_gperm       (p2_gperm),
       .fill_s1_size     (p2_s1_size),
       .write_valid      (write_valid),
-      .fence_valid      (fence_first),
+      .fence_valid      (is_fence),
+      .fence_read       (fence_read),
       .fence_type       (fence_type),
       .fence_addr_all   (fence_addr_all),
       .fence_block_first(fence_block_first),
@@ -470,7 +481,7 @@ module dz_l2_compare #(
     ret_valid_next = lookup_hit || (is_done && !p2_marked);
     release_valid_next = is_req && (lookup_hit || free_any);
     retry_valid_next = req_miss && !free_any;
-    ack_next = fence_last;
+    ack_next = is_fence;
   end
 
   // Register the response

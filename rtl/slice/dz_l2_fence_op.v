@@ -23,9 +23,12 @@ module dz_l2_fence_op #(
     input wire [       `DZ_VMID_W-1:0] s_fence_vmid,
     input wire                         s_fence_vmid_all,
 
-    // Step entering stage 1, always taken
-    output wire                step_valid,
-    output wire [SET_BITS-1:0] step_set,
+    // Registered step, taken into stage 1 outside a fill's write cycle
+    output wire                 step_valid,
+    input  wire                 write_cycle,
+    output wire                 step_read,
+    output wire [ SET_BITS-1:0] step_set,
+    output wire [`DZ_VPN_W-1:0] step_vpn,
 
     // Fence marks to the walker
     output wire                        m_mark_valid,
@@ -42,9 +45,10 @@ module dz_l2_fence_op #(
     // Step in stage 2
     input  wire                        is_fence,
     input  wire                        filter_full,
-    output wire                        fence_first,
-    output wire                        fence_last,
-    output wire                        clear_set,
+    output wire                        fence_read,
+    output wire                        clear_range,
+    output wire [        SET_BITS-1:0] range_first_set,
+    output wire [        SET_BITS-1:0] range_last_set,
     output wire                        valid_clear_all,
     output wire                        valid_clear_splinter,
     output wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
@@ -66,16 +70,19 @@ module dz_l2_fence_op #(
     output wire                        m_flush
 );
 
+  // The shared hash functions read only some VPN bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Queue depth
   // Each core holds at most one fence in the block, so a slice never has more descriptors queued
   // than there are cores. The pointers need at least one index bit.
   localparam integer QUEUE_DEPTH = (NUM_CORES > 1) ? NUM_CORES : 2;
   localparam integer QUEUE_DEPTH_W = $clog2(QUEUE_DEPTH);
 
-  // Fence steps
-  wire step_first;
-  wire step_last;
-  wire step_clear_set;
+  // Registered fence step
+  wire step_range;
   wire step_flush_all;
   wire step_sweep;
   wire step_splinter;
@@ -87,6 +94,11 @@ module dz_l2_fence_op #(
   wire step_asid_all;
   wire [`DZ_VMID_W-1:0] step_vmid;
   wire step_vmid_all;
+
+  // Take the step into stage 1 outside a fill's write cycle
+  // The step, its marks, its history entry and the fence count all wait together.
+  wire step_ready = !write_cycle;
+  wire step_enter = step_valid && step_ready && !rst;
 
   dz_l2_fence_queue #(
       .SLICE_ID  (SLICE_ID),
@@ -108,11 +120,11 @@ module dz_l2_fence_op #(
       .s_fence_vmid      (s_fence_vmid),
       .s_fence_vmid_all  (s_fence_vmid_all),
       .m_step_valid      (step_valid),
-      .m_step_ready      (1'b1),
-      .m_step_first      (step_first),
-      .m_step_last       (step_last),
-      .m_step_clear_set  (step_clear_set),
+      .m_step_ready      (step_ready),
+      .m_step_read       (step_read),
+      .m_step_range      (step_range),
       .m_step_set        (step_set),
+      .m_step_vpn        (step_vpn),
       .m_step_flush_all  (step_flush_all),
       .m_step_sweep      (step_sweep),
       .m_step_splinter   (step_splinter),
@@ -127,9 +139,8 @@ module dz_l2_fence_op #(
   );
 
   // Stage-2 registers
-  reg p2_first_reg;
-  reg p2_last_reg;
-  reg p2_clear_set_reg;
+  reg p2_read_reg;
+  reg p2_range_reg;
   reg p2_flush_all_reg;
   reg p2_sweep_reg;
   reg p2_splinter_reg;
@@ -143,7 +154,7 @@ module dz_l2_fence_op #(
   reg p2_vmid_all_reg;
 
   // Mark walks when a fence enters
-  assign m_mark_valid = step_valid && step_first && !rst;
+  assign m_mark_valid = step_enter;
   assign m_mark_type = step_type;
   assign m_mark_asid = step_asid;
   assign m_mark_asid_all = step_asid_all;
@@ -157,9 +168,10 @@ module dz_l2_fence_op #(
   assign m_mark_last = step_block_last;
 
   // Decode the step in stage 2
-  assign fence_first = is_fence && p2_first_reg;
-  assign fence_last = is_fence && p2_last_reg;
-  assign clear_set = is_fence && p2_clear_set_reg;
+  assign fence_read = is_fence && p2_read_reg;
+  assign clear_range = is_fence && p2_range_reg;
+  assign range_first_set = dz_set_of({p2_block_first_reg, 4'd0}, NUM_SLICES, SET_BITS);
+  assign range_last_set = dz_set_of({p2_block_last_reg, 4'd0}, NUM_SLICES, SET_BITS);
   assign fence_type = p2_fence_type_reg;
   assign fence_addr_all = p2_addr_all_reg;
   assign fence_block_first = p2_block_first_reg;
@@ -170,7 +182,7 @@ module dz_l2_fence_op #(
   assign fence_vmid_all = p2_vmid_all_reg;
 
   // Sweep filter install or flush
-  wire sweep_fence = is_fence && p2_first_reg && p2_sweep_reg;
+  wire sweep_fence = is_fence && p2_sweep_reg;
   assign m_install_valid = sweep_fence && !filter_full;
   assign m_install_type = p2_fence_type_reg;
   assign m_install_asid = p2_fence_asid_reg;
@@ -180,24 +192,22 @@ module dz_l2_fence_op #(
   assign m_flush = sweep_fence && filter_full;
 
   // Clear valid bits at stage 2
-  wire clear_all = is_fence && p2_first_reg && (p2_flush_all_reg || (p2_sweep_reg && filter_full));
-  wire clear_splinter = is_fence && p2_first_reg && p2_splinter_reg;
+  wire clear_all = is_fence && (p2_flush_all_reg || (p2_sweep_reg && filter_full));
+  wire clear_splinter = is_fence && p2_splinter_reg;
   assign valid_clear_all = clear_all;
   assign valid_clear_splinter = clear_splinter;
 
   // Stage-2 step decode
   always @(posedge clk) begin
     if (rst) begin
-      p2_first_reg <= 1'b0;
-      p2_last_reg <= 1'b0;
-      p2_clear_set_reg <= 1'b0;
+      p2_read_reg <= 1'b0;
+      p2_range_reg <= 1'b0;
       p2_flush_all_reg <= 1'b0;
       p2_sweep_reg <= 1'b0;
       p2_splinter_reg <= 1'b0;
     end else begin
-      p2_first_reg <= step_first;
-      p2_last_reg <= step_last;
-      p2_clear_set_reg <= step_clear_set;
+      p2_read_reg <= step_read;
+      p2_range_reg <= step_range;
       p2_flush_all_reg <= step_flush_all;
       p2_sweep_reg <= step_sweep;
       p2_splinter_reg <= step_splinter;

@@ -24,13 +24,13 @@ module dz_l2_fence_queue #(
     input wire [       `DZ_VMID_W-1:0] s_fence_vmid,
     input wire                         s_fence_vmid_all,
 
-    // Steps into the pipeline
+    // Registered step into the pipeline
     output wire                        m_step_valid,
     input  wire                        m_step_ready,
-    output wire                        m_step_first,
-    output wire                        m_step_last,
-    output wire                        m_step_clear_set,
+    output wire                        m_step_read,
+    output wire                        m_step_range,
     output wire [        SET_BITS-1:0] m_step_set,
+    output wire [       `DZ_VPN_W-1:0] m_step_vpn,
     output wire                        m_step_flush_all,
     output wire                        m_step_sweep,
     output wire                        m_step_splinter,
@@ -49,9 +49,6 @@ module dz_l2_fence_queue #(
   `include "dz_func.vh"
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam integer SLICE_BITS = (NUM_SLICES == 4) ? 2 : (NUM_SLICES == 2) ? 1 : 0;
-  localparam integer BLOCK_SETS_W = 4 - SLICE_BITS;
-  localparam integer STEP_W = BLOCK_SETS_W + 2;
   localparam integer BLOCK_W = `DZ_VPN_W - 4;
   localparam [`DZ_FENCE_RANGE_W-1:0] ONE_PAGE = 1;
   localparam [`DZ_FENCE_RANGE_W-1:0] BLOCK_PAGES = 16;
@@ -71,8 +68,24 @@ module dz_l2_fence_queue #(
   reg [DEPTH_W:0] head_next;
   reg [DEPTH_W:0] tail_reg;
   reg [DEPTH_W:0] tail_next;
-  reg [STEP_W-1:0] step_reg;
-  reg [STEP_W-1:0] step_next;
+
+  // Head register, the only source of the step
+  reg step_valid_reg;
+  reg step_valid_next;
+  reg step_read_reg;
+  reg step_range_reg;
+  reg step_flush_all_reg;
+  reg step_sweep_reg;
+  reg step_splinter_reg;
+  reg [SET_BITS-1:0] step_set_reg;
+  reg [`DZ_VPN_W-1:0] step_vpn_reg;
+  reg [`DZ_FENCE_TYPE_W-1:0] step_type_reg;
+  reg step_addr_all_reg;
+  reg [BLOCK_W-1:0] step_block_last_reg;
+  reg [`DZ_ASID_W-1:0] step_asid_reg;
+  reg step_asid_all_reg;
+  reg [`DZ_VMID_W-1:0] step_vmid_reg;
+  reg step_vmid_all_reg;
 
   // Find last page of the range
   wire [`DZ_FENCE_RANGE_W-1:0] extra_pages = (s_fence_range == {`DZ_FENCE_RANGE_W{1'b0}}) ?
@@ -94,40 +107,20 @@ module dz_l2_fence_queue #(
   wire head_acts = (HYP_EN != 0) || head_type == `DZ_FENCE_SFENCE;
   wire head_sweep = head_acts && !head_flush_all && (addr_all_reg[head] || head_gvma);
   wire head_address = head_acts && !head_flush_all && !head_sweep;
-  wire [BLOCK_W-1:0] head_block_first = vpn_reg[head][`DZ_VPN_W-1:4];
-  wire two_blocks = head_block_first != block_last_reg[head];
 
   // Find whether this slice holds the head's page
   // A 4 KiB entry sits only in the slice its page hashes to, so the sets of the same index in the
   // other slices hold other pages, which a fence of that single page leaves in place.
   wire head_own_page = dz_slice_of(vpn_reg[head], NUM_SLICES) == SLICE_ID[`DZ_SLICE_W-1:0];
 
-  // Count steps of the head descriptor
-  localparam [STEP_W-1:0] BLOCK_STEPS = 1 << BLOCK_SETS_W;
-  wire [STEP_W-1:0] steps = !head_address || single_reg[head] ? {{STEP_W - 1{1'b0}}, 1'b1} :
-      two_blocks ? BLOCK_STEPS << 1 : BLOCK_STEPS;
-  wire last_step = step_reg == steps - 1'b1;
-
-  // Page whose set this step clears
-  wire in_second = step_reg >= BLOCK_STEPS;
-  wire [BLOCK_W-1:0] step_block = in_second ? block_last_reg[head] : head_block_first;
-  wire [BLOCK_SETS_W-1:0] step_page = step_reg[BLOCK_SETS_W-1:0];
-  wire [`DZ_VPN_W-1:0] block_vpn;
-  generate
-    if (SLICE_BITS == 0) begin : gen_no_slice_bits
-      assign block_vpn = {step_block, step_page};
-    end else begin : gen_slice_bits
-      assign block_vpn = {step_block, step_page, {SLICE_BITS{1'b0}}};
-    end
-  endgenerate
-  wire [`DZ_VPN_W-1:0] step_vpn = single_reg[head] ? vpn_reg[head] : block_vpn;
-
-  wire step_fire = m_step_valid && m_step_ready;
+  // Load the head register when it is empty or its step enters stage 1
+  wire step_fire = step_valid_reg && m_step_ready;
+  wire step_load = !empty && (!step_valid_reg || step_fire);
 
   always @(*) begin
-    head_next = head_reg + {{DEPTH_W{1'b0}}, step_fire && last_step};
+    head_next = head_reg + {{DEPTH_W{1'b0}}, step_load};
     tail_next = tail_reg + {{DEPTH_W{1'b0}}, s_fence_valid};
-    step_next = step_fire ? (last_step ? {STEP_W{1'b0}} : step_reg + 1'b1) : step_reg;
+    step_valid_next = step_load || (step_valid_reg && !step_fire);
   end
 
   // Control registers
@@ -135,11 +128,11 @@ module dz_l2_fence_queue #(
     if (rst) begin
       head_reg <= {DEPTH_W + 1{1'b0}};
       tail_reg <= {DEPTH_W + 1{1'b0}};
-      step_reg <= {STEP_W{1'b0}};
+      step_valid_reg <= 1'b0;
     end else begin
       head_reg <= head_next;
       tail_reg <= tail_next;
-      step_reg <= step_next;
+      step_valid_reg <= step_valid_next;
     end
   end
 
@@ -158,22 +151,55 @@ module dz_l2_fence_queue #(
     end
   end
 
-  assign m_step_valid = !empty && !rst;
-  assign m_step_first = step_reg == {STEP_W{1'b0}};
-  assign m_step_last = last_step;
-  // Clear the set of a single page only in the slice that holds that page
-  assign m_step_clear_set = head_address && (!single_reg[head] || head_own_page);
-  assign m_step_set = dz_set_of(step_vpn, NUM_SLICES, SET_BITS);
-  assign m_step_flush_all = head_acts && head_flush_all;
-  assign m_step_sweep = head_sweep;
-  assign m_step_splinter = head_address && head_type == `DZ_FENCE_HVVMA;
-  assign m_step_type = head_type;
-  assign m_step_addr_all = addr_all_reg[head];
-  assign m_step_block_first = head_block_first;
-  assign m_step_block_last = block_last_reg[head];
-  assign m_step_asid = asid_reg[head];
-  assign m_step_asid_all = asid_all_reg[head];
-  assign m_step_vmid = vmid_reg[head];
-  assign m_step_vmid_all = vmid_all_reg[head];
+  // Decode the head into the step register
+  // A single page is read and cleared by match only in the slice that holds it. A range of 2 to
+  // 16 pages clears its sets whole.
+  always @(posedge clk) begin
+    if (rst) begin
+      step_read_reg <= 1'b0;
+      step_range_reg <= 1'b0;
+      step_flush_all_reg <= 1'b0;
+      step_sweep_reg <= 1'b0;
+      step_splinter_reg <= 1'b0;
+    end else if (step_load) begin
+      step_read_reg <= head_address && single_reg[head] && head_own_page;
+      step_range_reg <= head_address && !single_reg[head];
+      step_flush_all_reg <= head_acts && head_flush_all;
+      step_sweep_reg <= head_sweep;
+      step_splinter_reg <= head_address && head_type == `DZ_FENCE_HVVMA;
+    end
+  end
+
+  // Step payload, read only behind the valid bit
+  always @(posedge clk) begin
+    if (step_load) begin
+      step_set_reg <= dz_set_of(vpn_reg[head], NUM_SLICES, SET_BITS);
+      step_vpn_reg <= vpn_reg[head];
+      step_type_reg <= head_type;
+      step_addr_all_reg <= addr_all_reg[head];
+      step_block_last_reg <= block_last_reg[head];
+      step_asid_reg <= asid_reg[head];
+      step_asid_all_reg <= asid_all_reg[head];
+      step_vmid_reg <= vmid_reg[head];
+      step_vmid_all_reg <= vmid_all_reg[head];
+    end
+  end
+
+  assign m_step_valid = step_valid_reg;
+  assign m_step_read = step_read_reg;
+  assign m_step_range = step_range_reg;
+  assign m_step_set = step_set_reg;
+  assign m_step_vpn = step_vpn_reg;
+  assign m_step_flush_all = step_flush_all_reg;
+  assign m_step_sweep = step_sweep_reg;
+  assign m_step_splinter = step_splinter_reg;
+  assign m_step_type = step_type_reg;
+  assign m_step_addr_all = step_addr_all_reg;
+  assign m_step_block_first = step_vpn_reg[`DZ_VPN_W-1:4];
+  assign m_step_block_last = step_block_last_reg;
+  assign m_step_asid = step_asid_reg;
+  assign m_step_asid_all = step_asid_all_reg;
+  assign m_step_vmid = step_vmid_reg;
+  assign m_step_vmid_all = step_vmid_all_reg;
 
 endmodule

@@ -11,11 +11,13 @@ module dz_l2_issue #(
     input wire clk,
     input wire rst,
 
-    // Fence step and the fill written this cycle
-    input wire                step_valid,
-    input wire [SET_BITS-1:0] step_set,
-    input wire                step_mark,
-    input wire                write_cycle,
+    // Registered fence step and the fill written this cycle
+    input wire                 step_valid,
+    input wire                 step_read,
+    input wire [ SET_BITS-1:0] step_set,
+    input wire [`DZ_VPN_W-1:0] step_vpn,
+    input wire                 step_mark,
+    input wire                 write_cycle,
 
     // Requests from the network
     input  wire                   s_req_valid,
@@ -148,12 +150,14 @@ module dz_l2_issue #(
   // this cycle can still cancel its fill, and keeping the mark out of the
   // arbitration keeps the set index early enough for the valid-bit read. Such a
   // completion then reads the macros for nothing or waits out a write cycle.
+  // A registered fence step holds stage 1 for itself, so in a fill's write cycle
+  // stage 1 idles rather than let a younger operation pass the fence.
   wire sweep_forced = s_sweep_valid && (sweep_wait_reg == SWEEP_WAIT_MAX);
   wire done_read = s_done_size == `DZ_SIZE_4K;
   wire done_sram = done_read && s_done_fill && !s_done_marked && !done_skip;
-  wire sel_fence = step_valid;
-  wire sel_sweep_forced = !rst && !sel_fence && !write_cycle && sweep_forced;
-  wire op_open = !rst && !sel_fence && !sel_sweep_forced;
+  wire sel_fence = !rst && step_valid && !write_cycle;
+  wire sel_sweep_forced = !rst && !step_valid && !write_cycle && sweep_forced;
+  wire op_open = !rst && !step_valid && !sel_sweep_forced;
   wire done_open = op_open && (!write_cycle || !done_read);
   wire sel_done = done_open && s_done_valid;
   wire lookup_open = op_open && !s_done_valid && !write_cycle;
@@ -161,8 +165,9 @@ module dz_l2_issue #(
   wire req_open = lookup_open && !s_replay_valid;
   wire sel_req = req_open && s_req_valid;
   wire sel_sweep = sel_sweep_forced || (req_open && !s_req_valid && s_sweep_valid);
-  assign sram_read = (sel_done && done_read) || sel_replay || sel_req || sel_sweep;
-  wire sram_use = (sel_done && done_sram) || sel_replay || sel_req || sel_sweep;
+  wire fence_read = sel_fence && step_read;
+  assign sram_read = fence_read || (sel_done && done_read) || sel_replay || sel_req || sel_sweep;
+  wire sram_use = fence_read || (sel_done && done_sram) || sel_replay || sel_req || sel_sweep;
   wire sel_any = sel_fence || sel_done || sel_replay || sel_req || sel_sweep;
 
   assign s_req_ready = req_open;
@@ -212,8 +217,12 @@ module dz_l2_issue #(
       s1_ctx = s_replay_ctx;
       s1_nofill = s_replay_nofill;
     end
-    if (sel_fence) s1_op = OP_FENCE;
-    else if (sel_sweep) s1_op = OP_SWEEP;
+    if (sel_fence) begin
+      s1_op  = OP_FENCE;
+      s1_vpn = step_vpn;
+    end else if (sel_sweep) begin
+      s1_op = OP_SWEEP;
+    end
     if (sel_fence) s1_set = step_set;
     else if (sel_sweep) s1_set = s_sweep_set;
     else s1_set = dz_set_of(s1_vpn, NUM_SLICES, SET_BITS);

@@ -8,7 +8,8 @@ module dz_l2_lookup #(
     parameter integer SP_ENTRIES = 32,
     parameter integer SP_INDEX_W = 5,
     parameter integer TAG_W = 28,
-    parameter integer RAM_W = 128
+    parameter integer RAM_W = 128,
+    parameter integer BLOCK_SET_BITS = 2
 ) (
     input wire clk,
     input wire rst,
@@ -48,10 +49,12 @@ module dz_l2_lookup #(
     input wire [3:0] check_way_match,
 
     // Valid-bit clears
-    input wire clear_all,
-    input wire clear_splinter,
-    input wire clear_set,
-    input wire sweep,
+    input wire                clear_all,
+    input wire                clear_splinter,
+    input wire                clear_range,
+    input wire [SET_BITS-1:0] range_first_set,
+    input wire [SET_BITS-1:0] range_last_set,
+    input wire                sweep,
 
     // Fill of the set or the superpage array
     input  wire                   fill_set,
@@ -65,8 +68,9 @@ module dz_l2_lookup #(
     input  wire [ `DZ_SIZE_W-1:0] fill_s1_size,
     output wire                   write_valid,
 
-    // Superpage invalidate by match
+    // Fence of the stage-2 set and superpage invalidate by match
     input wire                        fence_valid,
+    input wire                        fence_read,
     input wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
     input wire                        fence_addr_all,
     input wire [       `DZ_VPN_W-1:4] fence_block_first,
@@ -147,6 +151,7 @@ module dz_l2_lookup #(
   wire [`DZ_GPERM_W-1:0] way_gperm[0:WAYS-1];
   wire [`DZ_SIZE_W-1:0] way_s1_size[0:WAYS-1];
   wire [WAYS-1:0] way_parity;
+  wire [WAYS-1:0] way_fenced;
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : gen_way
       // Forward the word of a fill written this cycle
@@ -157,26 +162,31 @@ module dz_l2_lookup #(
           .RAM_W    (RAM_W),
           .PARITY_EN(PARITY_EN)
       ) u_way (
-          .word         (word),
-          .key_tag      (key_tag),
-          .key_virt     (key_virt),
-          .key_asid     (key_asid),
-          .key_vmid     (key_vmid),
-          .key_s1bare   (key_s1bare),
-          .key_domain   (key_domain),
-          .key_global   (key_global),
-          .hit          (way_hit[g]),
-          .overlap      (way_overlap[g]),
-          .parity_error (way_parity[g]),
-          .entry_virt   (way_virt[g]),
-          .entry_global (way_global[g]),
-          .entry_asid   (way_asid[g]),
-          .entry_vmid   (way_vmid[g]),
-          .entry_ppn    (way_ppn[g]),
-          .entry_pbmt   (way_pbmt[g]),
-          .entry_perm   (way_perm[g]),
-          .entry_gperm  (way_gperm[g]),
-          .entry_s1_size(way_s1_size[g])
+          .word          (word),
+          .key_tag       (key_tag),
+          .key_virt      (key_virt),
+          .key_asid      (key_asid),
+          .key_vmid      (key_vmid),
+          .key_s1bare    (key_s1bare),
+          .key_domain    (key_domain),
+          .key_global    (key_global),
+          .fence_type    (fence_type),
+          .fence_asid    (fence_asid),
+          .fence_asid_all(fence_asid_all),
+          .fence_vmid    (fence_vmid),
+          .hit           (way_hit[g]),
+          .fenced        (way_fenced[g]),
+          .overlap       (way_overlap[g]),
+          .parity_error  (way_parity[g]),
+          .entry_virt    (way_virt[g]),
+          .entry_global  (way_global[g]),
+          .entry_asid    (way_asid[g]),
+          .entry_vmid    (way_vmid[g]),
+          .entry_ppn     (way_ppn[g]),
+          .entry_pbmt    (way_pbmt[g]),
+          .entry_perm    (way_perm[g]),
+          .entry_gperm   (way_gperm[g]),
+          .entry_s1_size (way_s1_size[g])
       );
 
       assign check_way_asid[g*`DZ_ASID_W+:`DZ_ASID_W] = way_asid[g];
@@ -190,7 +200,8 @@ module dz_l2_lookup #(
   wire [1:0] fill_way;
 
   dz_l2_valid #(
-      .SET_BITS(SET_BITS)
+      .SET_BITS      (SET_BITS),
+      .BLOCK_SET_BITS(BLOCK_SET_BITS)
   ) u_valid (
       .clk           (clk),
       .rst           (rst),
@@ -202,7 +213,10 @@ module dz_l2_lookup #(
       .parity_error  (parity_error),
       .clear_all     (clear_all),
       .clear_splinter(clear_splinter),
-      .clear_set     (clear_set),
+      .clear_ways    (fence_read ? way_fenced : {WAYS{1'b0}}),
+      .clear_range   (clear_range),
+      .range_first   (range_first_set),
+      .range_last    (range_last_set),
       .sweep         (sweep),
       .sweep_match   (check_way_match),
       .fill_set      (fill_set),

@@ -202,7 +202,9 @@ module dz_l2_pipe #(
 
   // Stage-1 links
   wire step_valid;
+  wire step_read;
   wire [SET_BITS-1:0] step_set;
+  wire [`DZ_VPN_W-1:0] step_vpn;
   wire [`DZ_EPOCH_W-1:0] epoch;
   wire sram_read;
   wire [SET_BITS-1:0] s1_set;
@@ -249,7 +251,9 @@ module dz_l2_pipe #(
       .clk            (clk),
       .rst            (rst),
       .step_valid     (step_valid),
+      .step_read      (step_read),
       .step_set       (step_set),
+      .step_vpn       (step_vpn),
       .step_mark      (m_mark_valid),
       .write_cycle    (write_valid),
       .s_req_valid    (s_req_valid),
@@ -399,7 +403,9 @@ module dz_l2_pipe #(
       .m_mark_first(m_mark_first),
       .m_mark_last(m_mark_last),
       .step_valid(step_valid),
+      .step_read(step_read),
       .step_set(step_set),
+      .step_vpn(step_vpn),
       .sram_read(sram_read),
       .s1_set(s1_set),
       .write_valid(write_valid),

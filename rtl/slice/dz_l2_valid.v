@@ -1,7 +1,8 @@
 // L2 set valid bits
 
 module dz_l2_valid #(
-    parameter integer SET_BITS = 8
+    parameter integer SET_BITS = 8,
+    parameter integer BLOCK_SET_BITS = 2
 ) (
     input wire clk,
     input wire rst,
@@ -17,11 +18,14 @@ module dz_l2_valid #(
     input  wire [         3:0] parity_error,
 
     // Clears
-    input wire       clear_all,
-    input wire       clear_splinter,
-    input wire       clear_set,
-    input wire       sweep,
-    input wire [3:0] sweep_match,
+    input wire                clear_all,
+    input wire                clear_splinter,
+    input wire [         3:0] clear_ways,
+    input wire                clear_range,
+    input wire [SET_BITS-1:0] range_first,
+    input wire [SET_BITS-1:0] range_last,
+    input wire                sweep,
+    input wire [         3:0] sweep_match,
 
     // Fill
     input  wire       fill_set,
@@ -32,8 +36,13 @@ module dz_l2_valid #(
   localparam integer WAYS = 4;
   localparam integer SETS = 1 << SET_BITS;
 
+  // Set bits that a 16-page block spans, and the bits that name the block
+  localparam integer SPAN_BITS = (BLOCK_SET_BITS < SET_BITS) ? BLOCK_SET_BITS : SET_BITS;
+  localparam [SET_BITS-1:0] BLOCK_MASK = {SET_BITS{1'b1}} << SPAN_BITS;
+
   integer b;
   integer c;
+  integer r;
 
   // Array state in flops
   reg [SETS*WAYS-1:0] valid_reg;
@@ -76,9 +85,8 @@ module dz_l2_valid #(
   reg [WAYS-1:0] set_clear;
   reg [WAYS-1:0] set_fill;
   always @(*) begin
-    set_clear = parity_error;
+    set_clear = parity_error | clear_ways;
     set_fill  = {WAYS{1'b0}};
-    if (clear_set) set_clear = {WAYS{1'b1}};
     if (sweep) set_clear = set_clear | (sweep_match & way_live);
     if (fill_set) begin
       set_clear = set_clear | fill_overlap;
@@ -86,12 +94,25 @@ module dz_l2_valid #(
     end
   end
 
-  // Apply the whole-array clears first, then the stage-2 set
+  // Find the sets of a range's two 16-page blocks
+  reg [SETS-1:0] range_sets;
+  always @(*) begin
+    for (r = 0; r < SETS; r = r + 1) begin
+      range_sets[r] = clear_range &&
+          ((((r[SET_BITS-1:0] ^ range_first) & BLOCK_MASK) == {SET_BITS{1'b0}}) ||
+           (((r[SET_BITS-1:0] ^ range_last) & BLOCK_MASK) == {SET_BITS{1'b0}}));
+    end
+  end
+
+  // Apply the whole-array and range clears first, then the stage-2 set
   reg [SETS*WAYS-1:0] valid_base;
   always @(*) begin
     valid_base = valid_reg;
     if (clear_all) valid_base = {SETS * WAYS{1'b0}};
     if (clear_splinter) valid_base = valid_base & ~splinter_reg;
+    for (r = 0; r < SETS; r = r + 1) begin
+      if (range_sets[r]) valid_base[r*WAYS+:WAYS] = {WAYS{1'b0}};
+    end
     valid_next = valid_base;
     valid_next[set*WAYS+:WAYS] = (valid_base[set*WAYS+:WAYS] & ~set_clear) | set_fill;
     splinter_next = splinter_reg;
@@ -104,8 +125,8 @@ module dz_l2_valid #(
   end
 
   // Read the next operation's set, forwarding this cycle's stage-2 update
-  // The select reads the array after the whole-array clears but before the
-  // late set update, which is merged only when the two sets are equal.
+  // The select reads the array after the whole-array and range clears but
+  // before the late set update, which is merged only when the two sets are equal.
   always @(*) begin
     set_valid_next = valid_base[read_set*WAYS+:WAYS];
     if (read_set == set) set_valid_next = (set_valid_next & ~set_clear) | set_fill;

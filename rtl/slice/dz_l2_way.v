@@ -19,9 +19,16 @@ module dz_l2_way #(
     input wire [`DZ_DOMAIN_W-1:0] key_domain,
     input wire                    key_global,
 
+    // Single-page fence of the key's page
+    input wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
+    input wire [      `DZ_ASID_W-1:0] fence_asid,
+    input wire                        fence_asid_all,
+    input wire [      `DZ_VMID_W-1:0] fence_vmid,
+
     // Compare results
     output wire hit,
     output wire overlap,
+    output wire fenced,
     output wire parity_error,
 
     // Entry fields
@@ -35,6 +42,11 @@ module dz_l2_way #(
     output wire [`DZ_GPERM_W-1:0] entry_gperm,
     output wire [ `DZ_SIZE_W-1:0] entry_s1_size
 );
+
+  // The shared fence function reads only some of its inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "dz_func.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Word layout
   localparam integer ASID_LO = TAG_W;
@@ -66,11 +78,25 @@ module dz_l2_way #(
   assign entry_s1_size = word[S1_SIZE_LO+:`DZ_SIZE_W];
 
   // Compare tag and address space
-  wire space = (entry_tag == key_tag) && (entry_virt == key_virt) &&
+  wire tag_equal = entry_tag == key_tag;
+  wire space = tag_equal && (entry_virt == key_virt) &&
       (!key_virt || entry_vmid == key_vmid) && (entry_s1bare == key_s1bare) &&
       (entry_domain == key_domain);
   assign hit = space && (entry_global || entry_asid == key_asid);
   assign overlap = space && (entry_global || key_global || entry_asid == key_asid);
+
+  // Match the fence by V, VMID and ASID, keeping global entries from an ASID fence
+  assign fenced = tag_equal && dz_fence_space(
+      fence_type,
+      fence_asid,
+      fence_asid_all,
+      fence_vmid,
+      1'b0,
+      entry_virt,
+      entry_global,
+      entry_asid,
+      entry_vmid
+  );
 
   // Check parity of both halves
   generate
