@@ -3,8 +3,14 @@
 `include "dz_defs.vh"
 
 module dz_l2_pipe_chk #(
-    parameter integer HYP_EN   = 1,
-    parameter integer SET_BITS = 8
+    parameter integer SLICE_ID   = 0,
+    parameter integer NUM_SLICES = 4,
+    parameter integer HYP_EN     = 1,
+    parameter integer PARITY_EN  = 1,
+    parameter integer SET_BITS   = 8,
+    parameter integer TAG_W      = 28,
+    parameter integer RAM_W      = 128,
+    parameter integer STEP_W     = 1
 ) (
     input logic clk,
     input logic rst,
@@ -48,7 +54,30 @@ module dz_l2_pipe_chk #(
     input logic                        clear_all,
     input logic                        clear_splinter,
     input logic                        m_install_valid,
-    input logic                        m_flush
+    input logic                        m_flush,
+
+    input logic [ `DZ_FENCE_TYPE_W-1:0] s_fence_type,
+    input logic [        `DZ_VPN_W-1:0] s_fence_vpn,
+    input logic                         s_fence_addr_all,
+    input logic [`DZ_FENCE_RANGE_W-1:0] s_fence_range,
+    input logic [       `DZ_ASID_W-1:0] s_fence_asid,
+    input logic                         s_fence_asid_all,
+    input logic [       `DZ_VMID_W-1:0] s_fence_vmid,
+    input logic                         s_fence_vmid_all,
+    input logic                         step_valid,
+    input logic [           STEP_W-1:0] step_word,
+    input logic                         sel_fence,
+    input logic                         history_enter,
+    input logic [         SET_BITS-1:0] p2_set,
+    input logic                         p2_sram,
+    input logic [         SET_BITS-1:0] ram_addr,
+    input logic [            RAM_W-1:0] ram_wdata,
+    input logic [          4*RAM_W-1:0] ram_rdata,
+    input logic [    (4<<SET_BITS)-1:0] valid_array,
+    input logic [    (4<<SET_BITS)-1:0] splinter_array,
+    input logic [                  3:0] set_valid,
+    input logic                         event_parity,
+    input logic [                  2:0] event_way_errors
 );
 
   // Count fence descriptors against acknowledgements
@@ -130,6 +159,216 @@ module dz_l2_pipe_chk #(
       HYP_EN == 0 && is_fence && fence_type != `DZ_FENCE_SFENCE |->
       !clear_range && !fence_read && !clear_all && !clear_splinter && !m_install_valid && !m_flush);
 
+  // Fence step from the head register
+  a_fence_outside_write_cycle :
+  assert property (@(posedge clk) disable iff (rst) sel_fence |-> !write_valid_reg);
+  a_fence_enters_when_free :
+  assert property (@(posedge clk) disable iff (rst) step_valid && !write_valid_reg |-> sel_fence);
+  a_fence_step_alone :
+  assert property (@(posedge clk) disable iff (rst) step_valid |->
+      !s_req_ready && !s_done_ready && !s_replay_ready && !s_sweep_ready);
+  a_head_held_in_write_cycle :
+  assert property (@(posedge clk) disable iff (rst) step_valid && write_valid_reg |=>
+      step_valid && $stable(
+      step_word
+  ));
+
+  // Marks, history entry and fence count only in the step's stage-1 cycle
+  a_mark_is_stage1 :
+  assert property (@(posedge clk) disable iff (rst) m_mark_valid == sel_fence);
+  a_history_is_stage1 :
+  assert property (@(posedge clk) disable iff (rst) history_enter == sel_fence);
+  a_epoch_counts_stage1 :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> epoch == $past(
+      epoch + `DZ_EPOCH_W'(sel_fence)
+  ));
+  a_fence_stage2_follows :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> is_fence == $past(sel_fence));
+
+  // Each fence is one operation and one acknowledgement
+  a_fence_acked_next :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> s_fence_ack == $past(is_fence));
+
+  // Fence word layout, from the field widths
+  localparam integer SLICE_BITS = (NUM_SLICES == 4) ? 2 : (NUM_SLICES == 2) ? 1 : 0;
+  localparam integer TAG_LO = SLICE_BITS + SET_BITS;
+  localparam integer SETS = 1 << SET_BITS;
+  localparam integer W_ASID = TAG_W;
+  localparam integer W_VMID = W_ASID + `DZ_ASID_W;
+  localparam integer W_VIRT = W_VMID + `DZ_VMID_W;
+  localparam integer W_GLOBAL = W_VIRT + 2 + `DZ_DOMAIN_W;
+  localparam integer W_TAG_HALF = W_GLOBAL + 1;
+  localparam integer W_DATA_HALF = `DZ_PPN_W + `DZ_PBMT_W + `DZ_PERM_W + `DZ_GPERM_W + `DZ_SIZE_W;
+
+  typedef struct {
+    logic [`DZ_FENCE_TYPE_W-1:0]  kind;
+    logic [`DZ_VPN_W-1:0]         vpn;
+    logic                         addr_all;
+    logic [`DZ_FENCE_RANGE_W-1:0] range;
+    logic [`DZ_ASID_W-1:0]        asid;
+    logic                         asid_all;
+    logic [`DZ_VMID_W-1:0]        vmid;
+    logic                         vmid_all;
+  } desc_t;
+
+  // Slice of a page, by the hash of the request network
+  function automatic int slice_of(logic [`DZ_VPN_W-1:0] vpn);
+    logic [1:0] hash = vpn[1:0] ^ vpn[11:10] ^ vpn[13:12];
+    return (NUM_SLICES == 4) ? int'(hash) : (NUM_SLICES == 2) ? int'(hash[0]) : 0;
+  endfunction
+
+  function automatic int set_of(logic [`DZ_VPN_W-1:0] vpn);
+    return int'((vpn >> SLICE_BITS) & (SETS - 1));
+  endfunction
+
+  // Parity of both halves of a word
+  function automatic logic word_parity_bad(logic [RAM_W-1:0] word);
+    logic tag_bad = ^word[W_TAG_HALF-1:0] != word[W_TAG_HALF+W_DATA_HALF];
+    logic data_bad = ^word[W_TAG_HALF+:W_DATA_HALF] != word[W_TAG_HALF+W_DATA_HALF+1];
+    return (PARITY_EN != 0) && (tag_bad || data_bad);
+  endfunction
+
+  // Entry of a word covered by a single-page fence
+  function automatic logic word_covered(desc_t d, logic [RAM_W-1:0] word);
+    logic virt = word[W_VIRT];
+    logic glob = word[W_GLOBAL];
+    logic asid_ok = d.asid_all || (!glob && (word[W_ASID+:`DZ_ASID_W] == d.asid));
+    if (word[TAG_W-1:0] != d.vpn[`DZ_VPN_W-1:TAG_LO]) return 1'b0;
+    if (d.kind == `DZ_FENCE_SFENCE) return !virt && asid_ok;
+    if (d.kind == `DZ_FENCE_HVVMA) return virt && (word[W_VMID+:`DZ_VMID_W] == d.vmid) && asid_ok;
+    return 1'b0;
+  endfunction
+
+  // Descriptors in arrival order, and the valid bits each fence operation must leave
+  desc_t descs[$];
+  logic expect_valid;
+  logic [4*SETS-1:0] expect_array;
+  logic expect_event;
+  logic [2:0] expect_errors;
+  logic fence_extra;
+  logic fence_set_wrong;
+  logic fence_read_wrong;
+  logic fence_valid_wrong;
+  int fence_reads;
+  int fence_ranges;
+  int fence_ways_kept;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      descs.delete();
+      expect_valid <= 1'b0;
+      fence_extra <= 1'b0;
+      fence_set_wrong <= 1'b0;
+      fence_read_wrong <= 1'b0;
+      fence_valid_wrong <= 1'b0;
+    end else begin
+      expect_valid <= 1'b0;
+      fence_extra <= 1'b0;
+      fence_set_wrong <= 1'b0;
+      fence_read_wrong <= 1'b0;
+      fence_valid_wrong <= 1'b0;
+      if (is_fence) begin
+        if (descs.size() == 0) begin
+          fence_extra <= 1'b1;
+        end else begin
+          automatic desc_t d = descs.pop_front();
+          automatic logic [4*SETS-1:0] next = valid_array;
+          automatic logic acts = (HYP_EN != 0) || (d.kind == `DZ_FENCE_SFENCE);
+          automatic
+          logic
+          flush = (d.kind == `DZ_FENCE_SFENCE && d.addr_all && d.asid_all) ||
+              (d.kind == `DZ_FENCE_HGVMA && d.vmid_all);
+          automatic logic sweep = !flush && (d.addr_all || d.kind == `DZ_FENCE_HGVMA);
+          automatic logic single = d.range <= 1;
+          automatic logic own = slice_of(d.vpn) == SLICE_ID;
+          automatic logic read = acts && !flush && !sweep && single && own;
+          automatic logic [3:0] parity_bad = 4'd0;
+          automatic int set = set_of(d.vpn);
+          fence_read_wrong <= p2_sram != read;
+          if (acts && (flush || (sweep && m_flush))) next = '0;
+
+          // Judge each way of a single page from the word the fence sees this cycle
+          if (read) begin
+            fence_reads++;
+            fence_set_wrong   <= int'(p2_set) != set;
+            fence_valid_wrong <= set_valid != valid_array[set*4+:4];
+            for (int w = 0; w < 4; w++) begin
+              automatic
+              logic [RAM_W-1:0]
+              word = (ram_we[w] && (int'(ram_addr) == set)) ? ram_wdata : ram_rdata[w*RAM_W+:RAM_W];
+              if (valid_array[set*4+w] && word_parity_bad(word)) parity_bad[w] = 1'b1;
+              if (valid_array[set*4+w] && (word_parity_bad(word) || word_covered(d, word))) begin
+                next[set*4+w] = 1'b0;
+              end else if (valid_array[set*4+w]) begin
+                fence_ways_kept++;
+              end
+            end
+          end
+
+          // Clear every way of the sets of this slice's pages in the two 16-page blocks
+          if (acts && !flush && !sweep && !single) begin
+            automatic logic [`DZ_VPN_W-1:0] last = d.vpn + `DZ_VPN_W'(d.range) - 1'b1;
+            fence_ranges++;
+            for (int b = 0; b < 2; b++) begin
+              for (int p = 0; p < 16; p++) begin
+                automatic
+                logic [`DZ_VPN_W-1:0]
+                page = {
+                  (b == 0) ? d.vpn[`DZ_VPN_W-1:4] : last[`DZ_VPN_W-1:4], 4'(p)
+                };
+                if (slice_of(page) == SLICE_ID) next[set_of(page)*4+:4] = 4'd0;
+              end
+            end
+          end
+
+          // Clear every splintered way for an address HFENCE.VVMA
+          if ((HYP_EN != 0) && !flush && !sweep && d.kind == `DZ_FENCE_HVVMA) begin
+            next = next & ~splinter_array;
+          end
+          expect_valid <= 1'b1;
+          expect_array <= next;
+          expect_event <= |parity_bad;
+          expect_errors <= 3'(parity_bad[0]) + 3'(parity_bad[1]) + 3'(parity_bad[2]) +
+              3'(parity_bad[3]);
+        end
+      end
+      if (s_fence_valid) begin
+        desc_t d;
+        d.kind = s_fence_type;
+        d.vpn = s_fence_vpn;
+        d.addr_all = s_fence_addr_all;
+        d.range = s_fence_range;
+        d.asid = s_fence_asid;
+        d.asid_all = s_fence_asid_all;
+        d.vmid = s_fence_vmid;
+        d.vmid_all = s_fence_vmid_all;
+        descs.push_back(d);
+      end
+    end
+  end
+
+  final begin
+    $display("dz_l2_pipe_chk: %m %0d single-page fence reads, %0d range steps, %0d ways kept",
+             fence_reads, fence_ranges, fence_ways_kept);
+  end
+
+  // A fence clears exactly what it covers, plus the ways that fail parity in its read
+  a_fence_has_descriptor :
+  assert property (@(posedge clk) disable iff (rst) !fence_extra);
+  a_fence_reads_own_page :
+  assert property (@(posedge clk) disable iff (rst) !fence_read_wrong);
+  a_fence_read_set :
+  assert property (@(posedge clk) disable iff (rst) !fence_set_wrong);
+  a_fence_read_valid_bits :
+  assert property (@(posedge clk) disable iff (rst) !fence_valid_wrong);
+  a_fence_clears_exactly :
+  assert property (@(posedge clk) disable iff (rst) expect_valid |-> valid_array == expect_array);
+  a_fence_parity_logged :
+  assert property (@(posedge clk) disable iff (rst) expect_valid |->
+      event_parity == expect_event && event_way_errors == expect_errors);
+
   // Quiet outputs in reset
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !s_req_ready && !m_ret_valid && !s_release_valid &&
@@ -143,23 +382,50 @@ module dz_l2_pipe_chk #(
 endmodule
 
 bind dz_l2_pipe dz_l2_pipe_chk #(
-    .HYP_EN  (HYP_EN),
-    .SET_BITS(SET_BITS)
+    .SLICE_ID  (SLICE_ID),
+    .NUM_SLICES(NUM_SLICES),
+    .HYP_EN    (HYP_EN),
+    .PARITY_EN (PARITY_EN),
+    .SET_BITS  (SET_BITS),
+    .TAG_W     (TAG_W),
+    .RAM_W     (RAM_W),
+    .STEP_W    (SET_BITS + 2 * `DZ_VPN_W + `DZ_FENCE_TYPE_W + `DZ_ASID_W + `DZ_VMID_W + 4)
 ) u_l2_pipe_chk (
     .write_valid_reg(write_valid),
-    .is_lookup      (u_compare.is_lookup),
-    .is_done        (u_compare.is_done),
-    .p2_marked_reg  (p2_marked),
-    .fill_set       (u_compare.fill_set),
-    .way_live       (u_compare.u_lookup.way_live),
-    .way_hit        (u_compare.u_lookup.way_hit),
-    .set_fill       (u_compare.u_lookup.u_valid.set_fill),
-    .lookup_hit     (u_compare.lookup_hit),
-    .is_fence       (u_compare.is_fence),
-    .fence_type     (u_compare.fence_type),
-    .clear_range    (u_compare.clear_range),
-    .fence_read     (u_compare.fence_read),
-    .clear_all      (u_compare.clear_all),
-    .clear_splinter (u_compare.clear_splinter),
+    .is_lookup(u_compare.is_lookup),
+    .is_done(u_compare.is_done),
+    .p2_marked_reg(p2_marked),
+    .fill_set(u_compare.fill_set),
+    .way_live(u_compare.u_lookup.way_live),
+    .way_hit(u_compare.u_lookup.way_hit),
+    .set_fill(u_compare.u_lookup.u_valid.set_fill),
+    .lookup_hit(u_compare.lookup_hit),
+    .is_fence(u_compare.is_fence),
+    .fence_type(u_compare.fence_type),
+    .clear_range(u_compare.clear_range),
+    .fence_read(u_compare.fence_read),
+    .clear_all(u_compare.clear_all),
+    .clear_splinter(u_compare.clear_splinter),
+    .step_word({
+      u_compare.u_fence_op.u_fence_queue.step_read_reg,
+      u_compare.u_fence_op.u_fence_queue.step_range_reg,
+      u_compare.u_fence_op.u_fence_queue.step_flush_all_reg,
+      u_compare.u_fence_op.u_fence_queue.step_sweep_reg,
+      u_compare.u_fence_op.u_fence_queue.step_splinter_reg,
+      u_compare.u_fence_op.u_fence_queue.step_set_reg,
+      u_compare.u_fence_op.u_fence_queue.step_vpn_reg,
+      u_compare.u_fence_op.u_fence_queue.step_type_reg,
+      u_compare.u_fence_op.u_fence_queue.step_addr_all_reg,
+      u_compare.u_fence_op.u_fence_queue.step_block_last_reg,
+      u_compare.u_fence_op.u_fence_queue.step_asid_reg,
+      u_compare.u_fence_op.u_fence_queue.step_asid_all_reg,
+      u_compare.u_fence_op.u_fence_queue.step_vmid_reg,
+      u_compare.u_fence_op.u_fence_queue.step_vmid_all_reg
+    }),
+    .sel_fence(u_issue.sel_fence),
+    .history_enter(u_compare.u_history.s_enter_valid),
+    .valid_array(u_compare.u_lookup.u_valid.valid_reg),
+    .splinter_array(u_compare.u_lookup.u_valid.splinter_reg),
+    .set_valid(u_compare.u_lookup.set_valid),
     .*
 );
