@@ -1616,6 +1616,363 @@ task automatic test_refused_order();
   settle_memory();
 endtask
 
+// Same set, other tag, and outside the regions fresh_va hands out
+localparam longint unsigned SET_ALIAS = 64'h20_0000_0000;
+
+// Fence and fill events seen in the pipeline
+longint unsigned fill_enter_cycle = 0;
+longint unsigned fence_enter_cycle = 0;
+bit fence_held = 1'b0;
+int fence_ops = 0;
+int parity_set_seen = -1;
+always @(posedge clk) begin
+  if (!rst) begin
+    if (dut.u_pipe.s_done_valid && dut.u_pipe.s_done_ready) fill_enter_cycle <= cycle;
+    if (dut.u_pipe.m_mark_valid) fence_enter_cycle <= cycle;
+    if (dut.u_pipe.step_valid && dut.u_pipe.write_valid) fence_held <= 1'b1;
+    if (dut.u_pipe.u_compare.is_fence) fence_ops++;
+    if (event_parity) parity_set_seen = int'(event_parity_set);
+  end
+end
+
+// Look a page up and return 1 when the lookup read memory
+task automatic lookup_walks(int port, int slot, longint unsigned va, bit virt, int priv,
+                            ref_ctx_t c, int domain, output bit walked, output int id);
+  int reads = ar_count;
+  id = send(port, slot, va, ACC_LOAD, priv, virt, c, domain, 0);
+  drain();
+  walked = ar_count != reads;
+endtask
+
+// Whether a fence covers a translation, from the reference model
+function automatic bit model_covers(ref_fence_t f, longint unsigned va, bit virt, int priv,
+                                    ref_ctx_t c);
+  ref_req_t req;
+  ref_trace trace = new();
+  req.va = va;
+  req.access = ACC_LOAD;
+  req.priv = priv;
+  req.virt = virt;
+  void'(ref_translate(req, c, build, REF_NOW, trace));
+  return ref_fence_covers(f, req, c, build, trace);
+endfunction
+
+function automatic ref_fence_t make_fence(int ftype, longint unsigned addr, int pages, int asid,
+                                          bit asid_all, int vmid);
+  ref_fence_t f;
+  f.ftype = ftype;
+  f.addr = addr;
+  f.addr_all = 1'b0;
+  f.pages = pages;
+  f.asid = asid;
+  f.asid_all = asid_all;
+  f.vmid = vmid;
+  f.vmid_all = 1'b0;
+  return f;
+endfunction
+
+// A single-page fence meets a fill of another page at every cycle offset
+// The fill's page lies in another 16-page block, so its walk is never marked and must fill. Its
+// set is another set in variant 0 and the fenced set in variant 1.
+task automatic test_fence_fill_offsets();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 18), 0, 0);
+  test_name = "fence_fill_offsets";
+  $display("tb_l2_slice: running %s", test_name);
+  for (int variant = 0; variant < 2; variant++) begin
+    bit saw_before = 1'b0;
+    bit saw_stage2 = 1'b0;
+    bit saw_held = 1'b0;
+    bit saw_after = 1'b0;
+    for (int offset = 0; offset < 22; offset++) begin
+      longint unsigned va_p = fresh_va(64'h1000);
+      longint unsigned va_q = here(va_p + SET_ALIAS + ((variant == 0) ? 64'h8000 : 64'h0));
+      longint unsigned pa_new = fresh_pa(64'h1000);
+      longint unsigned pa_q = fresh_pa(64'h1000);
+      longint unsigned leaf_p = pt_map(PT_SV48, root, va_p, fresh_pa(64'h1000), 0, PTE_LEAF_RWX,
+                                       cycle);
+      longint unsigned leaf_q = pt_map(PT_SV48, root, va_q, pa_q, 0, PTE_LEAF_RWX, cycle);
+      longint signed distance;
+      int guard = 0;
+      int id_q;
+      int id;
+      int errors;
+      bit walked;
+      pass_check((set_of_va(va_q) == set_of_va(va_p)) == (variant == 1), "fill set of the variant");
+
+      // Cache the old page, then remap it
+      void'(send(14, 0, va_p, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+      drain();
+      edit_pte(leaf_p, pt_make_pte(pa_new, PTE_LEAF_RWX));
+
+      // Start the other page's walk and fence the old page an offset after its leaf read
+      fence_held = 1'b0;
+      errors = parity_way_count;
+      id_q = send(14, 1, va_q, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+      while (!(arvalid && arready && araddr == leaf_q) && guard < 1000) begin
+        @(posedge clk);
+        guard++;
+      end
+      wait_cycles(offset);
+      fence(FENCE_SFENCE, va_p, 0, 1, 18, 0, 0, 0);
+      wait_fences();
+      drain();
+      distance = longint'(fence_enter_cycle) - longint'(fill_enter_cycle);
+      if (distance < 0) saw_before = 1'b1;
+      if (distance == 1) saw_stage2 = 1'b1;
+      if (distance == 3 && fence_held) saw_held = 1'b1;
+      if (distance > 3 || (distance == 3 && !fence_held)) saw_after = 1'b1;
+      pass_check(distance != 0 && distance != 2, $sformatf(
+                 "variant %0d offset %0d: fence enters %0d cycles after the fill", variant, offset,
+                 distance));
+      pass_check(parity_way_count == errors, $sformatf(
+                 "variant %0d offset %0d: the fence read finds no parity error", variant, offset));
+
+      // The fenced page walks to its new mapping, the filled page hits
+      lookup_walks(15, 0, va_p, 0, PRIV_S, c, 0, walked, id);
+      pass_check(walked && reqs_all[id].ppn == (pa_new >> 12), $sformatf(
+                 "variant %0d offset %0d: fenced page walks to its new mapping", variant, offset));
+      lookup_walks(15, 1, va_q, 0, PRIV_S, c, 0, walked, id);
+      pass_check(!walked && reqs_all[id].ppn == (pa_q >> 12), $sformatf(
+                 "variant %0d offset %0d: page filled beside the fence hits", variant, offset));
+    end
+    $display("tb_l2_slice: %s variant %0d: before %0d, in its stage 2 %0d, held %0d, after %0d",
+             test_name, variant, saw_before, saw_stage2, saw_held, saw_after);
+    pass_check(saw_before && saw_stage2 && saw_held && saw_after, $sformatf(
+               "variant %0d: the offsets reach every order of fence and fill", variant));
+  end
+endtask
+
+// A single-page fence clears its own way and leaves other pages, ASIDs and global entries
+task automatic test_fence_exact_ways();
+  longint unsigned root = pt_new_root(PT_SV48);
+  longint unsigned root_global = pt_new_root(PT_SV48);
+  ref_ctx_t ca = make_ctx(pt_atp(PT_SV48, root, 31), 0, 0);
+  ref_ctx_t cb = make_ctx(pt_atp(PT_SV48, root, 32), 0, 0);
+  ref_ctx_t cg = make_ctx(pt_atp(PT_SV48, root_global, 33), 0, 0);
+  longint unsigned va_p = fresh_va(64'h1000);
+  longint unsigned va_other = here(va_p + SET_ALIAS);
+  longint unsigned va_alias = va_p ^ 64'h1000;
+  longint unsigned vas[4];
+  ref_ctx_t ctxs[4];
+  int domains[4];
+  string names[4];
+  ref_fence_t f;
+  bit walked;
+  int id;
+  test_name = "fence_exact_ways";
+  $display("tb_l2_slice: running %s", test_name);
+  void'(pt_map(PT_SV48, root, va_p, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(PT_SV48, root, va_other, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(PT_SV48, root_global, va_p, fresh_pa(64'h1000), 0, PTE_LEAF_RWX | PTE_G, cycle));
+  vas = '{va_p, va_p, va_other, va_p};
+  ctxs = '{ca, cb, ca, cg};
+  domains = '{0, 0, 0, 1};
+  names = '{"own entry", "other ASID", "other page", "global entry"};
+  pass_check(set_of_va(va_other) == set_of_va(va_p), "four entries share one set");
+  flush_all();
+
+  // Fill the four ways of the set, the global entry in another ASID domain
+  for (int i = 0; i < 4; i++) begin
+    void'(send(13, i, vas[i], ACC_LOAD, PRIV_S, 0, ctxs[i], domains[i], 0));
+    drain();
+  end
+  for (int i = 0; i < 4; i++) begin
+    lookup_walks(13, i, vas[i], 0, PRIV_S, ctxs[i], domains[i], walked, id);
+    pass_check(!walked, $sformatf("%s hits before the fences", names[i]));
+  end
+
+  // Fence the page of the same set index in another slice, then the page itself
+  pass_check(set_of_va(va_alias) == set_of_va(va_p) && here(va_alias) != va_alias,
+             "alias page has the set index in another slice");
+  for (int step = 0; step < 2; step++) begin
+    longint unsigned target = (step == 0) ? va_alias : va_p;
+    f = make_fence(FENCE_SFENCE, target, 1, 31, 1'b0, 0);
+    fence(FENCE_SFENCE, target, 0, 1, 31, 0, 0, 0);
+    wait_fences();
+    for (int i = 0; i < 4; i++) begin
+      bit covered = model_covers(f, vas[i], 0, PRIV_S, ctxs[i]);
+      lookup_walks(13, i, vas[i], 0, PRIV_S, ctxs[i], domains[i], walked, id);
+      pass_check(walked == covered, $sformatf("fence of %s: %s %s", (step == 0) ? "the alias" :
+                 "the page", names[i], covered ? "walks again" : "still hits"));
+    end
+  end
+endtask
+
+// A single-page HFENCE.VVMA clears only the V=1 entry of its VMID
+task automatic test_fence_exact_vvma();
+  longint unsigned groot = pt_new_root(PT_SV39X4);
+  longint unsigned vsroot = pt_new_guest_root(PT_SV39X4, groot, cycle);
+  longint unsigned root = pt_new_root(PT_SV39);
+  ref_ctx_t c5 = make_ctx(0, pt_atp(PT_SV39, vsroot, 9), pt_atp(PT_SV39X4, groot, 5));
+  ref_ctx_t c6 = make_ctx(0, pt_atp(PT_SV39, vsroot, 9), pt_atp(PT_SV39X4, groot, 6));
+  ref_ctx_t c0 = make_ctx(pt_atp(PT_SV39, root, 9), 0, 0);
+  longint unsigned va_p = fresh_va(64'h1000);
+  longint unsigned va_other = here(va_p + SET_ALIAS);
+  longint unsigned vas[4];
+  ref_ctx_t ctxs[4];
+  bit virts[4];
+  string names[4];
+  ref_fence_t f = make_fence(FENCE_HVVMA, va_p, 1, 9, 1'b0, 5);
+  bit walked;
+  int id;
+  test_name = "fence_exact_vvma";
+  $display("tb_l2_slice: running %s", test_name);
+  for (int i = 0; i < 2; i++) begin
+    longint unsigned va = (i == 0) ? va_p : va_other;
+    longint unsigned gpa = pt_alloc_guest(64'h1000, 64'h1000);
+    void'(pt_map_guest(PT_SV39, vsroot, PT_SV39X4, groot, va, gpa, 0, PTE_LEAF_URWX, cycle));
+    void'(pt_map(PT_SV39X4, groot, gpa, fresh_pa(64'h1000), 0, PTE_GSTAGE, cycle));
+  end
+  void'(pt_map(PT_SV39, root, va_p, fresh_pa(64'h1000), 0, PTE_LEAF_URWX, cycle));
+  vas = '{va_p, va_p, va_other, va_p};
+  ctxs = '{c5, c6, c5, c0};
+  virts = '{1'b1, 1'b1, 1'b1, 1'b0};
+  names = '{"own VMID", "other VMID", "other page", "V=0 entry"};
+  flush_all();
+  for (int i = 0; i < 4; i++) begin
+    void'(send(11, i, vas[i], ACC_LOAD, PRIV_U, virts[i], ctxs[i], 0, 0));
+    drain();
+  end
+  for (int i = 0; i < 4; i++) begin
+    lookup_walks(11, i, vas[i], virts[i], PRIV_U, ctxs[i], 0, walked, id);
+    pass_check(!walked, $sformatf("%s hits before the fence", names[i]));
+  end
+  fence(FENCE_HVVMA, va_p, 0, 1, 9, 0, 5, 0);
+  wait_fences();
+  for (int i = 0; i < 4; i++) begin
+    bit covered = model_covers(f, vas[i], virts[i], PRIV_U, ctxs[i]);
+    lookup_walks(11, i, vas[i], virts[i], PRIV_U, ctxs[i], 0, walked, id);
+    pass_check(walked == covered, $sformatf("%s %s", names[i], covered ? "walks again" :
+               "still hits"));
+  end
+endtask
+
+// Flip a parity-covered bit of the way that holds a page in a set
+task automatic break_way(int set, longint unsigned va);
+  logic [27:0] tag = 28'((va >> 12) >> 10);
+  int found = 0;
+  if (dut.gen_way_ram[0].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[0].u_ram.g_model.mem[set][70];
+    found++;
+  end
+  if (dut.gen_way_ram[1].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[1].u_ram.g_model.mem[set][70];
+    found++;
+  end
+  if (dut.gen_way_ram[2].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[2].u_ram.g_model.mem[set][70];
+    found++;
+  end
+  if (dut.gen_way_ram[3].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[3].u_ram.g_model.mem[set][70];
+    found++;
+  end
+  pass_check(found == 1, $sformatf("one way of set %0d holds the page to break", set));
+endtask
+
+// A single-page fence clears a way that fails parity in its read, and logs it
+task automatic test_fence_parity();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 34), 0, 0);
+  longint unsigned va_p = fresh_va(64'h1000);
+  longint unsigned vas[3];
+  string names[3];
+  int set = set_of_va(va_p);
+  int events;
+  int ways;
+  bit walked;
+  int id;
+  test_name = "fence_parity";
+  $display("tb_l2_slice: running %s", test_name);
+  vas = '{va_p, here(va_p + SET_ALIAS), here(va_p + 2 * SET_ALIAS)};
+  names = '{"fenced page", "page with a parity error", "intact page"};
+  for (int i = 0; i < 3; i++) begin
+    void'(pt_map(PT_SV48, root, vas[i], fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  end
+  flush_all();
+  for (int i = 0; i < 3; i++) begin
+    void'(send(9, i, vas[i], ACC_LOAD, PRIV_S, 0, c, 0, 0));
+    drain();
+  end
+  break_way(set, vas[1]);
+
+  // The fence read finds one failing way, the only lookup of the set until the checks below
+  events = parity_count;
+  ways = parity_way_count;
+  parity_set_seen = -1;
+  fence(FENCE_SFENCE, va_p, 0, 1, 34, 0, 0, 0);
+  wait_fences();
+  repeat (3) @(posedge clk);
+  pass_check(parity_count == events + 1 && parity_way_count == ways + 1, $sformatf(
+             "fence read logs one parity event of one way (%0d events, %0d ways)",
+             parity_count - events, parity_way_count - ways));
+  pass_check(parity_set_seen == set, $sformatf("parity log names set %0d, got %0d", set,
+                                               parity_set_seen));
+  for (int i = 0; i < 3; i++) begin
+    ways = parity_way_count;
+    lookup_walks(9, i, vas[i], 0, PRIV_S, c, 0, walked, id);
+    pass_check(walked == (i < 2), $sformatf("%s %s", names[i], (i < 2) ? "walks again" :
+               "still hits"));
+    pass_check(parity_way_count == ways, $sformatf("%s finds no parity error", names[i]));
+  end
+endtask
+
+// A 3-page range across a 16-page block boundary clears its sets in one step
+task automatic test_fence_range_blocks();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 35), 0, 0);
+  longint unsigned base = fresh_va(64'h3_0000) & ~64'hffff;
+  longint unsigned first = base + 64'he000;
+  longint unsigned vas[$];
+  bit range_sets[int];
+  ref_fence_t f = make_fence(FENCE_SFENCE, first, 3, 35, 1'b0, 0);
+  int ops;
+  bit walked;
+  int id;
+  test_name = "fence_range_blocks";
+  $display("tb_l2_slice: running %s", test_name);
+
+  // Take this slice's pages of three blocks, and a page of the same set for each of the first two
+  for (int i = 0; i < 48; i++) begin
+    longint unsigned va = base + 64'h1000 * i;
+    if (here(va) == va) begin
+      vas.push_back(va);
+      if (i < 32) vas.push_back(here(va + SET_ALIAS));
+    end
+  end
+  foreach (vas[i]) void'(pt_map(PT_SV48, root, vas[i], fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+
+  // Find the sets that hold this slice's pages of the blocks of the first and last page
+  for (int block = 0; block < 2; block++) begin
+    longint unsigned block_base = ((block == 0) ? first : first + 64'h2000) & ~64'hffff;
+    for (int p = 0; p < 16; p++) begin
+      longint unsigned va = block_base + 64'h1000 * p;
+      if (here(va) == va) range_sets[set_of_va(va)] = 1'b1;
+    end
+  end
+  pass_check(range_sets.size() == 8, $sformatf("two blocks hold %0d sets here", range_sets.size()));
+  flush_all();
+  foreach (vas[i]) begin
+    void'(send(7, i % 4, vas[i], ACC_LOAD, PRIV_S, 0, c, 0, 0));
+    drain();
+  end
+
+  // Fence three pages, the last in the next block, and count its pipeline operations
+  ops = fence_ops;
+  fence(FENCE_SFENCE, first, 0, 3, 35, 0, 0, 0);
+  wait_fences();
+  pass_check(fence_ops == ops + 1, $sformatf("range takes %0d fence operations", fence_ops - ops));
+  foreach (vas[i]) begin
+    bit cleared = range_sets.exists(set_of_va(vas[i]));
+    if (model_covers(f, vas[i], 0, PRIV_S, c))
+      pass_check(cleared, $sformatf("covered page %h lies in a cleared set", vas[i]));
+    lookup_walks(7, i % 4, vas[i], 0, PRIV_S, c, 0, walked, id);
+    pass_check(walked == cleared, $sformatf("page %h in set %0d %s", vas[i], set_of_va(vas[i]),
+               cleared ? "walks again" : "still hits"));
+  end
+endtask
+
 task automatic run_tests(string only);
   if (only == "" || only == "basic") test_basic();
   if (only == "" || only == "merge_fault") test_merge_fault();
@@ -1629,6 +1986,11 @@ task automatic run_tests(string only);
   if (only == "" || only == "parity_ways") test_parity_ways();
   if (only == "" || only == "sweep") test_sweep();
   if (only == "" || only == "fence_range") test_fence_range();
+  if (only == "" || only == "fence_fill_offsets") test_fence_fill_offsets();
+  if (only == "" || only == "fence_exact_ways") test_fence_exact_ways();
+  if (only == "" || only == "fence_exact_vvma") test_fence_exact_vvma();
+  if (only == "" || only == "fence_parity") test_fence_parity();
+  if (only == "" || only == "fence_range_blocks") test_fence_range_blocks();
   if (only == "" || only == "epoch_refill") test_epoch_refill();
   if (only == "" || only == "marked_replay") test_marked_replay();
   if (only == "" || only == "fence_starve") test_fence_starve();
