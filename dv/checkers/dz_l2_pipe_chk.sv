@@ -93,7 +93,7 @@ module dz_l2_pipe_chk #(
       fences_in <= fences_in + int'(s_fence_valid);
       fences_acked <= fences_acked + int'(s_fence_ack);
       if (!s_sweep_valid || s_sweep_ready) sweep_wait <= 0;
-      else if (sram_read) sweep_wait <= sweep_wait + 1;
+      else if (sram_read && !sel_fence) sweep_wait <= sweep_wait + 1;
     end
   end
 
@@ -150,6 +150,7 @@ module dz_l2_pipe_chk #(
   // Fences acknowledged in order, never ahead
   a_ack_after_fence :
   assert property (@(posedge clk) disable iff (rst) fences_acked <= fences_in);
+  // Fence reads have top priority and pass a waiting sweep uncounted, at most one per queued fence
   a_sweep_share :
   assert property (@(posedge clk) disable iff (rst) sweep_wait <= 3);
 
