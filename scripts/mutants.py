@@ -132,15 +132,17 @@ def draw(args):
     control, other = candidates(files, taken)
     log(f"{len(files)} files, {len(control)} control and {len(other)} other candidate lines")
     source = random_source()
-    picked = shuffled(control, source)[:count // 2] + shuffled(other, source)[:count - count // 2]
+    # Take the odd row from control logic, so that a single added row replaces a control line
+    picked = shuffled(control, source)[:count - count // 2] + shuffled(other, source)[:count // 2]
     units = unit_files()
     new_rows = []
+    first_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for index, key in enumerate(picked):
         path, number = key.rsplit(":", 1)
         text = (ROOT / path).read_text().splitlines()[int(number) - 1]
         _, new = mutate(text, (len(rows) + index) % len(OPERATORS))
         unit, test = owner(path, units)
-        new_rows.append({"id": f"M{len(rows) + index + 1:03d}", "unit": unit, "file": path,
+        new_rows.append({"id": f"M{first_id + index:03d}", "unit": unit, "file": path,
                          "line": number, "old": text.strip(), "new": new.strip(), "test": test})
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with open(TABLE, "a" if rows else "w") as out:
