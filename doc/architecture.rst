@@ -251,7 +251,8 @@ victim. It uses two SRAM cycles, and the arbiter keeps its write cycle free of s
 a single-page fence included. The single-port macros take the write address in that cycle, so a read
 issued then would return the words of the set being written. The fill's match also covers fills still
 in the pipeline, in both arrays, so no translation is held twice. Sweep
-reads get at least one in four SRAM read cycles while a sweep is pending. A way with a parity error is
+reads get at least one in four of the SRAM read cycles that fences leave while a sweep is pending, so
+each queued single-page fence can hold a sweep back by one read. A way with a parity error is
 treated as invalid. Its valid bit is cleared and the error is counted and logged, so the lookup misses
 and the page is walked again. The slice sends the number of failing ways with the event, and the
 register file adds it to ``PARITY_COUNT``.

@@ -287,8 +287,9 @@ covers, and an L1 that matches a single-page fence on the exact page.
        as a whole, so the step, the walk marks, the history entry, the fence count and the
        walk-cache invalidates stay in one cycle.
      - ``top_exact_fill_offsets`` (a fence against a fill in another set at every offset, the write
-       cycle included), ``a_no_read_in_write_cycle`` and the mark-cycle assertion of the L2
-       pipeline checker, ``unit_l2_slice_seed1`` (single-page fences against fills),
+       cycle included), ``a_no_read_in_write_cycle`` and ``a_mark_is_stage1`` in the L2 pipeline
+       checker, ``unit_l2_slice_seed1`` (cases ``fence_fill_offsets``, ``fence_exact_ways``,
+       ``fence_exact_vvma`` and ``fence_parity``),
        ``make model`` ``pipe_one_fence``, ``fence_read_in_write`` and ``marks_after_step``
    * - Two cores each issue a 2-page range that crosses a 16-page block and a third a single-page
        fence in the same cycle. A range takes one stage-1 step per set, eight per crossing range at
@@ -298,7 +299,7 @@ covers, and an L1 that matches a single-page fence on the exact page.
      - A range of 2 to 16 pages clears every way of all its sets in one step, without a read, so
        every fence is one pipeline operation.
      - ``top_perf_fence_crossing``, ``top_perf_fence_crossing_c2s2``, ``unit_l2_slice_seed1``
-       (range clears)
+       (case ``fence_range_blocks``)
    * - A guest page at guest virtual address 0x1000 maps to guest-physical 0x8000_0000. The
        hypervisor remaps the guest-physical page and issues a single-page HFENCE.GVMA of
        0x8000_0000. An L1 that matches every single-page fence on the exact page compares the
@@ -307,4 +308,5 @@ covers, and an L1 that matches a single-page fence on the exact page.
      - High
      - The exact-page match applies to SFENCE.VMA and HFENCE.VVMA only. An HFENCE.GVMA of any
        range matches every V=1 entry of its VMID in the L1.
-     - ``top_exact_gvma_gpa``, ``unit_l1_tlb_seed1`` (single-page fences of each type)
+     - ``top_exact_gvma_gpa``, ``unit_l1_tlb_seed1`` (cases ``exact_page``, ``exact_superpage``,
+       ``exact_leaf``, ``exact_gvma`` and ``range_blocks``)
