@@ -1078,12 +1078,12 @@ memory that accepts every read address at once and answers it in the next cycle 
 walks that end at their first PTE, so every fill is a 1 GiB or 512 GiB page in the superpage array.
 It presents one request at a time, at the current epoch and allowed to fill, and sends one fence at
 a time. In its shortest trace a page is filled at step 13, the fence arrives at step 14 and is
-acknowledged at step 17, and a request for the page accepted at step 18 gets its disposition at
-step 20, the cycle in which a stale hit would be answered. At 23 cycles the proof took 351 s to
-442 s, up to 383 s of them in the solver and 160 s in its last step, and its covers 122 s to 150 s,
-at load averages of 23 to 26. ``make formal-deep`` ran both in 351 s. At 22 cycles the proof took
-217 s to 324 s, and adding it with its covers to ``make formal`` raised the time of that target from
-223 s to 548 s on the same machine, so the deep proof runs outside CI.
+acknowledged at step 18, and a request for the page accepted at step 19 gets its disposition at
+step 21, the cycle in which a stale hit would be answered. At 23 cycles the proof took 155 s to
+202 s, up to 142 s of them in the solver and 50 s in its last step, and its covers 95 s to 114 s,
+at load averages of about 23 to 25. ``make formal-deep`` ran both in 155 s. Added to ``make formal``
+with two jobs at 22 cycles, when the fence was acknowledged one cycle earlier, the two runs raised
+the time of that target from 223 s to 548 s on the same machine, so the deep proof runs outside CI.
 
 The cut harness leaves out fills of the set array, because a 4 KiB or 64 KiB leaf takes at least
 three PTE reads, and with them walks of several levels, walk-cache hits and marked reads of old
@@ -1224,8 +1224,8 @@ The L1 response proof uses a three-bit tag. With two bits only four requests can
 fifth miss can never wait in the holding register and ``c_hold_full`` is unreachable. The L1 covers
 are reached at step 10 or earlier. The slice fence covers are reached at step 13, which is the
 shortest walk from reset to an answer. The deep proof reaches its other covers at step 13 and
-``c_fill_fence_lookup`` at step 20, so its trace is 21 cycles long, two cycles inside the proven
-depth. The covers run to the same depth, so a fence acknowledged three cycles later would leave the
+``c_fill_fence_lookup`` at step 21, so its trace is 22 cycles long, one cycle inside the proven
+depth. The covers run to the same depth, so a fence acknowledged two cycles later would leave the
 cover unreached and fail the run.
 
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
@@ -1259,11 +1259,11 @@ by the twin checker below and by the scoreboard.
      - fails at step 20
    * - F5: the slice receives every fence with the other ASID
      - slice ``a_no_stale_after_fence``
-     - fails at step 13
+     - fails at step 14
    * - F6: the slice receives every fence as HFENCE.GVMA, which a build without two-stage
        translation ignores
      - slice ``a_no_stale_after_fence``
-     - fails at step 13
+     - fails at step 14
    * - F7: the slice receives each request with slot bit 0 inverted
      - slice ``a_answer_has_request`` (in the fence proof)
      - fails at step 13
@@ -1285,7 +1285,7 @@ by the twin checker below and by the scoreboard.
      - fails at step 16
    * - F13: F5 in the deep proof
      - slice deep ``a_no_stale_after_fence``
-     - fails at step 13
+     - fails at step 14
    * - F14: F9 in the deep proof
      - slice deep ``a_answer_epoch_acked``
      - fails at step 13
