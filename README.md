@@ -35,7 +35,7 @@ across the cluster in bounded time.
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
 | walkers | four per slice on one datapath, Sv39, Sv48, Sv39x4 and Sv48x4 with the full nested walk, Svnapot, Svpbmt, Svadu by AtomicCompare with retry |
 | walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB, keyed by the roots they were read under, so replayed and nofill walks use them too |
-| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, as an ordered descriptor stream in three phases with drain, A/D settle and a starvation guard, broadcast over a registered hub tree that counts acknowledgements (two cores or two slices per hub by default); a fence of a range orders only leaf entries, restarts only walks and misses whose leaf or guest-physical pages it reaches, and leaves the non-leaf caches in place, and a miss held in a slice is refused a fill only by the fences that cover it |
+| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, as an ordered descriptor stream in three phases with drain, A/D settle and a starvation guard, broadcast over a registered hub tree that counts acknowledgements (two cores or two slices per hub by default); a fence of a range orders only leaf entries, restarts only walks and misses whose leaf or guest-physical pages it reaches, and leaves the non-leaf caches in place, a miss held in a slice is refused a fill only by the fences that cover it, a single-page SFENCE.VMA or HFENCE.VVMA reads its L2 set and clears only the ways it covers and matches the exact page in the L1s, and a range of up to 16 pages clears its L2 sets in one step; each slice takes its fence steps and walk marks from one register after its fence queue |
 | sweeps | per-slice set sweeps with a four-entry pending-invalidation filter |
 | control | per-core context registers with ASID domains, APB4 registers, counters, parity log, register header in sw/ |
 | build options | `HYP_EN`, `SVADU_EN`, `SVNAPOT_EN` and `PARITY_EN`, each removable |
@@ -75,6 +75,7 @@ scripts use ccache when it is installed.
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table against the unit tests that passed in the last test run |
 | `make formal` | the SymbiYosys proofs and their reachability covers; `make formal-mutants` checks that each proof fails on its deliberate bug |
+| `make formal-deep` | the deep slice fence proof with its covers, and `make formal-deep-mutants` its deliberate bugs (not part of CI) |
 | `make perf-live` | the live fence measurements of dv/tb/perf_live.txt at eight cores and four slices, each a few hundred thousand to a few million cycles (not part of CI) |
 | `make regress` | the seeds of dv/tb/regress.txt (not part of CI) |
 | `make isa` | the reference model against Spike (needs gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package spike) |
@@ -132,7 +133,10 @@ its knobs.
 response carries a translation covered by an acknowledged fence, including one from a walk in flight;
 every response answers exactly one open request; and a request is answered within a stated bound when
 the slice, or memory, answers within its own. Each proof states its depth, has reachability covers and
-a deliberate bug that makes it fail (`make formal-mutants`). The same properties run as concurrent SVA
+a deliberate bug that makes it fail (`make formal-mutants`). A deeper slice fence proof on a cut
+harness reaches a fill, a fence, its acknowledgement and a later lookup of the fenced page within its
+depth of 23 cycles (`make formal-deep` and `make formal-deep-mutants`, outside CI, because it more
+than doubles the time of `make formal`). The same properties run as concurrent SVA
 in every top-level simulation (dv/checkers/dz_l1_tlb_prop_chk.sv and dz_l2_slice_prop_chk.sv).
 The test plan (section Formal properties) gives each proof's engine, depth and assumptions.
 
@@ -142,8 +146,10 @@ because Debian does not package Spike. The program is built with gcc-riscv64-unk
 
 The Rumur models in model/ check the fence, fill and drain protocol at two cores and two slices,
 including the leaf and guest-physical page rules of fences of a range and the precise staleness of
-held misses (`make model`, 16 configurations and 13 deliberate counterexamples, about 13 minutes,
-outside CI). The protocol models document says what they found (section Findings) and what they
+held misses, and the slice pipeline with its registered fence head and set-reading single-page
+fences (`make model`, 16 configurations that must pass and 17 deliberate counterexamples, outside
+CI). The eight pipeline model configurations were run on this release (4 minutes 16 seconds on a
+loaded machine), and the message model's on an earlier one, because that model did not change. The protocol models document says what they found (section Findings) and what they
 leave out (section What the models leave out).
 
 `make gate` checks the synthesized netlist of the reduced build (rtl/builds/pnr.f). In Icarus, with
