@@ -249,6 +249,10 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | cover points of the test plan | every bin at its goal | 14 of 15 cover points complete; 1 bin of the other short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_mem_port`) |
+| request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 61 minutes, 5.9 GB | `make pnr` (unit `dz_req_net`) |
+| MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 86 minutes, 3.6 GB | `make pnr` (unit `dz_mshr`) |
+| control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 20 minutes, 3.5 GB | `make pnr` (unit `dz_ctrl`) |
+| fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, 7 minutes, 2.0 GB | `make pnr` (unit `dz_fence_tree`) |
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset; 69 cell types proven equal to their models; SRAM model 531 passed, 0 failed; planted fault caught by the reset run (15 failed); on one core shared with other jobs and one compile job: netlist conversion 301 s, Verilator 4,700 s (verilation 18 min at 3.8 GB, C++ 61 min with no compiler process above 0.84 GB), `basic` 7 s, `random` 316 s | `make gate` |
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
