@@ -225,7 +225,8 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | L2 hit, unloaded | at most 8 cycles | 7 cycles | `make test FILTER=top_perf_l2` |
 | L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | `make test FILTER=top_perf_l2_load` |
 | walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles | `make test FILTER=top_perf_walk` |
-| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 25 cycles | `make test FILTER=top_perf_fence` |
+| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | `make test FILTER=top_perf_fence` |
+| a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 21 cycles at eight cores and four slices and at two cores and two slices | `make test FILTER=top_perf_fence_crossing` |
 | single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
 | single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
 | single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 18 / 18 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
@@ -233,7 +234,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 25 / 25 cycles for each kind | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 18 / 18 cycles for each kind | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
 | back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
-| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 19 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
+| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
 | L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles (median 7, 8 before the first fence) | `make perf-live FILTER=top_perf_fence_serial_single` |
 | L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 55 cycles (missed; median 7) | `make perf-live FILTER=top_perf_fence_burst_single` |
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); one at a time: ASID-wide 108 (refill 2,586), VMID-wide 150 (8,300), all-VMID HFENCE.GVMA 621 (10,180); eight at once: ASID-wide 188 (4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247); back-to-back ASID-wide 158 (4,528) | `make perf-live` |
