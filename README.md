@@ -288,9 +288,7 @@ seconds.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 55 cycles (`make perf-live FILTER=top_perf_fence_burst_single`); one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | a breakdown at two cores and two slices showed the slow hits waiting in the L1 holding register while all four miss slots of their port held walks of the fenced page, of cold pages and of pages the fence removed with it. Each single-page fence still clears all four ways of its page's set in the owning slice without a tag compare, and drops the page's aligned 16-page block from every L1 and from the walks it marks, so eight fences at once remove many more pages than they name. A tag compare on the set clear and page-exact compares are not built |
-| `top_exact_set_ways`, `top_exact_parity` and `top_exact_l1_block` fail at `default` and `c1s1` (`make test FILTER=top_exact`): after a single-page fence the other ways of the fenced L2 set walk again instead of hitting the L2, the fence does not find a parity error in its set, and the other 15 pages of the fenced page's 16-page block miss every L1 | exact invalidation by single-page fences (test plan, section Exact invalidation) is not built yet, as the row above says. `top_exact_fill_offsets` and `top_exact_gvma_gpa` pass at `default` and `c1s1` on this release, whose fences keep nothing that they could find stale |
-| a single-page fence presented in the same cycle as 2-page ranges across 16-page block boundaries misses its 32 cycles beyond drain when it is ordered behind the ranges, at 34 cycles at eight cores and four slices (52 from presentation to done, behind two ranges, with an 18-cycle drain) and at two cores and two slices (40, behind one range, with a 6-cycle drain) (`make test FILTER=top_perf_fence_crossing`) | probably because a range of 2 to 16 pages still takes one slice pipeline step per set of its two blocks, so the fence behind it waits for all of them, which the test has not confirmed. A range that clears its sets in one step is not built |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once missed its 14 cycles at 55 cycles on the release before this one (`make perf-live FILTER=top_perf_fence_burst_single`), and has not been measured since single-page fences became exact; one fence at a time met it at 9 cycles, the fences meet their targets, no starvation guard engaged and every response passed its check | a breakdown at two cores and two slices showed the slow hits waiting in the L1 holding register while all four miss slots of their port held walks of the fenced page, of cold pages and of pages the fence removed with it. On that release each single-page fence cleared all four ways of its page's set and the page's aligned 16-page block from every L1. This release clears only the covered ways and the exact L1 page (`top_exact_set_ways`, `top_exact_l1_block`), but the walks that a fence marks are still judged by 16-page block, so whether the figure now meets 14 cycles is not known |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 108 to 621 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,586 to 10,180 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
