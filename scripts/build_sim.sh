@@ -20,10 +20,8 @@ mkdir -p "$bdir"
 exec 9>"$bdir/.lock"
 flock 9
 
-# Collect the arguments of this build; the C++ goes into four compile units besides the largest files.
-# Tasks and functions are kept as calls rather than inlined at every call site before the other
-# optimizations (-fno-inline-funcs-eager), which halves the C++ of the top-level testbench.
-args=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -fno-inline-funcs-eager
+# Collect the arguments of this build; the C++ goes into four compile units besides the largest files
+args=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2
   --build-jobs 4 --output-split 20000 --output-split-cfuncs 20000
   -Irtl/include -Idv/model -Idv/bfm -Idv/tb -Idv/checkers
   --top-module "$top" -Mdir "$bdir" -f "$flist" "$@")
