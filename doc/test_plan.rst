@@ -273,12 +273,14 @@ and the nested TLB cleared at 4 KiB by ``top_fence_gvma_superpage``.
        per core). The memory model's log gives each walk of the miss by the read of its root PTE,
        and the test checks that the miss was restarted at most eight times plus once per core, that
        the guard is seen at the fence port once it was restarted eight times, and that the guard is
-       not seen before its eighth walk began, because the guard counts restarts and not fences. The
+       not seen before its seventh walk began, because the guard counts restarts and not fences. A
+       fence can mark a walk between its allocation and its root read, which restarts it without a
+       read in the log, so the eighth restart can come before the eighth root read. The
        guard is seen at the port when a core presents a fence while none of its own is in the block
        and ``s_fence_ready`` stays low. ``top_model_starve`` keeps one SFENCE.VMA of another page of
        the miss's ASID queued on every other core, each presented once the previous one is done, for
-       as long as the miss on 150-cycle memory is outstanding, and checks the restart bound and the guard
-       in the same way.
+       as long as the miss on 150-cycle memory is outstanding, and checks the restart bound in the same
+       way and that the guard is not seen before the eighth walk began.
      - ``top_starve_guard``, ``top_model_starve``
    * - Fence not recorded while a stage-1 read is outstanding.
      - A 4 KiB leaf with A and D clear is read with 100 cycles of latency, and each AtomicCompare's

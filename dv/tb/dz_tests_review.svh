@@ -204,9 +204,13 @@ task automatic starve_case(string what, longint unsigned va, longint unsigned pa
         "(e) %s: miss restarted %0d times, at most %0d", what, restarts, restart_limit));
   check(restarts < GUARD_RESTARTS || guard_first != 0, $sformatf(
         "(e) %s: guard seen at the fence port after %0d restarts", what, restarts));
-  check(guard_first == 0 || (starts.size() >= GUARD_RESTARTS && guard_first > starts[GUARD_RESTARTS-1]),
-        $sformatf("(e) %s: guard held fences off only after the eighth restart (first seen at %0d)",
-                  what, guard_first));
+  // A fence can mark a walk between its allocation and its root read, which restarts it without a
+  // read the ports can see, so the eighth restart can come before the eighth root read but never
+  // before the seventh
+  check(guard_first == 0 ||
+        (starts.size() >= GUARD_RESTARTS - 1 && guard_first > starts[GUARD_RESTARTS-2]), $sformatf(
+        "(e) %s: guard held fences off only after the seventh walk began (first seen at %0d)",
+        what, guard_first));
   wait_req(id);
   if (reqs[id].answered) expect_ok(id, pa, `DZ_SIZE_4K, 0, {"(e) ", what, ": the answer"});
   wait_idle(200000);

@@ -187,27 +187,24 @@ that is discarded. One copy of each testbench is built first, and the others fol
 `/usr/bin/time` at two compile jobs after `make coverage FILTER=unit_walker`, the ten mutants tested
 by the walker testbench took 295 CPU-seconds to verilate and build, 174 of their 200 objects from the
 cache, against 458 CPU-seconds and 140 of 320 objects when the copies were built at -O0 without
-coverage. With tasks and functions kept as calls (below), the ten copies of the ctrl, memory port
+coverage. Measured with tasks and functions kept as calls (a setting described below and not
+used), the ten copies of the ctrl, memory port
 and L1 TLB testbenches took 263 of their 278 objects from the cache, and all ten mutants were killed.
 When a change alters the generated class header, every object that includes it is compiled
 again.
 
-Verilator keeps the testbench's tasks and the RTL's functions as calls (`-fno-inline-funcs-eager`)
-instead of inlining each one at every call site before its other optimizations. Every top-level test
-runs as its own process and calls the same helper tasks, so this halves the generated C++: the default
-coverage build has 153 MB instead of 302 MB, and the one-core build 81 MB instead of 139 MB. Measured
-with `/usr/bin/time` at two compile jobs, the default coverage build took 1,111 CPU-seconds to
-verilate and compile instead of 1,821, and the one-core coverage build 205 instead of 250. The 39
-one-core tests other than `perf_fence_serial_c1s1`, and eight default tests (`basic`, `reset`,
-`fences`, `fence_race`, `perf_l2_load`, `model_starve`, `random_1` and `random_nofence_xinit`), end
-with the same closing lines and the same merged coverage report as before. The one-core tests took
-124 CPU-seconds instead of 117 at -O0, and the default ones 84 instead of 96 at -O1. Most of what
-remains of the smaller builds is still the testbench, because every build compiles every test.
+Keeping the testbench's tasks and the RTL's functions as calls (`-fno-inline-funcs-eager`) halved
+the generated C++ of the default coverage build (153 MB instead of 302 MB, 1,111 CPU-seconds to
+verilate and compile instead of 1,821), but it is not used. With it, the walker's unit testbench built
+with coverage failed the walker checker's HFENCE.GVMA marking assertion in `fence_marks`, which
+passes with the same flag without coverage and with coverage without the flag, so that
+combination is treated as a Verilator fault that builds the model wrongly. It has not been reduced
+to a small case.
 
 The generated C++ of the default and two-core top-level builds is compiled at -O1. The one-core
 build, the builds with one option removed, the unit testbenches and the mutant copies are compiled at
 -O0, because their tests are short (dv/tb/configs.txt gives the level of each top-level
-configuration). On the no_hyp coverage build, before tasks and functions were kept as calls, -O0 took
+configuration). On the no_hyp coverage build, -O0 took
 306 CPU-seconds to verilate and compile against 750 at -O1, and its seven tests then ran in 52 seconds
 against 13.
 
@@ -303,4 +300,4 @@ seconds.
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | `make perf-live` and `make regress` have not been run on this release, so the live fence rows come from the release before it and no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result here | a `make regress` run of the release before this one was stopped before any seed ran, and a `make perf-live` run of this release was stopped while it compiled, to leave the machine to CI, synthesis and layout. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
-| `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, every simulation build keeps tasks and functions as calls, the mutant copies take their unchanged objects from the coverage builds through ccache, and the instruction-set case generator is compiled at -O0 (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On six cores shared with synthesis and layout runs, and before the last three of these changes, the run passed every stage in 3,593 s: coverage 2,909 s (2,292 s building the 17 testbenches, 608 s running the 161 tests, 160 passing and the one failure listed in dv/known_failing.txt, whose run at -O0 sets the length of the test phase), mutants 797 s (30 of 30 killed), formal 694 s (10 of 10), lint 622 s, isa 964 s and elab 1,063 s |
+| `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, and the instruction-set case generator is compiled at -O0 (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On six cores shared with synthesis and layout runs, and before the last three of these changes, the run passed every stage in 3,593 s: coverage 2,909 s (2,292 s building the 17 testbenches, 608 s running the 161 tests, 160 passing and the one failure listed in dv/known_failing.txt, whose run at -O0 sets the length of the test phase), mutants 797 s (30 of 30 killed), formal 694 s (10 of 10), lint 622 s, isa 964 s and elab 1,063 s |
