@@ -198,8 +198,8 @@ the generated C++ of the default coverage build (153 MB instead of 302 MB, 1,111
 verilate and compile instead of 1,821), but it is not used. With it, the walker's unit testbench built
 with coverage failed the walker checker's HFENCE.GVMA marking assertion in `fence_marks`, which
 passes with the same flag without coverage and with coverage without the flag, so that
-combination is treated as a Verilator fault that builds the model wrongly. It has not been reduced
-to a small case.
+combination is not used. Its cause has not been found: a Verilator fault, or an evaluation-order
+dependence in the walker testbench or its checker that the flag exposes, which is listed below.
 
 The generated C++ of the default and two-core top-level builds is compiled at -O1. The one-core
 build, the builds with one option removed, the unit testbenches and the mutant copies are compiled at
@@ -300,4 +300,5 @@ seconds.
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | `make perf-live` and `make regress` have not been run on this release, so the live fence rows come from the release before it and no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result here | a `make regress` run of the release before this one was stopped before any seed ran, and a `make perf-live` run of this release was stopped while it compiled, to leave the machine to CI, synthesis and layout. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
+| the walker's unit testbench, built with coverage and with tasks and functions kept as calls (`-fno-inline-funcs-eager`), fails the walker checker's assertion that an HFENCE.GVMA marks a walk during its G-stage walk, in `unit_walker_fence_marks` | it passes with the same flag without coverage, and with coverage without the flag, which is how every build is made now. Whether Verilator builds that model wrongly or the testbench or checker depends on evaluation order has not been found, so the flag, which halved the generated C++ of the default build, is not used |
 | `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, and the instruction-set case generator is compiled at -O0 (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On six cores shared with synthesis and layout runs, and before the last three of these changes, the run passed every stage in 3,593 s: coverage 2,909 s (2,292 s building the 17 testbenches, 608 s running the 161 tests, 160 passing and the one failure listed in dv/known_failing.txt, whose run at -O0 sets the length of the test phase), mutants 797 s (30 of 30 killed), formal 694 s (10 of 10), lint 622 s, isa 964 s and elab 1,063 s |
