@@ -224,19 +224,19 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles | `make test FILTER=top_perf_walk` |
 | fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | `make test FILTER=top_perf_fence` |
 | a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 21 cycles at eight cores and four slices and at two cores and two slices | `make test FILTER=top_perf_fence_crossing` |
-| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
-| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
-| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 18 / 18 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
-| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 18 / 18 cycles | `make perf-live FILTER=top_perf_fence_serial_gpa` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 25 / 25 cycles for each kind | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 18 / 18 cycles for each kind | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
-| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 25 / 25 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
+| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 27 / 27 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
+| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
+| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
+| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 21 / 21 cycles | `make perf-live FILTER=top_perf_fence_serial_gpa` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide and VMID-wide, 27 / 26 for all-VMID HFENCE.GVMA | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for ASID-wide; the VMID-wide and all-VMID runs were stopped before they ended | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
+| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 26 / 26 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles (median 7, 8 before the first fence) | `make perf-live FILTER=top_perf_fence_serial_single` |
-| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 55 cycles (missed; median 7) | `make perf-live FILTER=top_perf_fence_burst_single` |
-| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 562 cycles (refill 8), eight at once 272 (refill 14); one at a time: ASID-wide 108 (refill 2,586), VMID-wide 150 (8,300), all-VMID HFENCE.GVMA 621 (10,180); eight at once: ASID-wide 188 (4,166), VMID-wide 218 (8,562), all-VMID HFENCE.GVMA 218 (9,247); back-to-back ASID-wide 158 (4,528) | `make perf-live` |
-| starvation guard engagements in the live runs | none under the stated load | none in any run | `make perf-live` |
-| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,404 cycles (all-VMID HFENCE.GVMA one at a time); 951 with single-address fences one at a time | `make perf-live` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 19 cycles (missed) | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 538 cycles (refill 12), eight at once 289 (refill 25); one at a time: ASID-wide 91 (refill 2,533); eight at once: ASID-wide 205 (4,425), VMID-wide 185 (9,684), all-VMID HFENCE.GVMA 232 (9,970); back-to-back ASID-wide 118 (4,274) | `make perf-live` |
+| starvation guard engagements in the live runs | none under the stated load | none in the ten runs that ended | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 9,665 cycles (all-VMID HFENCE.GVMA from eight cores at once); 951 with single-address fences | `make perf-live` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +194.0 / +807.8 ps, hold +21.2 / +2.6 ps, 2,051,532 cells and 16 macros, 71 minutes (setup missed) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +230.1 / +814.0 ps, hold +18.7 / +1.2 ps, 316,747 cells and 8 macros, 15 minutes (setup missed) | `make -C syn synth-pnr` |
@@ -254,10 +254,11 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset; 69 cell types proven equal to their models; SRAM model 531 passed, 0 failed; planted fault caught by the reset run (15 failed); on one core shared with other jobs and one compile job: netlist conversion 301 s, Verilator 4,700 s (verilation 18 min at 3.8 GB, C++ 61 min with no compiler process above 0.84 GB), `basic` 7 s, `random` 316 s | `make gate` |
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-the release before this one, on a development machine shared with other runs: all 12 runs complete,
-11 pass and `top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. They
-have not been measured again since the miss handler began to give freed MSHRs to refused misses in
-order, which can change them.
+this release's RTL, on a machine shared with other runs. The build used for them kept tasks and
+functions as calls (`-fno-inline-funcs-eager`), which the project no longer uses (see Known issues).
+Ten of the 12 runs ended: nine pass, and `top_perf_fence_burst_single` fails only its L2-hit figure,
+which is listed below. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped
+before they ended, when the machine's jobs were ended, so those two rows have no figure here.
 
 The full-block row comes from `make synth` on this release, with three ABC processes at a time on a
 machine shared with CI and layout runs. Its worst path runs from the head of one slice's fence queue
@@ -285,7 +286,7 @@ seconds.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once missed its 14 cycles at 55 cycles on the release before this one (`make perf-live FILTER=top_perf_fence_burst_single`), and has not been measured since single-page fences became exact; one fence at a time met it at 9 cycles, the fences meet their targets, no starvation guard engaged and every response passed its check | a breakdown at two cores and two slices showed the slow hits waiting in the L1 holding register while all four miss slots of their port held walks of the fenced page, of cold pages and of pages the fence removed with it. On that release each single-page fence cleared all four ways of its page's set and the page's aligned 16-page block from every L1. This release clears only the covered ways and the exact L1 page (`top_exact_set_ways`, `top_exact_l1_block`), but the walks that a fence marks are still judged by 16-page block, so whether the figure now meets 14 cycles is not known |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 19 cycles (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | on the release before this one, a breakdown at two cores and two slices showed the slow hits waiting in the L1 holding register while all four miss slots of their port held walks of the fenced page, of cold pages and of pages the fence removed with it. The L2 and L1 now keep every page a single-page fence does not cover (`top_exact_set_ways`, `top_exact_l1_block`), but the walks that a fence marks and the L1 miss slots it restarts are still judged by 16-page block, and the remaining delay has not been broken down again |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 108 to 621 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,586 to 10,180 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
@@ -299,6 +300,6 @@ seconds.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| `make perf-live` and `make regress` have not been run on this release, so the live fence rows come from the release before it and no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result here | a `make regress` run of the release before this one was stopped before any seed ran, and a `make perf-live` run of this release was stopped while it compiled, to leave the machine to CI, synthesis and layout. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
+| `make regress` has not been run on this release, and `make perf-live` ended ten of its 12 runs here | no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result, because the machine was given to CI, synthesis and layout. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped before they ended. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
 | the walker's unit testbench, built with coverage and with tasks and functions kept as calls (`-fno-inline-funcs-eager`), fails the walker checker's assertion that an HFENCE.GVMA marks a walk during its G-stage walk, in `unit_walker_fence_marks` | it passes with the same flag without coverage, and with coverage without the flag, which is how every build is made now. Whether Verilator builds that model wrongly or the testbench or checker depends on evaluation order has not been found, so the flag, which halved the generated C++ of the default build, is not used |
 | `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, and the instruction-set case generator is compiled at -O0 (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On six cores shared with synthesis and layout runs, and before the last three of these changes, the run passed every stage in 3,593 s: coverage 2,909 s (2,292 s building the 17 testbenches, 608 s running the 161 tests, 160 passing and the one failure listed in dv/known_failing.txt, whose run at -O0 sets the length of the test phase), mutants 797 s (30 of 30 killed), formal 694 s (10 of 10), lint 622 s, isa 964 s and elab 1,063 s |
