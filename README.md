@@ -294,7 +294,7 @@ seconds.
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
 | the full block misses the 300 ps setup margin at +194.0 ps before layout (`make synth`) | the same path family as the reduced build's below, from the head of a slice's fence queue through the walk marking into the walk context, now ending at the held walk results that this release moved into their own module. ABC maps the 32-entry stage-1 walk cache for 34 minutes and the 64-entry nested TLB for 57 minutes, so a run takes 71 minutes on a shared machine |
 | the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
-| `make pnr` has routed six of its nine units clean, so the reduced build has not passed it | the request network, MSHR file, control block and fence tree were routed clean on the release before this one, whose RTL of those units this release keeps, and the sweep engine and memory port on earlier releases with the same RTL. The L1 TLB of this release reached detailed routing and was stopped when the machine's jobs were ended, and the two L2 pipelines and the walker were not run. On an earlier release the L2 pipeline, alone with port budgets on both ends, had a port-to-port path from the RAM read data to `alloc_valid` of -0.26 ps after global routing. Neither laying the pipeline out with its macros nor registering that path is built. `make -C syn pnr-check` fails and names each unit that is not clean |
+| `make pnr` has routed six of its nine units clean, so the reduced build has not passed it | the request network, MSHR file, control block and fence tree were routed clean on the release before this one, whose RTL of those units this release keeps, and the sweep engine and memory port on earlier releases, which were not laid out again. The L1 TLB of this release reached detailed routing and was stopped when the machine's jobs were ended, and the two L2 pipelines and the walker were not run. On an earlier release the L2 pipeline, alone with port budgets on both ends, had a port-to-port path from the RAM read data to `alloc_valid` of -0.26 ps after global routing. Neither laying the pipeline out with its macros nor registering that path is built. `make -C syn pnr-check` fails and names each unit that is not clean |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles), which only the simulation twin and the scoreboard check |
