@@ -239,7 +239,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 9,665 cycles (all-VMID HFENCE.GVMA from eight cores at once); 951 with single-address fences | `make perf-live` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +194.0 / +807.8 ps, hold +21.2 / +2.6 ps, 2,051,532 cells and 16 macros, 71 minutes (setup missed) | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +230.1 / +814.0 ps, hold +18.7 / +1.2 ps, 316,747 cells and 8 macros, 15 minutes (setup missed) | `make -C syn synth-pnr` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +646.1 / +809.0 ps, hold +21.4 / +2.8 ps, 312,803 cells and 8 macros, 11 minutes | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
 | line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,341 of 2,343) | `make coverage` |
@@ -264,20 +264,22 @@ The full-block row comes from `make synth` on this release, with three ABC proce
 machine shared with CI and layout runs. Its worst path runs from the head of one slice's fence queue
 through the walk marking into the held walk results of the walk context (+194.0 ps). The same run on
 the release before this one gave +256.8 ps on the same path family (2,067,738 cells, 58 minutes),
-and the release before the fence precision change +405.5 ps. The reduced-build row comes from the
-release before this one and was not measured again. Its worst path runs from the head of one slice's fence queue through the guest-physical page
-compare of the walk marking into the walk context (+230.1 ps); the same path in the other slice has
-+491.8 ps, because ABC mapped and buffered the two slices apart (they differ in their slice number).
-Before this release the walk caches decoded the fence after its register, which left +138.6 ps. The
-DTLB pre-placement row comes from this release; the DTLB layout row and the slice row from earlier
+and the release before the fence precision change +405.5 ps. The reduced-build row comes from `make -C syn synth-pnr` on this release's slice RTL, before the L1's
+exact-page fence match was added (a change of the L1 fence compare only), on a shared machine. With
+the fence queue head registered, no path from the queue reaches the walk marking, and the worst path
+now runs inside the walker, from a walk context's phase register to the next guest-physical address
+of the walk step (+646.1 ps), followed by the L2 pipeline's valid-bit read (+663.9 ps). On the
+release before this one the worst path ran from the head of one slice's fence queue through the walk
+marking into the walk context (+230.1 ps). The
+DTLB pre-placement row comes from the release before this one, before the exact-page fence match; the DTLB layout row and the slice row from earlier
 releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
 The coverage rows come from `bash .ci/run` on this release. The gate-level row comes from one run of
-`make gate` on the release before this one (before the refused-miss order, the HFENCE change of the
+`make gate` on an earlier release (before the fence head register and the exact invalidates of this release, and before the refused-miss order, the HFENCE change of the
 build without two-stage translation, the per-way parity count and the walker restyling) with
 `GATE_CPUS=2 GATE_JOBS=1`, which made its netlist with `make -C syn
-synth-pnr` at `DZ_SYNTH_JOBS=1` (34 minutes, with the figures of the reduced-build row above) and
+synth-pnr` at `DZ_SYNTH_JOBS=1` (34 minutes) and
 took 2 h 27 min to reach the planted fault and 2 h 50 min in all, with no process above 3.8 GB
 (the verilation). The figures inside the run are the largest resident sizes sampled every ten
 seconds.
@@ -293,7 +295,6 @@ seconds.
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
 | the full block misses the 300 ps setup margin at +194.0 ps before layout (`make synth`) | the same path family as the reduced build's below, from the head of a slice's fence queue through the walk marking into the walk context, now ending at the held walk results that this release moved into their own module. ABC maps the 32-entry stage-1 walk cache for 34 minutes and the 64-entry nested TLB for 57 minutes, so a run takes 71 minutes on a shared machine |
-| the reduced build misses the 300 ps setup margin at +230.1 ps before layout (`make -C syn synth-pnr`) | one slice's path from the head of its fence queue through the guest-physical page compare of the walk marking into the walk context; the same logic in the other slice meets the margin at +491.8 ps, so the figure depends on how ABC buffers the queue head's fanout. A register between the fence queue and the walk marking, with the marking rules moved by the extra cycle, would cut it and is not built. The first attempt of this release, registering the walk caches' fence match into one hide bit per entry, raised the figure from +138.6 ps |
 | `make pnr` has routed six of its nine units clean, so the reduced build has not passed it | the request network, MSHR file, control block and fence tree were routed clean on the release before this one, whose RTL of those units this release keeps, and the sweep engine and memory port on earlier releases, which were not laid out again. The L1 TLB of this release reached detailed routing and was stopped when the machine's jobs were ended, and the two L2 pipelines and the walker were not run. On an earlier release the L2 pipeline, alone with port budgets on both ends, had a port-to-port path from the RAM read data to `alloc_valid` of -0.26 ps after global routing. Neither laying the pipeline out with its macros nor registering that path is built. `make -C syn pnr-check` fails and names each unit that is not clean |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
