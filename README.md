@@ -237,7 +237,7 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 538 cycles (refill 12), eight at once 289 (refill 25); one at a time: ASID-wide 91 (refill 2,533); eight at once: ASID-wide 205 (4,425), VMID-wide 185 (9,684), all-VMID HFENCE.GVMA 232 (9,970); back-to-back ASID-wide 118 (4,274) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in the ten runs that ended | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 9,665 cycles (all-VMID HFENCE.GVMA from eight cores at once); 951 with single-address fences | `make perf-live` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +194.0 / +807.8 ps, hold +21.2 / +2.6 ps, 2,051,532 cells and 16 macros, 71 minutes (setup missed) | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +473.8 / +807.7 ps, hold +21.4 / +2.8 ps, 2,063,138 cells and 16 macros, 50 minutes | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +646.1 / +809.0 ps, hold +21.4 / +2.8 ps, 312,803 cells and 8 macros, 11 minutes | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
@@ -261,10 +261,11 @@ which is listed below. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_g
 before they ended, when the machine's jobs were ended, so those two rows have no figure here.
 
 The full-block row comes from `make synth` on this release, with three ABC processes at a time on a
-machine shared with CI and layout runs. Its worst path runs from the head of one slice's fence queue
-through the walk marking into the held walk results of the walk context (+194.0 ps). The same run on
-the release before this one gave +256.8 ps on the same path family (2,067,738 cells, 58 minutes),
-and the release before the fence precision change +405.5 ps. The reduced-build row comes from `make -C syn synth-pnr` on this release's slice RTL, before the L1's
+machine shared with CI, layout and simulation runs. Its worst path now runs inside each slice's
+walker, from the walk step's registered G-stage tag to the held walk results (+473.8 ps), followed by
+the L2 pipeline's valid-bit read (+478.7 ps). On the release before this one the worst path ran from
+the head of one slice's fence queue through the walk marking into the held walk results (+194.0 ps).
+The reduced-build row comes from `make -C syn synth-pnr` on this release's slice RTL, before the L1's
 exact-page fence match was added (a change of the L1 fence compare only), on a shared machine. With
 the fence queue head registered, no path from the queue reaches the walk marking, and the worst path
 now runs inside the walker, from a walk context's phase register to the next guest-physical address
@@ -294,7 +295,6 @@ seconds.
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
-| the full block misses the 300 ps setup margin at +194.0 ps before layout (`make synth`) | the same path family as the reduced build's below, from the head of a slice's fence queue through the walk marking into the walk context, now ending at the held walk results that this release moved into their own module. ABC maps the 32-entry stage-1 walk cache for 34 minutes and the 64-entry nested TLB for 57 minutes, so a run takes 71 minutes on a shared machine |
 | `make pnr` has routed six of its nine units clean, so the reduced build has not passed it | the request network, MSHR file, control block and fence tree were routed clean on the release before this one, whose RTL of those units this release keeps, and the sweep engine and memory port on earlier releases, which were not laid out again. The L1 TLB of this release reached detailed routing and was stopped when the machine's jobs were ended, and the two L2 pipelines and the walker were not run. On an earlier release the L2 pipeline, alone with port budgets on both ends, had a port-to-port path from the RAM read data to `alloc_valid` of -0.26 ps after global routing. Neither laying the pipeline out with its macros nor registering that path is built. `make -C syn pnr-check` fails and names each unit that is not clean |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
