@@ -317,17 +317,17 @@ for (genvar s = 0; s < NUM_SLICES; s++) begin : g_exact_parity
         if (exact_flip_slice == s && exact_flip_way >= 0) begin
           case (exact_flip_way)
             0:
-            u_dut.g_slice[s].u_slice.gen_way_ram[0].u_ram.g_model.mem[exact_flip_set][70] =
-          !u_dut.g_slice[s].u_slice.gen_way_ram[0].u_ram.g_model.mem[exact_flip_set][70];
+            u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[0].u_ram.g_model.mem[exact_flip_set][70] =
+          !u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[0].u_ram.g_model.mem[exact_flip_set][70];
             1:
-            u_dut.g_slice[s].u_slice.gen_way_ram[1].u_ram.g_model.mem[exact_flip_set][70] =
-          !u_dut.g_slice[s].u_slice.gen_way_ram[1].u_ram.g_model.mem[exact_flip_set][70];
+            u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[1].u_ram.g_model.mem[exact_flip_set][70] =
+          !u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[1].u_ram.g_model.mem[exact_flip_set][70];
             2:
-            u_dut.g_slice[s].u_slice.gen_way_ram[2].u_ram.g_model.mem[exact_flip_set][70] =
-          !u_dut.g_slice[s].u_slice.gen_way_ram[2].u_ram.g_model.mem[exact_flip_set][70];
+            u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[2].u_ram.g_model.mem[exact_flip_set][70] =
+          !u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[2].u_ram.g_model.mem[exact_flip_set][70];
             default:
-            u_dut.g_slice[s].u_slice.gen_way_ram[3].u_ram.g_model.mem[exact_flip_set][70] =
-          !u_dut.g_slice[s].u_slice.gen_way_ram[3].u_ram.g_model.mem[exact_flip_set][70];
+            u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[3].u_ram.g_model.mem[exact_flip_set][70] =
+          !u_dut.g_slice[s].u_slice.u_pipe.gen_way_ram[3].u_ram.g_model.mem[exact_flip_set][70];
           endcase
           exact_flip_way = -1;
         end

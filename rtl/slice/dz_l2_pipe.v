@@ -186,19 +186,21 @@ module dz_l2_pipe #(
     output wire [    4*`DZ_VMID_W-1:0] check_way_vmid,
     input  wire [                 3:0] check_way_match,
 
-    // Set-array macros, one per way
-    output wire [         3:0] ram_en,
-    output wire [         3:0] ram_we,
-    output wire [SET_BITS-1:0] ram_addr,
-    output wire [   RAM_W-1:0] ram_wdata,
-    input  wire [ 4*RAM_W-1:0] ram_rdata,
-
     // Events
     output wire       event_parity,
     output wire [2:0] event_way_errors,
     output wire [7:0] event_parity_set,
     output wire [1:0] event_parity_way
 );
+
+  localparam integer WAYS = 4;
+
+  // Macro links
+  wire [WAYS-1:0] ram_en;
+  wire [WAYS-1:0] ram_we;
+  wire [SET_BITS-1:0] ram_addr;
+  wire [RAM_W-1:0] ram_wdata;
+  wire [WAYS*RAM_W-1:0] ram_rdata;
 
   // Stage-1 links
   wire step_valid;
@@ -502,5 +504,24 @@ module dz_l2_pipe #(
       .event_parity_set(event_parity_set),
       .event_parity_way(event_parity_way)
   );
+
+  // Set-array macros
+  genvar g;
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : gen_way_ram
+      dz_ram_sp #(
+          .DEPTH (1 << SET_BITS),
+          .ADDR_W(SET_BITS),
+          .WIDTH (RAM_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (ram_en[g]),
+          .we   (ram_we[g]),
+          .addr (ram_addr),
+          .wdata(ram_wdata),
+          .rdata(ram_rdata[g*RAM_W+:RAM_W])
+      );
+    end
+  endgenerate
 
 endmodule

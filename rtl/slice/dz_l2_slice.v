@@ -246,13 +246,6 @@ module dz_l2_slice #(
   wire [WAYS*`DZ_VMID_W-1:0] check_way_vmid;
   wire [WAYS-1:0] check_way_match;
 
-  // Macro links
-  wire [WAYS-1:0] ram_en;
-  wire [WAYS-1:0] ram_we;
-  wire [SET_BITS-1:0] ram_addr;
-  wire [RAM_W-1:0] ram_wdata;
-  wire [WAYS*RAM_W-1:0] ram_rdata;
-
   dz_l2_pipe #(
       .SLICE_ID  (SLICE_ID),
       .NUM_SLICES(NUM_SLICES),
@@ -414,11 +407,6 @@ module dz_l2_slice #(
       .check_way_asid    (check_way_asid),
       .check_way_vmid    (check_way_vmid),
       .check_way_match   (check_way_match),
-      .ram_en            (ram_en),
-      .ram_we            (ram_we),
-      .ram_addr          (ram_addr),
-      .ram_wdata         (ram_wdata),
-      .ram_rdata         (ram_rdata),
       .event_parity      (event_parity),
       .event_way_errors  (event_way_errors),
       .event_parity_set  (event_parity_set),
@@ -596,24 +584,5 @@ module dz_l2_slice #(
       .sweep_active      (sweep_active),
       .event_sweep       (event_sweep)
   );
-
-  // Set-array macros
-  genvar g;
-  generate
-    for (g = 0; g < WAYS; g = g + 1) begin : gen_way_ram
-      dz_ram_sp #(
-          .DEPTH (1 << SET_BITS),
-          .ADDR_W(SET_BITS),
-          .WIDTH (RAM_W)
-      ) u_ram (
-          .clk  (clk),
-          .en   (ram_en[g]),
-          .we   (ram_we[g]),
-          .addr (ram_addr),
-          .wdata(ram_wdata),
-          .rdata(ram_rdata[g*RAM_W+:RAM_W])
-      );
-    end
-  endgenerate
 
 endmodule

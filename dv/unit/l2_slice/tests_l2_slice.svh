@@ -367,10 +367,10 @@ task automatic test_parity_ways();
     void'(send(12, 0, pages[i], ACC_LOAD, PRIV_S, 0, c, 0, 0));
     drain();
   end
-  dut.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[0].u_ram.g_model.mem[set][70];
-  dut.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[1].u_ram.g_model.mem[set][70];
-  dut.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[2].u_ram.g_model.mem[set][70];
-  dut.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[3].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70];
 
   // Look one page up: one event, two errors, and a walk
   events = parity_count;
@@ -404,10 +404,10 @@ task automatic test_parity();
   void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
   void'(send(1, 2, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
   drain();
-  dut.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[0].u_ram.g_model.mem[set][70];
-  dut.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[1].u_ram.g_model.mem[set][70];
-  dut.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[2].u_ram.g_model.mem[set][70];
-  dut.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[3].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70];
+  dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70];
   reads = ar_count;
   void'(send(1, 3, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
   drain();
@@ -1852,20 +1852,20 @@ endtask
 task automatic break_way(int set, longint unsigned va);
   logic [27:0] tag = 28'((va >> 12) >> 10);
   int found = 0;
-  if (dut.gen_way_ram[0].u_ram.g_model.mem[set][27:0] == tag) begin
-    dut.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[0].u_ram.g_model.mem[set][70];
+  if (dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70];
     found++;
   end
-  if (dut.gen_way_ram[1].u_ram.g_model.mem[set][27:0] == tag) begin
-    dut.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[1].u_ram.g_model.mem[set][70];
+  if (dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70];
     found++;
   end
-  if (dut.gen_way_ram[2].u_ram.g_model.mem[set][27:0] == tag) begin
-    dut.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[2].u_ram.g_model.mem[set][70];
+  if (dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70];
     found++;
   end
-  if (dut.gen_way_ram[3].u_ram.g_model.mem[set][27:0] == tag) begin
-    dut.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.gen_way_ram[3].u_ram.g_model.mem[set][70];
+  if (dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][27:0] == tag) begin
+    dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70];
     found++;
   end
   pass_check(found == 1, $sformatf("one way of set %0d holds the page to break", set));
