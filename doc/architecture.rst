@@ -74,9 +74,9 @@ Units
      - Context registers, drain handshakes, APB registers and counters.
 
 Shared widths, field layouts and encodings are in ``rtl/include/dz_defs.vh``. The L2 ways use
-single-port SRAM macros behind ``dz_ram_sp``, and every other array is in flops. The L2 pipeline
-(``dz_l2_pipe``) holds the four way macros of its slice, so the read data reaches the way compare
-inside the module that is laid out with it.
+single-port SRAM macros behind ``dz_ram_sp``, and every other array is in flops. The four way macros
+of a slice sit in its L2 pipeline (``dz_l2_pipe``), so the path from their read data through the way
+compare stays inside one layout unit.
 
 L1 TLB
 ------
