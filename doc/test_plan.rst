@@ -16,6 +16,13 @@ slices), ``c1s1`` (one core, one slice), ``c2s2`` (two cores, two slices), and `
 ``no_svadu``, ``no_napot`` and ``no_parity``, each with one build option removed at two cores and
 two slices.
 
+Each configuration's testbench contains only the tests that ``dv/tb/tests.txt``,
+``dv/tb/regress.txt`` or ``dv/tb/perf_live.txt`` run on it, because every test compiles into a large
+function of its own. ``scripts/test_defines.sh`` gives each of them a ``DZ_TEST_<name>`` define. A
+test that is not compiled into a build fails there with the check "test NAME is not compiled into
+this build". To run another test on a configuration, you add its line to one of the lists, or name it
+to ``dv/tb/run_top.sh``, which compiles it in.
+
 Unit tests
 ----------
 

@@ -173,7 +173,9 @@ def test_command(test):
             config = next((c.split() for c in configs if c.split()[:1] == [fields[1]]), None)
             if config is None:
                 return None
-            return "tb_top", "dv/tb/files.f", config[2:], fields[2:], config[1]
+            defines = subprocess.run([str(ROOT / "scripts/test_defines.sh"), fields[1]],
+                                     capture_output=True, text=True, check=False).stdout.split()
+            return "tb_top", "dv/tb/files.f", config[2:] + defines, fields[2:], config[1]
     return None
 
 

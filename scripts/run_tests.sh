@@ -31,13 +31,16 @@ mkdir -p "$out"
 list=$out/test_jobs.txt
 : >"$list"
 
-# Collect top-level tests, the default configuration first because its tests run longest
+# Collect top-level tests, the default configuration first because its tests run longest. Each
+# configuration is built with the tests that any list runs on it.
+declare -A defines_of
 if [ -f "$top_list" ]; then
   while read -r name config pargs; do
     case "$name" in '' | '#'*) continue ;; esac
     read -r _ opt gargs < <(grep "^$config " dv/tb/configs.txt)
     [ -n "${gargs:-}" ] || { echo "run_tests: configuration $config of $name is not in dv/tb/configs.txt"; exit 1; }
-    echo "top_$name|$out/top/$config|tb_top|dv/tb/files.f|$gargs|$opt|$pargs" >>"$list"
+    [ -n "${defines_of[$config]:-}" ] || defines_of[$config]=$(scripts/test_defines.sh "$config") || exit 1
+    echo "top_$name|$out/top/$config|tb_top|dv/tb/files.f|$gargs ${defines_of[$config]}|$opt|$pargs" >>"$list"
   done < <(grep ' default ' "$top_list"; grep -v ' default ' "$top_list")
 fi
 

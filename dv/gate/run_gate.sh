@@ -61,6 +61,18 @@ gate_libs="$libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $libs/asap7sc7p5t_INVB
 # Parameters of the reduced build, shared by the netlist and the testbench
 gargs=$(grep '^-G' rtl/builds/pnr.f | tr '\n' ' ')
 
+# Top-level tests on the netlist, each with its plusargs, and only these compiled into its testbench
+gate_tests='basic
+two_stage
+faults
+ad
+fences
+fence_race
+apb
+reset
+random +sb_window=fence'
+gate_defines=$(awk '{ printf "+define+DZ_TEST_%s ", $1 }' <<<"$gate_tests")
+
 # Compare the Liberty function of every cell type in the netlist with its Verilog model.
 # The models are cut out of the platform files without their timing blocks, and the
 # flip-flops, whose models are user-defined primitives, are listed apart.
@@ -185,7 +197,7 @@ build_top() {
   local begin=$(date +%s)
   # shellcheck disable=SC2086
   OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} pin scripts/build_sim.sh all "$dir" tb_top \
-    "$bdir/files.f" $gargs --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
+    "$bdir/files.f" $gargs $gate_defines --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
     "$source" syn/fakeram_256x128.v || return 1
   echo "gate: Verilator build took $(($(date +%s) - begin)) s"
 }
@@ -221,17 +233,7 @@ while read -r test plus; do
     tail -10 "$log"
     status=1
   fi
-done <<'TESTS'
-basic
-two_stage
-faults
-ad
-fences
-fence_race
-apb
-reset
-random +sb_window=fence
-TESTS
+done <<<"$gate_tests"
 
 # Deliberate test bug: plant one fault in a copy of the netlist, which must make the reset
 # run and the basic test fail. The product netlist is left as it is.

@@ -11,9 +11,11 @@ read -r _ opt gargs < <(grep "^$config " dv/tb/configs.txt)
 export OPT_CXX=$opt
 bdir=build/top/$config
 
-# Build once per configuration, again when a source is newer
+# Build once per configuration with its listed tests and the ones asked for, again when a source
+# is newer
+defines=$(scripts/test_defines.sh "$config" ${tests//,/ }) || exit 1
 # shellcheck disable=SC2086
-scripts/build_sim.sh all "$bdir" tb_top dv/tb/files.f $gargs || exit 1
+scripts/build_sim.sh all "$bdir" tb_top dv/tb/files.f $gargs $defines || exit 1
 
 # Run each test and keep its log
 status=0

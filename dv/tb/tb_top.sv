@@ -423,12 +423,13 @@ module tb_top
     test_started = 1'b1;
     tick(1);
     if (!test_matched) begin
-      check(1'b0, {"unknown test ", test_name});
+      check(1'b0, {"test ", test_name, " is not compiled into this build"});
       finish_test();
     end
   end
 
-  // One process per test, so that each compiles as its own function
+  // Compile only the tests that the build names with a DZ_TEST_<name> define, one process each.
+  // Each test is inlined into its own function, so a build that leaves a test out compiles far less.
 `define DZ_TEST(name) \
   initial begin \
     wait (test_started); \
@@ -439,66 +440,186 @@ module tb_top
       finish_test(); \
     end \
   end
+`ifdef DZ_TEST_basic
   `DZ_TEST(basic)
+`endif
+`ifdef DZ_TEST_bare_modes
   `DZ_TEST(bare_modes)
+`endif
+`ifdef DZ_TEST_two_stage
   `DZ_TEST(two_stage)
+`endif
+`ifdef DZ_TEST_faults
   `DZ_TEST(faults)
+`endif
+`ifdef DZ_TEST_napot
   `DZ_TEST(napot)
+`endif
+`ifdef DZ_TEST_pbmt
   `DZ_TEST(pbmt)
+`endif
+`ifdef DZ_TEST_ad
   `DZ_TEST(ad)
+`endif
+`ifdef DZ_TEST_ctx_switch
   `DZ_TEST(ctx_switch)
+`endif
+`ifdef DZ_TEST_apb
   `DZ_TEST(apb)
+`endif
+`ifdef DZ_TEST_reset
   `DZ_TEST(reset)
+`endif
+`ifdef DZ_TEST_fences
   `DZ_TEST(fences)
+`endif
+`ifdef DZ_TEST_fence_race
   `DZ_TEST(fence_race)
+`endif
+`ifdef DZ_TEST_hfence_no_hyp
   `DZ_TEST(hfence_no_hyp)
+`endif
+`ifdef DZ_TEST_asid_reuse_inflight
   `DZ_TEST(asid_reuse_inflight)
+`endif
+`ifdef DZ_TEST_asid_domains
   `DZ_TEST(asid_domains)
+`endif
+`ifdef DZ_TEST_vsatp_bare_to_paged
   `DZ_TEST(vsatp_bare_to_paged)
+`endif
+`ifdef DZ_TEST_fence_waits_ad_update
   `DZ_TEST(fence_waits_ad_update)
+`endif
+`ifdef DZ_TEST_starve_guard
   `DZ_TEST(starve_guard)
+`endif
+`ifdef DZ_TEST_random
   `DZ_TEST(random)
+`endif
+`ifdef DZ_TEST_perf_l1
   `DZ_TEST(perf_l1)
+`endif
+`ifdef DZ_TEST_perf_hit_under_miss
   `DZ_TEST(perf_hit_under_miss)
+`endif
+`ifdef DZ_TEST_merge
   `DZ_TEST(merge)
+`endif
+`ifdef DZ_TEST_sum_mxr
   `DZ_TEST(sum_mxr)
+`endif
+`ifdef DZ_TEST_perf_l2
   `DZ_TEST(perf_l2)
+`endif
+`ifdef DZ_TEST_perf_l2_load
   `DZ_TEST(perf_l2_load)
+`endif
+`ifdef DZ_TEST_perf_walk
   `DZ_TEST(perf_walk)
+`endif
+`ifdef DZ_TEST_perf_fence
   `DZ_TEST(perf_fence)
+`endif
+`ifdef DZ_TEST_perf_fence_burst
   `DZ_TEST(perf_fence_burst)
+`endif
+`ifdef DZ_TEST_perf_fence_serial
   `DZ_TEST(perf_fence_serial)
+`endif
+`ifdef DZ_TEST_perf_fence_b2b
   `DZ_TEST(perf_fence_b2b)
+`endif
+`ifdef DZ_TEST_fence_drain
   `DZ_TEST(fence_drain)
+`endif
+`ifdef DZ_TEST_fence_splinter
   `DZ_TEST(fence_splinter)
+`endif
+`ifdef DZ_TEST_fence_leaf_race
   `DZ_TEST(fence_leaf_race)
+`endif
+`ifdef DZ_TEST_corner_gfault
   `DZ_TEST(corner_gfault)
+`endif
+`ifdef DZ_TEST_corner_misaligned
   `DZ_TEST(corner_misaligned)
+`endif
+`ifdef DZ_TEST_corner_ad_race
   `DZ_TEST(corner_ad_race)
+`endif
+`ifdef DZ_TEST_corner_ctx_inflight
   `DZ_TEST(corner_ctx_inflight)
+`endif
+`ifdef DZ_TEST_model_abandoned
   `DZ_TEST(model_abandoned)
+`endif
+`ifdef DZ_TEST_model_held_refill
   `DZ_TEST(model_held_refill)
+`endif
+`ifdef DZ_TEST_model_released_ctx
   `DZ_TEST(model_released_ctx)
+`endif
+`ifdef DZ_TEST_model_sweep_race
   `DZ_TEST(model_sweep_race)
+`endif
+`ifdef DZ_TEST_model_starve
   `DZ_TEST(model_starve)
+`endif
+`ifdef DZ_TEST_model_no_outstanding_mark
   `DZ_TEST(model_no_outstanding_mark)
+`endif
+`ifdef DZ_TEST_model_held_only_judged
   `DZ_TEST(model_held_only_judged)
+`endif
+`ifdef DZ_TEST_model_leaf_size_4k
   `DZ_TEST(model_leaf_size_4k)
+`endif
+`ifdef DZ_TEST_model_history_forgets
   `DZ_TEST(model_history_forgets)
+`endif
+`ifdef DZ_TEST_model_gpa_size_4k
   `DZ_TEST(model_gpa_size_4k)
+`endif
+`ifdef DZ_TEST_fence_gvma_leaf_inflight
   `DZ_TEST(fence_gvma_leaf_inflight)
+`endif
+`ifdef DZ_TEST_fence_gvma_superpage
   `DZ_TEST(fence_gvma_superpage)
+`endif
+`ifdef DZ_TEST_fence_slot_superpage
   `DZ_TEST(fence_slot_superpage)
+`endif
+`ifdef DZ_TEST_fence_unrelated_fill
   `DZ_TEST(fence_unrelated_fill)
+`endif
+`ifdef DZ_TEST_fence_nested_no_restart
   `DZ_TEST(fence_nested_no_restart)
+`endif
+`ifdef DZ_TEST_ad_compare_error
   `DZ_TEST(ad_compare_error)
+`endif
+`ifdef DZ_TEST_sweep_filter_full
   `DZ_TEST(sweep_filter_full)
+`endif
+`ifdef DZ_TEST_exact_set_ways
   `DZ_TEST(exact_set_ways)
+`endif
+`ifdef DZ_TEST_exact_fill_offsets
   `DZ_TEST(exact_fill_offsets)
+`endif
+`ifdef DZ_TEST_exact_parity
   `DZ_TEST(exact_parity)
+`endif
+`ifdef DZ_TEST_exact_l1_block
   `DZ_TEST(exact_l1_block)
+`endif
+`ifdef DZ_TEST_exact_gvma_gpa
   `DZ_TEST(exact_gvma_gpa)
+`endif
+`ifdef DZ_TEST_perf_fence_crossing
   `DZ_TEST(perf_fence_crossing)
+`endif
 
   // Watchdog
   always @(posedge clk) begin
