@@ -208,6 +208,24 @@ configuration). On the no_hyp coverage build, -O0 took
 306 CPU-seconds to verilate and compile against 750 at -O1, and its seven tests then ran in 52 seconds
 against 13.
 
+Every top-level test is inlined into a function of its own, together with the reference model walks
+and page-table helpers it calls, so the tests made up most of the generated C++ of the smaller builds.
+Each configuration is therefore built with only the tests that dv/tb/tests.txt, dv/tb/regress.txt or
+dv/tb/perf_live.txt run on it (the test plan says how), and a test that is not compiled in fails.
+Measured with `/usr/bin/time` at two compile jobs with ccache disabled, on a machine shared with other
+builds, the no_hyp coverage build, which runs seven of the 60 tests, took 110 CPU-seconds to verilate
+and compile and had 82 MB of C++, against 207 CPU-seconds and 156 MB with every test. The one-core
+build runs 49 tests and hardly changed (192 MB against 197 MB, 251 CPU-seconds against 248). The
+default build runs 57 tests and is unchanged (354 MB, 1,559 CPU-seconds at -O1). The coverage builds
+already count lines and branches of rtl/ and the cover modules only (dv/cover/coverage.vlt), so the
+coverage instrumentation has nothing left to cut. On the tests of the one-core and no_hyp builds, the
+merged coverage data of the selected builds equals that of the builds with every test, point for
+point. Keeping the L1 TLB and the L2 slice out of Verilator's module inlining cut the no_hyp build's
+C++ to 65 MB but not its CPU time (121 CPU-seconds), and the random test took another path through
+the same seed (165 checks instead of 169, both passing), so it is not used. The tasks of the
+testbench and the reference model's walk cannot be kept as calls one by one, because Verilator
+refuses its `no_inline_task` pragma on a task that reads state outside its arguments.
+
 ## Measured results
 
 Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
@@ -303,4 +321,4 @@ seconds.
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | `make regress` has not been run on this release, and `make perf-live` ended ten of its 12 runs here | no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result, because the machine was given to CI, synthesis and layout. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped before they ended. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
 | the walker's unit testbench, built with coverage and with tasks and functions kept as calls (`-fno-inline-funcs-eager`), fails the walker checker's assertion that an HFENCE.GVMA marks a walk during its G-stage walk, in `unit_walker_fence_marks` | it passes with the same flag without coverage, and with coverage without the flag, which is how every build is made now. Whether Verilator builds that model wrongly or the testbench or checker depends on evaluation order has not been found, so the flag, which halved the generated C++ of the default build, is not used |
-| `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, and the instruction-set case generator is compiled at -O0 (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On eight cores, with a static timing run of the full block beside it for its first minutes, this release's run on a clean clone with an empty HOME passed every stage in 1,300 s: coverage 981 s (183 tests, 182 passing and the one failure listed in dv/known_failing.txt; line 99.9%, branch 99.5%), mutants 426 s (30 of 30 killed), formal 123 s (10 of 10), isa 97 s, lint 133 s and elab 243 s |
+| `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, the instruction-set case generator is compiled at -O0, and each top-level build compiles only the tests that its lists run (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On eight cores, with a static timing run of the full block beside it for its first minutes and before each top-level build compiled only its listed tests, this release's run on a clean clone with an empty HOME passed every stage in 1,300 s: coverage 981 s (183 tests, 182 passing and the one failure listed in dv/known_failing.txt; line 99.9%, branch 99.5%), mutants 426 s (30 of 30 killed), formal 123 s (10 of 10), isa 97 s, lint 133 s and elab 243 s |
