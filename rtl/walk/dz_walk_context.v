@@ -406,11 +406,12 @@ module dz_walk_context #(
     input [1:0] index;
     input [`DZ_FAULT_W-1:0] fault;
     input fill;
+    input nofill;
     begin
       phase_next[index] = PHASE_DONE;
       finish_valid = 1'b1;
       finish_fault = fault;
-      finish_fill = fill && !step_nofill;
+      finish_fill = fill && !nofill;
     end
   endtask
 
@@ -470,7 +471,7 @@ module dz_walk_context #(
         leaf_hit_next[i] = 1'b0;
         if (step_s1_leaf) leaf_known_next[i] = 1'b1;
         if (step_marked) begin
-          finish(i[1:0], step_fault, 1'b0);
+          finish(i[1:0], step_fault, 1'b0, step_nofill);
         end else begin
           case (step_action)
             `DZ_WALK_ACTION_READ: begin
@@ -516,7 +517,7 @@ module dz_walk_context #(
                   compare_next[i] = step_compare;
                   swap_next[i] = step_swap;
                 end else begin
-                  finish(i[1:0], `DZ_FAULT_NONE, 1'b1);
+                  finish(i[1:0], `DZ_FAULT_NONE, 1'b1, step_nofill);
                 end
               end else begin
                 phase_next[i] = PHASE_READ;
@@ -526,7 +527,7 @@ module dz_walk_context #(
               end
             end
             default: begin
-              finish(i[1:0], step_fault, step_fill);
+              finish(i[1:0], step_fault, step_fill, step_nofill);
             end
           endcase
         end

@@ -97,9 +97,11 @@ module dz_walk_gpa_record (
   function automatic overlaps;
     input [BLOCK_W-1:0] block;
     input [1:0] span;
+    input [BLOCK_W-1:0] first;
+    input [BLOCK_W-1:0] last;
     begin
-      overlaps = dz_block_meets({block, 4'd0}, dz_block_span(dz_level_size(span, 1'b0)),
-                                s_mark_first, s_mark_last);
+      overlaps =
+          dz_block_meets({block, 4'd0}, dz_block_span(dz_level_size(span, 1'b0)), first, last);
     end
   endfunction
 
@@ -115,9 +117,12 @@ module dz_walk_gpa_record (
   // page is compared at once, at the largest G-stage leaf.
   always @* begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
-      gpa_hit[i] = translate_step && (step_ctx == i[1:0]) && overlaps(step_block, mode_span);
+      gpa_hit[i] = translate_step && (step_ctx == i[1:0]) &&
+          overlaps(step_block, mode_span, s_mark_first, s_mark_last);
       for (s = 0; s < SLOTS; s = s + 1) begin
-        if (slot_valid_reg[i][s] && overlaps(slot_block_reg[i][s], slot_span_reg[i][s]))
+        if (slot_valid_reg[i][s] && overlaps(
+                slot_block_reg[i][s], slot_span_reg[i][s], s_mark_first, s_mark_last
+            ))
           gpa_hit[i] = 1'b1;
       end
     end

@@ -218,14 +218,17 @@ module dz_walk_step #(
   task automatic translate;
     input [`DZ_PA_W-1:0] target;
     input [`DZ_WALK_PURPOSE_W-1:0] target_purpose;
+    input sv48;
+    reg implicit;
     begin
       gpa_next = target;
       purpose_next = target_purpose;
-      if (gpa_out_of_range(target[`DZ_PA_W-1:41], g_sv48)) begin
+      if (gpa_out_of_range(target[`DZ_PA_W-1:41], sv48)) begin
         action_next = `DZ_WALK_ACTION_DONE;
         fault_next = `DZ_FAULT_GUEST;
-        implicit_next = (target_purpose != `DZ_WALK_PURPOSE_FINAL);
-        fault_gpa_next = implicit_next ? target[`DZ_GPA_W-1:0] :
+        implicit = (target_purpose != `DZ_WALK_PURPOSE_FINAL);
+        implicit_next = implicit;
+        fault_gpa_next = implicit ? target[`DZ_GPA_W-1:0] :
             {target[`DZ_GPA_W-1:`DZ_OFFSET_W], {`DZ_OFFSET_W{1'b0}}};
       end else begin
         action_next = `DZ_WALK_ACTION_TRANSLATE;
@@ -235,13 +238,16 @@ module dz_walk_step #(
 
   // End the walk with a G-stage fault on the address being translated
   task automatic guest_fault;
+    input [`DZ_GPA_W-1:0] target;
+    input [`DZ_WALK_PURPOSE_W-1:0] target_purpose;
     input fill_allowed;
+    reg implicit;
     begin
       action_next = `DZ_WALK_ACTION_DONE;
       fault_next = `DZ_FAULT_GUEST;
-      implicit_next = (s_g_purpose != `DZ_WALK_PURPOSE_FINAL);
-      fault_gpa_next = implicit_next ? s_g_gpa[`DZ_GPA_W-1:0] :
-          {s_g_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W], {`DZ_OFFSET_W{1'b0}}};
+      implicit = (target_purpose != `DZ_WALK_PURPOSE_FINAL);
+      implicit_next = implicit;
+      fault_gpa_next = implicit ? target : {target[`DZ_GPA_W-1:`DZ_OFFSET_W], {`DZ_OFFSET_W{1'b0}}};
       fill_next = fill_allowed;
     end
   endtask
@@ -279,14 +285,14 @@ module dz_walk_step #(
           s1_ppn_next = {{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, s_vpn};
           s1_size_next = `DZ_SIZE_4K;
         end else if (!s1_paged) begin
-          translate(bare_gpa, `DZ_WALK_PURPOSE_FINAL);
+          translate(bare_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48);
         end else begin
           action_next = `DZ_WALK_ACTION_S1_START;
         end
       end
 
       `DZ_WALK_EVENT_TRANSLATE: begin
-        translate(s_g_gpa, s_g_purpose);
+        translate(s_g_gpa, s_g_purpose, g_sv48);
       end
 
       default: begin
@@ -302,7 +308,7 @@ module dz_walk_step #(
             s1_addr_next   = s1_next_addr;
             s1_global_next = s_s1_global | s_pte[`DZ_PTE_G];
             if (g_paged) begin
-              translate(s1_next_addr, `DZ_WALK_PURPOSE_PTE);
+              translate(s1_next_addr, `DZ_WALK_PURPOSE_PTE, g_sv48);
             end else begin
               action_next = `DZ_WALK_ACTION_READ;
               addr_next   = s1_next_addr;
@@ -314,13 +320,13 @@ module dz_walk_step #(
               fill_next  = check_accessed && !g_paged;
             end else if (check_need_update) begin
               if (g_paged) begin
-                translate(s_s1_addr, `DZ_WALK_PURPOSE_UPDATE);
+                translate(s_s1_addr, `DZ_WALK_PURPOSE_UPDATE, g_sv48);
               end else begin
                 action_next = `DZ_WALK_ACTION_ATOMIC;
                 addr_next   = s_s1_addr;
               end
             end else if (g_paged) begin
-              translate(final_gpa, `DZ_WALK_PURPOSE_FINAL);
+              translate(final_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48);
             end else begin
               fill_next = 1'b1;
             end
@@ -328,7 +334,7 @@ module dz_walk_step #(
         end else begin
           // G-stage PTE
           if (check_malformed) begin
-            guest_fault(1'b0);
+            guest_fault(s_g_gpa[`DZ_GPA_W-1:0], s_g_purpose, 1'b0);
           end else if (!check_leaf) begin
             gwc_fill_next = 1'b1;
             g_level_next = g_next_level;
@@ -339,6 +345,7 @@ module dz_walk_step #(
             // Fill only where the entry's G-stage bits repeat the failure. They hold no U bit,
             // so a leaf with U clear would let a later access of another type hit.
             guest_fault(
+                s_g_gpa[`DZ_GPA_W-1:0], s_g_purpose,
                 (s_g_purpose == `DZ_WALK_PURPOSE_FINAL) && check_accessed && s_pte[`DZ_PTE_U]);
           end else if (check_need_update) begin
             action_next = `DZ_WALK_ACTION_ATOMIC;
