@@ -195,11 +195,23 @@ again.
 
 Keeping the testbench's tasks and the RTL's functions as calls (`-fno-inline-funcs-eager`) halved
 the generated C++ of the default coverage build (153 MB instead of 302 MB, 1,111 CPU-seconds to
-verilate and compile instead of 1,821), but it is not used. With it, the walker's unit testbench built
-with coverage failed the walker checker's HFENCE.GVMA marking assertion in `fence_marks`, which
-passes with the same flag without coverage and with coverage without the flag, so that
-combination is not used. Its cause has not been found: a Verilator fault, or an evaluation-order
-dependence in the walker testbench or its checker that the flag exposes, which is listed below.
+verilate and compile instead of 1,821), but the builds do not use it. With it and line coverage,
+Verilator kept as a call the function of the walker's guest-physical page record that compares every
+recorded page with the entering fence's blocks, and that function read the blocks from the module
+instead of taking them as arguments. An `always @*` block is sensitive to the arguments of the
+functions and tasks it calls but not to what their bodies read (IEEE 1364-2005, section 9.7.5), so
+the compare was not evaluated again when only the blocks changed. The walker then marked walks from
+the previous fence's blocks, and `unit_walker_fence_marks` and `unit_walker_all_4` failed the walker
+checker's HFENCE.GVMA marking assertion. An event-driven simulator reads the block the same way,
+while synthesis builds the compare from everything it reads, and Verilator hides the difference
+wherever it inlines the call.
+
+Every task and function of the RTL now takes what it reads as arguments. Besides that function, the
+walk step's translate and guest fault tasks and the walk context's finish task read module signals
+and were changed the same way. Built with coverage and the flag at -O0, the walker's unit testbench
+passes all 18 of its tests with the same check counts as without the flag (`fence_marks` 858 and
+`all_4` 3,842 passed, each with 0 failed), and the same build of the RTL before the change still
+fails both at the marking assertion.
 
 The generated C++ of the default and two-core top-level builds is compiled at -O1. The one-core
 build, the builds with one option removed, the unit testbenches and the mutant copies are compiled at
@@ -255,7 +267,8 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
 this release's RTL, on a machine shared with other runs. The build used for them kept tasks and
-functions as calls (`-fno-inline-funcs-eager`), which the project no longer uses (see Known issues).
+functions as calls (`-fno-inline-funcs-eager`), which the project's builds do not use (section
+Verification).
 Ten of the 12 runs ended: nine pass, and `top_perf_fence_burst_single` fails only its L2-hit figure,
 which is listed below. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped
 before they ended, when the machine's jobs were ended, so those two rows have no figure here.
@@ -302,5 +315,5 @@ seconds.
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | `make regress` has not been run on this release, and `make perf-live` ended ten of its 12 runs here | no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result, because the machine was given to CI, synthesis and layout. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped before they ended. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
-| the walker's unit testbench, built with coverage and with tasks and functions kept as calls (`-fno-inline-funcs-eager`), fails the walker checker's assertion that an HFENCE.GVMA marks a walk during its G-stage walk, in `unit_walker_fence_marks` | it passes with the same flag without coverage, and with coverage without the flag, which is how every build is made now. Whether Verilator builds that model wrongly or the testbench or checker depends on evaluation order has not been found, so the flag, which halved the generated C++ of the default build, is not used |
+| the builds inline every task and function, and no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree without any simulation here showing it | the walker's guest-physical page record had such a function, which failed `unit_walker_fence_marks` and `unit_walker_all_4` when tasks and functions were kept as calls (`-fno-inline-funcs-eager`) with coverage. Every RTL task and function now takes what it reads as arguments, and the walker's unit tests pass with that flag (section Verification). The flag, which halved the generated C++ of the default build, is still not used by the builds and has been tried on this RTL only on the walker's unit testbench |
 | `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, and the instruction-set case generator is compiled at -O0 (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On eight cores, with a static timing run of the full block beside it for its first minutes, this release's run on a clean clone with an empty HOME passed every stage in 1,300 s: coverage 981 s (183 tests, 182 passing and the one failure listed in dv/known_failing.txt; line 99.9%, branch 99.5%), mutants 426 s (30 of 30 killed), formal 123 s (10 of 10), isa 97 s, lint 133 s and elab 243 s |
