@@ -994,7 +994,8 @@ Formal properties
 line per run and closes with ``formal: N passed, M failed``. A failed, undecided or timed-out run
 counts as failed. ``make formal-mutants`` applies each deliberate bug of ``dv/formal/mutants.txt`` to a
 copy of the tree and passes only when the proof named in its row fails. ``make formal-deep`` and
-``make formal-deep-mutants`` do the same for the deep slice fence proof, which runs outside CI.
+``make formal-deep-mutants`` do the same for the deep slice fence proof and the exact clear proof,
+which run outside CI.
 
 Every proof is bounded, and a depth counts the reset cycle. A bounded proof shows that no trace of
 that many cycles from reset breaks the property. It says nothing about longer traces.
@@ -1052,6 +1053,12 @@ that many cycles from reset breaks the property. It says nothing about longer tr
      - abc bmc3
      - 23 cycles
      - passes
+   * - The slice fence and response properties above, in the exact clear proof (``make
+       formal-deep``) on the second cut harness described below
+     - as above, with 2 sets, ``SVADU_EN=0``, ``SVNAPOT_EN=0`` and ``PARITY_EN=0``
+     - abc bmc3
+     - 27 cycles
+     - passes
    * - ``a_answer_in_bound`` (slice): with no fence in its life, a request that is not handed back is
        answered within ``3 + 4 + LEVELS * (MEM_BOUND + 4) + 4`` cycles of its acceptance, which is
        16 cycles for one PTE read with memory answering in the cycle after each read address
@@ -1092,6 +1099,28 @@ three PTE reads, and with them walks of several levels, walk-cache hits and mark
 tables. It also leaves out slow and failed reads, requests that overlap, merge or are handed back,
 requests whose epoch misses a fence, requests that may not fill, and a fence queued behind another.
 The slice fence proof covers those cases up to its depth of 16 cycles.
+
+The exact clear proof cuts the slice fence harness in another way, so that 4 KiB pages are filled
+into the set array, fenced and looked up again. It checks the single-page fence that reads its set
+and clears only the ways it covers, and the fence of 2 to 16 pages that clears its sets in one step
+(interface specification, section What a fence of a few pages removes). Requests are loads at
+S-mode in Sv39, to pages of one set and one 2 MiB page (VPN bits 3 and 4 and ASID bit 0 are free),
+sent in the first four cycles after reset or once the watched fence has arrived. They may overlap,
+so two walks can fill two ways of the set before the fence. Memory accepts every read address at
+once and answers it in the next cycle without error, every PTE is valid and every leaf has A set,
+and walks have up to three levels. The watched fence is an address SFENCE.VMA of one page or of up
+to 16 pages, and it is the only fence sent. A PTE with the marker is returned only before that fence
+arrives, because a walk may keep using a non-leaf entry cached before an address fence, and the
+leaf that such a walk reads afterwards is new. The build leaves out Svadu, Svnapot and parity, which
+the exact clear does not depend on apart from the clear of a way whose parity check fails.
+
+The first 4 KiB answer of this harness comes at step 23, after three PTE reads. Within 27 cycles
+the proof therefore covers a 4 KiB page filled just before or just after the fence arrives, the
+fence's clear of its way in the set, and lookups that follow the fence through the pipeline or are
+accepted with its acknowledgement, up to step 26. It leaves out HFENCE, fences of all addresses, a
+fence queued behind another, stores, invalid PTEs, 64 KiB pages and requests sent between the
+fourth cycle and the fence, which the slice fence proof covers to its own depth. At 27 cycles the proof took 568 s on a machine
+with a load average of about 17, 196 s of it in its last step.
 
 The fence properties are checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
@@ -1162,6 +1191,15 @@ The proofs rest on these assumptions, stated in the harnesses.
        the number of fences the slice has acknowledged, and its nofill bit is clear. A fence is sent
        only when the slice has acknowledged every earlier one.
      - slice deep
+   * - Memory accepts every read address at once and answers it in the next cycle without error.
+       Every PTE is valid, and every leaf has A set.
+     - slice exact
+   * - A request is a load at S-mode in Sv39, to a page in the set of the watched fence's page with
+       VPN bits 9 and 18 clear, at the epoch of the fences acknowledged and with its nofill bit
+       clear. It is presented in the first four cycles after reset or once the watched fence has
+       arrived. The watched fence is an SFENCE.VMA of an address range, with VPN bits 9 and 18
+       clear, and no other fence is sent. A PTE with the marker is returned only before it arrives.
+     - slice exact
 
 The covers below run with the assumptions of their proof and show that the interesting traces are
 reachable. Each must be reached for its run to pass.
@@ -1236,9 +1274,9 @@ the L1 bound proof never sees all four slots busy or a request waiting in the ho
 What the slice proofs reach at their depth is limited. A walk from reset to its answer takes 13
 cycles, so within 16 cycles the fence proof covers walks in flight when the fence arrives, fills
 that race the fence and lookups that pass the fence in the pipeline, but no lookup accepted after
-the acknowledgement. The deep proof reaches that lookup for a superpage. A 4 KiB or 64 KiB page
-that is filled into the set array, fenced and then looked up again is checked in simulation only,
-by the twin checker below and by the scoreboard.
+the acknowledgement. The deep proof reaches that lookup for a superpage, and the exact clear proof
+for a 4 KiB page in the set array. A 64 KiB page that is filled, fenced and then looked up again is
+checked in simulation only, by the twin checker below and by the scoreboard.
 
 .. list-table:: Deliberate bugs, ``make formal-mutants``
    :header-rows: 1
@@ -1294,6 +1332,10 @@ by the twin checker below and by the scoreboard.
    * - F15: F12 in the slice fence proof
      - slice ``a_no_stale_after_fence``
      - fails at step 15
+   * - F16: the slice receives each fence of one page with VPN bit 3 inverted, so it clears the
+       ways of another page in the same set, 16-page block and 64 KiB page
+     - slice exact ``a_no_stale_after_fence``
+     - fails at step 26
 
 F5 to F8 are faults at the slice's ports, written into the copy of the harness, because the proofs
 and their bugs are written from the specification and the module ports alone. F9 changes the stage-1
@@ -1301,6 +1343,14 @@ stamp in ``dz_l2_issue``. F12 to F14 run with ``make formal-deep-mutants``. F12 
 fence's clear in the superpage array. Both proofs catch it with a fill that races the fence and a
 lookup that passes the fence in the pipeline before the acknowledgement, so no deliberate bug is
 caught by the deep proof alone.
+
+F16 is a fault at the slice's ports like F5 to F8, and runs with ``make formal-deep-mutants``. With
+two sets, VPN bit 3 lies above the set index but inside the fence's 16-page block and 64 KiB page, so
+the slice reads the right set for the fence and compares its ways with the wrong page. In the
+counterexample a walk for a 4 KiB page reads its leaf at step 18, the fence arrives at step 20, the
+walk fills the page and answers at step 23, the slice acknowledges the fence at step 24, and a
+request for the page accepted in that cycle hits the old translation at step 26. The slice fence and
+deep proofs fill no 4 KiB page within their depths, so F16 is not listed for them.
 
 Each property is also written as concurrent SVA for simulation. ``dv/checkers/dz_l1_tlb_prop_chk.sv``
 is bound to every L1 TLB and ``dv/checkers/dz_l2_slice_prop_chk.sv`` to every slice in every top-level

@@ -6,7 +6,11 @@ module dz_l2_slice_fv #(
     parameter integer SET_BITS = 2,
     parameter integer MEM_BOUND = 1,
     parameter integer LEVELS = 1,
-    parameter integer CHECK = 0
+    parameter integer CHECK = 0,
+    parameter integer REACH = 0,
+    parameter integer SVADU = 1,
+    parameter integer SVNAPOT = 1,
+    parameter integer PARITY = 1
 ) (
     input wire clk,
 
@@ -156,6 +160,13 @@ module dz_l2_slice_fv #(
   reg rst = 1'b1;
   always @(posedge clk) rst <= 1'b0;
 
+  // Cycles since reset, saturating
+  reg [5:0] cycle;
+  always @(posedge clk) begin
+    if (rst) cycle <= 6'd0;
+    else if (cycle != 6'h3F) cycle <= cycle + 1'b1;
+  end
+
   // Request epoch: the fences acknowledged so far, or one fewer for a miss sent earlier
   reg [`DZ_EPOCH_W-1:0] acked_count;
   wire [`DZ_EPOCH_W-1:0] s_req_epoch = acked_count - {{(`DZ_EPOCH_W - 1) {1'b0}}, s_req_epoch_back};
@@ -165,9 +176,9 @@ module dz_l2_slice_fv #(
       .NUM_SLICES(4),
       .NUM_CORES(2),
       .HYP_EN(0),
-      .SVADU_EN(1),
-      .SVNAPOT_EN(1),
-      .PARITY_EN(1),
+      .SVADU_EN(SVADU),
+      .SVNAPOT_EN(SVNAPOT),
+      .PARITY_EN(PARITY),
       .SET_BITS(SET_BITS),
       .SP_ENTRIES(2),
       .MSHR_ENTRIES(2),
@@ -481,6 +492,69 @@ module dz_l2_slice_fv #(
     if (req_accept) slot_nofill[s_req_port_in][s_req_slot] <= s_req_nofill;
   end
 
+  // Page kept beside the fenced one: a 4 KiB translation of the watched fence's set that the
+  // fence does not cover, answered from the array before the fence and looked up again after it
+  wire star_single = !star_addr_all && (star_range <= 1);
+  wire star_few = !star_addr_all && (star_range >= 2);
+  wire [SET_BITS-1:0] star_set = star_vpn[2+:SET_BITS];
+  wire ret_small = (m_ret_fault == `DZ_FAULT_NONE) && (m_ret_size == `DZ_SIZE_4K);
+  wire ret_in_star_set = slot_vpn[ret_port][m_ret_slot][2+:SET_BITS] == star_set;
+  wire reads_idle = (read_open == {IDS{1'b0}}) && !m_axi_arvalid;
+  wire keep_now = m_ret_valid && ret_port_ok && m_ret_fill && !slot_nofill[ret_port][m_ret_slot] &&
+      ret_small && ret_in_star_set && !ret_covered && !star_seen && !star_now;
+  reg keep_seen;
+  reg [`DZ_VPN_W-1:0] keep_vpn;
+  reg [`DZ_ASID_W-1:0] keep_asid;
+  reg fill_small;
+  wire keep_look_now = req_accept && star_acked && keep_seen && (s_req_vpn == keep_vpn) &&
+      (s_req_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W] == keep_asid) &&
+      (slot_live[0] == {SLOTS{1'b0}}) && reads_idle;
+  reg keep_look_valid;
+  reg [`DZ_SLOT_W-1:0] keep_look_slot;
+  reg keep_look_walked;
+  wire keep_hit = keep_look_valid && !keep_look_walked && m_ret_valid && ret_port_ok &&
+      (m_ret_slot == keep_look_slot) && slot_live[0][keep_look_slot] && ret_small;
+
+  // Lookup of the fenced page alone, and whether it walks
+  reg relook_slot_valid;
+  reg [`DZ_SLOT_W-1:0] relook_slot;
+  reg relook_alone;
+  reg relook_walked;
+  wire relook_alone_now = relook_now && (slot_live[0] == {SLOTS{1'b0}}) && reads_idle;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      keep_seen <= 1'b0;
+      keep_look_valid <= 1'b0;
+      relook_slot_valid <= 1'b0;
+    end else begin
+      if (keep_now) begin
+        keep_seen <= 1'b1;
+        keep_vpn  <= slot_vpn[ret_port][m_ret_slot];
+        keep_asid <= slot_asid[ret_port][m_ret_slot];
+      end
+      if (fill_now) fill_small <= ret_small;
+      if (keep_look_valid && slot_live[0][keep_look_slot] && m_axi_arvalid) begin
+        keep_look_walked <= 1'b1;
+      end
+      if (keep_look_now) begin
+        keep_look_valid  <= 1'b1;
+        keep_look_slot   <= s_req_slot;
+        keep_look_walked <= 1'b0;
+      end
+      if (relook_slot_valid && slot_live[0][relook_slot]) begin
+        if (req_accept) relook_alone <= 1'b0;
+        if (m_axi_arvalid && m_axi_arready) relook_walked <= 1'b1;
+      end
+      if (relook_now) begin
+        relook_slot_valid <= 1'b1;
+        relook_slot <= s_req_slot;
+        relook_alone <= relook_alone_now;
+        relook_walked <= 1'b0;
+      end
+    end
+  end
+
   // Watched request for the bound
   reg watch_late;
   always @(*) begin
@@ -574,6 +648,35 @@ module dz_l2_slice_fv #(
         if (s_fence_valid) assume (unacked == 0);
       end
 
+      // Keep to the exact clear: loads at S-mode in Sv39 to 4 KiB pages of one set and one 2 MiB
+      // page, sent in the first four cycles or once the watched fence has arrived, at the current
+      // epoch and allowed to fill, valid PTEs with A set in every leaf, and the watched address
+      // fence alone. Marked PTEs come only before that fence, because a walk may keep using a
+      // non-leaf entry cached before an address fence, and the leaf it then reads is new.
+      if (CHECK == 3) begin
+        assume (star_type == `DZ_FENCE_SFENCE);
+        assume (!star_addr_all);
+        assume (star_vpn[9] == 1'b0);
+        assume (star_vpn[18] == 1'b0);
+        if (s_req_valid && !req_stall) assume ((cycle < 6'd4) || star_seen);
+        if (s_req_valid) begin
+          assume (s_req_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] == `DZ_MODE_SV39);
+          assume (s_req_vpn[2+:SET_BITS] == star_set);
+          assume (s_req_vpn[9] == 1'b0);
+          assume (s_req_vpn[18] == 1'b0);
+          assume (s_req_access == `DZ_ACC_LOAD);
+          assume (s_req_priv == `DZ_PRIV_S);
+          assume (!s_req_nofill);
+          assume (!s_req_epoch_back);
+        end
+        if (m_axi_rvalid) begin
+          assume (m_axi_rdata[`DZ_PTE_V]);
+          if (m_axi_rdata[`DZ_PTE_R] || m_axi_rdata[`DZ_PTE_X]) assume (m_axi_rdata[`DZ_PTE_A]);
+        end
+        if (s_fence_valid) assume (star_now);
+        if (m_axi_rvalid && pte_marked) assume (!star_seen && !star_now);
+      end
+
       // Send no fence and no request to a page already live, for the bound check
       if (CHECK == 2) begin
         assume (!s_fence_valid);
@@ -586,9 +689,26 @@ module dz_l2_slice_fv #(
     end
   end
 
+  // Exact clear traces, each checked as the one assertion of its own run, which must fail
+  wire relook_alone_walked = fill_seen && fill_small && relook_slot_valid && relook_alone &&
+      relook_walked && slot_live[0][relook_slot];
+  wire reach_keeps = star_single && fill_seen && fill_small && star_acked && keep_hit;
+  wire reach_clears = star_single && relook_alone_walked;
+  wire reach_range = star_few && relook_alone_walked;
+
+  always @(*) begin
+    if (!rst && (REACH != 0)) begin
+      if (s_fence_valid) assume (fill_seen && fill_small);
+      if (s_fence_valid && (REACH == 1)) assume (keep_seen);
+      if (REACH == 1) r_exact_keeps_way : assert (!reach_keeps);
+      if (REACH == 2) r_exact_clears_way : assert (!reach_clears);
+      if (REACH == 3) r_range_clears_set : assert (!reach_range);
+    end
+  end
+
   // Properties
   always @(*) begin
-    if (!rst) begin
+    if (!rst && (REACH == 0)) begin
       if (CHECK != 2) begin
         a_no_stale_after_fence :
         assert (!(star_counted && m_ret_valid && ret_marked && ret_covered));
