@@ -1259,6 +1259,18 @@ reachable. Each must be reached for its run to pass.
    * - ``c_watch_walked``
      - slice bound
      - a watched request is answered from a walk
+   * - ``r_exact_keeps_way``
+     - slice exact
+     - two 4 KiB pages of one set are filled, one covered by a single-page fence and one not, before
+       that fence arrives, and a lookup of the other page, accepted alone after the acknowledgement,
+       hits its way with no PTE read (reached at step 32)
+   * - ``r_exact_clears_way``
+     - slice exact
+     - a 4 KiB page is filled before a single-page fence that covers it, and a lookup of it, accepted
+       alone after the acknowledgement, misses and reads a PTE (reached at step 36)
+   * - ``r_range_clears_set``
+     - slice exact
+     - the same for a fence of 2 to 16 pages (reached at step 36)
 
 The L1 response proof uses a three-bit tag. With two bits only four requests can be open, so a
 fifth miss can never wait in the holding register and ``c_hold_full`` is unreachable. The L1 covers
@@ -1267,6 +1279,18 @@ shortest walk from reset to an answer. The deep proof reaches its other covers a
 ``c_fill_fence_lookup`` at step 21, so its trace is 22 cycles long, one cycle inside the proven
 depth. The covers run to the same depth, so a fence acknowledged two cycles later would leave the
 cover unreached and fail the run.
+
+The exact clear traces are longer than the exact clear proof, so each is checked by a run of its own
+(tasks ``keeps``, ``clears`` and ``range`` of ``slice_exact.sby``) whose one assertion is the negated
+trace, and the run passes only when abc bmc3 finds a counterexample. In these runs the watched fence
+is sent only after the fenced page has been filled, and for ``r_exact_keeps_way`` after the other page
+too, which shortens the search. A lookup counts as alone when no other request is live, no read is
+open and no other request is accepted while it is live, so a PTE read in its life is its own walk. In
+the shortest traces two walks of three reads each answer at steps 23 and 24, the fence arrives at step
+24 or 25 and is acknowledged at step 28 or 29, the lookup that keeps its way is answered at step 32,
+and the lookups that miss send their first read at step 35. The three runs took 75 s, 113 s and 89 s.
+These lookups lie beyond the proven depth of 27 cycles, so the proof covers only the lookups that
+follow the fence through the pipeline or are accepted with its acknowledgement.
 
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
 the L1 bound proof never sees all four slots busy or a request waiting in the holding register.

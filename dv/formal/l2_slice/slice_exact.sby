@@ -7,9 +7,9 @@ range
 [options]
 mode bmc
 bmc: depth 27
-keeps: depth 32
-clears: depth 34
-range: depth 34
+keeps: depth 36
+clears: depth 38
+range: depth 38
 
 [engines]
 abc bmc3
