@@ -691,6 +691,7 @@ function automatic void live_load_report();
   check(l1_hits[1] * 20 <= total[1], $sformatf(
         "fence_live: at most 5%% of the stated load hits its L1 (%0d of %0d)", l1_hits[1], total[1]));
   live_l2_by_kind();
+  if (dz_hit_probe_pkg::on()) live_hit_breakdown();
 endfunction
 
 function automatic int live_rewarm_max();

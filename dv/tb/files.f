@@ -16,6 +16,7 @@ dv/bfm/dz_apb_bfm.sv
 dv/model/dz_scoreboard.sv
 dv/tb/dz_sweep_probe.sv
 dv/tb/dz_live_probe.sv
+dv/tb/dz_hit_probe.sv
 dv/tb/tb_top.sv
 dv/checkers/dz_ctrl_chk.sv
 dv/checkers/dz_fence_hub_chk.sv

@@ -392,6 +392,7 @@ module tb_top
   `include "dz_tests_perf.svh"
   `include "dz_tests_fence_live.svh"
   `include "dz_tests_live_report.svh"
+  `include "dz_tests_live_breakdown.svh"
   `include "dz_tests_fence_drain.svh"
   `include "dz_tests_corner.svh"
   `include "dz_tests_model.svh"
