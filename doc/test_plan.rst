@@ -893,6 +893,18 @@ while they waited and which of those cover their address space, the cycles in wh
 seen at the fence ports, and their slice's memory reads in that time, including the reads of each
 PTE of their own walk.
 
+With ``+hit_probe`` the probes of ``dv/tb/dz_hit_probe.sv`` follow every L1 miss slot from the cycle
+it is taken, through each send of its miss, the slice's take, any retry for an MSHR and the return,
+to its answer, and note what each slice pipeline took in every cycle. The live runs then break every
+L2 hit of the stated load that takes more than 14 cycles into nine segments: the holding register,
+the slot before its first send, resends after an L1 restart, the ingress wait, MSHR retries, the
+slice pipeline with any MSHR wait, the return path, the L1 answer and the response register. Each
+segment is compared with its shortest length over all L2 hits of the run, and the segment that lost
+most is named as the cause (``hit_slow`` and ``hit_cause``). For a request that waited in the
+holding register the run names what the four slots held (``hit_held``), and for an ingress wait
+what the slice took instead (``hit_ingress``). ``hit_time`` counts the slow hits by the time from
+their group's first fence to their acceptance. The probe only prints, and no check depends on it.
+
 Cover points
 ------------
 
