@@ -9,7 +9,7 @@ package dz_hit_probe_pkg;
   localparam int PORTS = 1 << `DZ_PORT_W;
   localparam int SLOTS = 1 << `DZ_SLOT_W;
   localparam int SLICES = 4;
-  localparam int RING = 16384;
+  localparam int RING = 65536;
 
   // What a slice pipeline took in one cycle
   localparam byte TOOK_NOTHING = 0;

@@ -158,6 +158,37 @@ function automatic void live_hit_breakdown();
   $display("[%0d] hit_breakdown: %0d L2 hits followed, %0d without a miss-slot record, %0d probe mismatches",
            cycle, hits.size(), missing, dz_hit_probe_pkg::mismatches);
 
+  // Count the fence steps each slice took between a group's first presentation and its last done
+  begin
+    int steps[$];
+    int longest[$];
+    int groups = 0;
+    foreach (live_groups[g]) begin
+      if (live_groups[g].done == 0 || cycle - live_groups[g].issue >= dz_hit_probe_pkg::RING) continue;
+      groups++;
+      for (int s = 0; s < NUM_SLICES && s < dz_hit_probe_pkg::SLICES; s++) begin
+        int count = 0;
+        int run = 0;
+        int run_max = 0;
+        for (longint unsigned c = live_groups[g].issue; c <= live_groups[g].done; c++) begin
+          if (dz_hit_probe_pkg::took[s][c%dz_hit_probe_pkg::RING] == dz_hit_probe_pkg::TOOK_FENCE) begin
+            count++;
+            run++;
+            if (run > run_max) run_max = run;
+          end else begin
+            run = 0;
+          end
+        end
+        steps.push_back(count);
+        longest.push_back(run_max);
+      end
+    end
+    $display(
+        "[%0d] hit_fence_steps: %0d groups, fence steps per slice and group median %0d max %0d, longest run of back-to-back fence steps median %0d max %0d",
+        cycle, groups, percentile(steps, 50), percentile(steps, 100), percentile(longest, 50),
+        percentile(longest, 100));
+  end
+
   // Take each segment's unloaded length as its minimum over every L2 hit
   for (int s = 0; s < SEGMENTS; s++) base[s] = 1 << 30;
   foreach (hits[i]) begin
@@ -198,6 +229,8 @@ function automatic void live_hit_breakdown();
     int present_waited = 0;
     int present_wait_max = 0;
     int own_page_fenced = 0;
+    int any_present_waited = 0;
+    int hidden_slow = 0;
     for (int s = 0; s < SEGMENTS; s++) begin
       main_cause[s] = 0;
       excess_count[s] = 0;
@@ -225,6 +258,14 @@ function automatic void live_hit_breakdown();
       if (live_groups[g].issue <= reqs[id].accept_cycle) group = g;
       offset = group < 0 ? 0 : longint'(reqs[id].accept_cycle) - longint'(live_groups[group].issue);
       if (group >= 0) all_in[bucket_of(offset)]++;
+      pkey = dz_hit_probe_pkg::key(2 * reqs[id].core + reqs[id].side, reqs[id].tag,
+                                   longint'(reqs[id].accept_cycle));
+      if (dz_hit_probe_pkg::present_wait.exists(pkey) && dz_hit_probe_pkg::present_wait[pkey] > 0) begin
+        any_present_waited++;
+        if (latency(id) <= BREAKDOWN_ABOVE &&
+            latency(id) + dz_hit_probe_pkg::present_wait[pkey] > BREAKDOWN_ABOVE)
+          hidden_slow++;
+      end
       if (latency(id) <= BREAKDOWN_ABOVE) continue;
       slow++;
       if (group >= 0) begin
@@ -246,8 +287,6 @@ function automatic void live_hit_breakdown();
       if (e.retries > 0) with_retry++;
       if (e.restarts > 0) restarted++;
       if (e.fence_restarts > 0) fence_restarted++;
-      pkey = dz_hit_probe_pkg::key(2 * reqs[id].core + reqs[id].side, reqs[id].tag,
-                                   longint'(reqs[id].accept_cycle));
       if (dz_hit_probe_pkg::present_wait.exists(pkey) && dz_hit_probe_pkg::present_wait[pkey] > 0) begin
         present_waited++;
         if (dz_hit_probe_pkg::present_wait[pkey] > present_wait_max)
@@ -306,6 +345,8 @@ function automatic void live_hit_breakdown();
     $display("[%0d] hit_cause: after %s: %0d answered from a walk completion, %0d retried for an MSHR, %0d restarted by the L1 (%0d of them by a fence finding the answer held), %0d waited for ready before acceptance (longest %0d cycles), %0d to a page fenced within 1000 cycles before",
              cycle, after, from_walk, with_retry, restarted, fence_restarted, present_waited,
              present_wait_max, own_page_fenced);
+    $display("[%0d] hit_cause: after %s: %0d L2 hits waited for ready before acceptance, which their latency leaves out, and %0d of them would be above %0d cycles counted from presentation",
+             cycle, after, any_present_waited, hidden_slow, BREAKDOWN_ABOVE);
     for (int o = 0; o < OCCUPANTS; o++)
       if (occupants[o] > 0)
         $display("[%0d] hit_held_behind: after %s: %s in %0d slot-waits of %0d held hits", cycle,
