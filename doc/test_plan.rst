@@ -903,7 +903,10 @@ segment is compared with its shortest length over all L2 hits of the run, and th
 most is named as the cause (``hit_slow`` and ``hit_cause``). For a request that waited in the
 holding register the run names what the four slots held (``hit_held``), and for an ingress wait
 what the slice took instead (``hit_ingress``). ``hit_time`` counts the slow hits by the time from
-their group's first fence to their acceptance. The probe only prints, and no check depends on it.
+their group's first fence to their acceptance, and ``hit_fence_steps`` gives the fence steps that
+each slice took between a group's first presentation and its last done. The run also counts the L2
+hits that were presented with ready low before acceptance, a wait that their latency leaves out. The
+probe only prints, and no check depends on it.
 
 Cover points
 ------------
