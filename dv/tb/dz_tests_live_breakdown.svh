@@ -311,8 +311,9 @@ function automatic void live_hit_breakdown();
                  cycle, id, e.port, reqs[id].accept_cycle, latency(id), seg[SEG_HOLD], names);
       end
 
-      // Name what the slice took while the request waited in ingress
-      if (seg[SEG_INGRESS] > base[SEG_INGRESS] && e.slice < dz_hit_probe_pkg::SLICES) begin
+      // Name what the slice took while the request waited in ingress, while the ring still holds it
+      if (seg[SEG_INGRESS] > base[SEG_INGRESS] && e.slice < dz_hit_probe_pkg::SLICES &&
+          longint'(cycle) - e.last_send < dz_hit_probe_pkg::RING) begin
         for (longint c = e.last_send + base[SEG_INGRESS]; c < e.take_first; c++)
           took_cycles[dz_hit_probe_pkg::took[e.slice][c%dz_hit_probe_pkg::RING]]++;
       end
