@@ -21,7 +21,9 @@ exec 9>"$bdir/.lock"
 flock 9
 
 # Collect the arguments of this build; the C++ goes into four compile units besides the largest files
-args=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2
+# Keep tasks and functions as calls, which halves the generated C++ of the top-level testbench. Every
+# RTL task and function takes what it reads as arguments, so a kept call sees the same values.
+args=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -fno-inline-funcs-eager
   --build-jobs 4 --output-split 20000 --output-split-cfuncs 20000
   -Irtl/include -Idv/model -Idv/bfm -Idv/tb -Idv/checkers
   --top-module "$top" -Mdir "$bdir" -f "$flist" "$@")
