@@ -264,14 +264,15 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
 | single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 21 / 21 cycles | `make perf-live FILTER=top_perf_fence_serial_gpa` |
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide and VMID-wide, 27 / 26 for all-VMID HFENCE.GVMA | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for ASID-wide; the VMID-wide and all-VMID runs were stopped before they ended | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for each | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
 | back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 26 / 26 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
 | L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
 | L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 19 cycles (missed) | `make perf-live FILTER=top_perf_fence_burst_single` |
-| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 538 cycles (refill 12), eight at once 289 (refill 25); one at a time: ASID-wide 91 (refill 2,533); eight at once: ASID-wide 205 (4,425), VMID-wide 185 (9,684), all-VMID HFENCE.GVMA 232 (9,970); back-to-back ASID-wide 118 (4,274) | `make perf-live` |
-| starvation guard engagements in the live runs | none under the stated load | none in the ten runs that ended | `make perf-live` |
-| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 9,665 cycles (all-VMID HFENCE.GVMA from eight cores at once); 951 with single-address fences | `make perf-live` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 538 cycles (refill 12), eight at once 289 (refill 25); one at a time: ASID-wide 91 (refill 2,533), VMID-wide 161 (8,329), all-VMID HFENCE.GVMA 511 (10,611); eight at once: ASID-wide 205 (4,425), VMID-wide 185 (9,684), all-VMID HFENCE.GVMA 232 (9,970); back-to-back ASID-wide 118 (4,274) | `make perf-live` |
+| starvation guard engagements in the live runs | none under the stated load | none in all 12 runs | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences; no request open at the end of any run | `make perf-live` |
+| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 78 minutes at two tests at a time on a shared machine | `make regress` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +473.8 / +807.7 ps, hold +21.4 / +2.8 ps, 2,063,138 cells and 16 macros, 50 minutes | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +646.1 / +809.0 ps, hold +21.4 / +2.8 ps, 312,803 cells and 8 macros, 11 minutes | `make -C syn synth-pnr` |
@@ -280,8 +281,9 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,366 of 2,368) | `make coverage` |
 | branch coverage of rtl/ over the CI tests | at least 90% | 99.5% (631 of 634) | `make coverage` |
 | cover points of the test plan | every bin at its goal | 14 of 15 cover points complete; 1 bin of the other short, listed in dv/cover/known_short.txt | `make coverage` |
-| sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_sweep`) |
-| memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets | `make pnr` (unit `dz_mem_port`) |
+| sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 6 minutes, 1.6 GB | `make pnr` (unit `dz_sweep`) |
+| memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 11 minutes, 2.1 GB | `make pnr` (unit `dz_mem_port`) |
+| L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, 105 minutes, 8.1 GB | `make pnr` (unit `dz_l1_tlb`) |
 | request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 61 minutes, 5.9 GB | `make pnr` (unit `dz_req_net`) |
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 86 minutes, 3.6 GB | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 20 minutes, 3.5 GB | `make pnr` (unit `dz_ctrl`) |
@@ -289,12 +291,11 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset; 69 cell types proven equal to their models; SRAM model 531 passed, 0 failed; planted fault caught by the reset run (15 failed); on one core shared with other jobs and one compile job: netlist conversion 301 s, Verilator 4,700 s (verilation 18 min at 3.8 GB, C++ 61 min with no compiler process above 0.84 GB), `basic` 7 s, `random` 316 s | `make gate` |
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-this release's RTL, on a machine shared with other runs. The build used for them kept tasks and
-functions as calls (`-fno-inline-funcs-eager`), which the project's builds do not use (section
-Verification).
-Ten of the 12 runs ended: nine pass, and `top_perf_fence_burst_single` fails only its L2-hit figure,
-which is listed below. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped
-before they ended, when the machine's jobs were ended, so those two rows have no figure here.
+commit d420fc3, on a machine shared with layout and other simulation runs. All 12 runs ended: eleven
+pass, and `top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. The
+RTL changes since that commit move the set-array macros into the L2 pipeline and pass the walker's
+task and function inputs as arguments, and neither changes the logic. The regression row comes from
+the same commit.
 
 The full-block row comes from `make synth` on this release, with three ABC processes at a time on a
 machine shared with CI, layout and simulation runs. Its worst path now runs inside each slice's
@@ -325,18 +326,17 @@ seconds.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 19 cycles (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | on the release before this one, a breakdown at two cores and two slices showed the slow hits waiting in the L1 holding register while all four miss slots of their port held walks of the fenced page, of cold pages and of pages the fence removed with it. The L2 and L1 now keep every page a single-page fence does not cover (`top_exact_set_ways`, `top_exact_l1_block`), but the walks that a fence marks and the L1 miss slots it restarts are still judged by 16-page block, and the remaining delay has not been broken down again |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 19 cycles (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, would remove the 47 waits (16 cycles by these counts); it is not built. The figure counts latency from acceptance, and 34 hits that waited for acceptance would be over 14 cycles counted from presentation |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 108 to 621 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,586 to 10,180 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 8 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
-| `make pnr` has routed six of its nine units clean, so the reduced build has not passed it | the request network, MSHR file, control block and fence tree were routed clean on the release before this one, whose RTL of those units this release keeps, and the sweep engine and memory port on earlier releases, which were not laid out again. The L1 TLB of this release reached detailed routing and was stopped when the machine's jobs were ended, and the two L2 pipelines and the walker were not run. On an earlier release the L2 pipeline, alone with port budgets on both ends, had a port-to-port path from the RAM read data to `alloc_valid` of -0.26 ps after global routing. Neither laying the pipeline out with its macros nor registering that path is built. `make -C syn pnr-check` fails and names each unit that is not clean |
+| `make pnr` has routed seven of its nine units clean, so the reduced build has not passed it | the L1 TLB, sweep engine and memory port were routed clean on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it; the RTL of all seven units is unchanged since. The walker was in detailed routing at the end of this work, on RTL before its tasks and functions took their inputs as arguments (a change that keeps its logic), and the two L2 pipelines were not run. The L2 pipeline now holds its four set-array macros, so the read data no longer enters it as a port, and the path from the read data to `alloc_valid` that had -0.26 ps after global routing on an earlier release runs inside the unit. A Yosys cone analysis of each unit on its RTL, not kept in the project, found other paths from input to output ports through logic in every unit: the reset gating valid and ready outputs, readies from downstream readies (`m_axi_arready` to `s_rd_ready` in the memory port, the APB select to `pslverr`), the MSHR's merge search answering the pipeline in the same cycle, the walker's marks reaching its done outputs, and the set compare leaving the pipeline on `check_way_*` to the sweep filter and returning on `check_way_match` to `alloc_valid`. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth`. `make -C syn pnr-check` fails and names each unit that is not clean |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only, and the exact clear proof for a 4 KiB page filled within a few cycles of the fence; a 64 KiB page, and a 4 KiB page filled long before the fence, only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| `make regress` has not been run on this release, and `make perf-live` ended ten of its 12 runs here | no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result, because the machine was given to CI, synthesis and layout. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped before they ended. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
 | the builds inline every task and function, and no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree without any simulation here showing it | the walker's guest-physical page record had such a function, which failed `unit_walker_fence_marks` and `unit_walker_all_4` when tasks and functions were kept as calls (`-fno-inline-funcs-eager`) with coverage. Every RTL task and function now takes what it reads as arguments, and the walker's unit tests pass with that flag (section Verification). The flag, which halved the generated C++ of the default build, is still not used by the builds and has been tried on this RTL only on the walker's unit testbench |
 | `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, the instruction-set case generator is compiled at -O0, and each top-level build compiles only the tests that its lists run (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On eight cores, with a static timing run of the full block beside it for its first minutes and before each top-level build compiled only its listed tests, this release's run on a clean clone with an empty HOME passed every stage in 1,300 s: coverage 981 s (183 tests, 182 passing and the one failure listed in dv/known_failing.txt; line 99.9%, branch 99.5%), mutants 426 s (30 of 30 killed), formal 123 s (10 of 10), isa 97 s, lint 133 s and elab 243 s |
