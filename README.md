@@ -81,7 +81,7 @@ scripts use ccache when it is installed.
 | `make isa` | the reference model against Spike (needs gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package spike) |
 | `make model` | the Rumur protocol models (needs the Debian package rumur; not part of CI) |
 | `make synth` | synthesis of the full block with the unit hierarchy kept, identical units merged and each unit mapped by ABC in its own process, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths (not part of CI) |
-| `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 316,747 cells: the L2 pipeline with its four set-array macros, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
+| `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 312,803 cells before placement: the L2 pipeline with its four set-array macros, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
 | `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn pnr-unit UNIT=... PARAMS=...` | pre-placement timing of the reduced build and of one full-size slice, and layout of one unit from the same configuration and SDC (not part of CI) |
 | `make gate` | gate-level runs of the synthesized reduced build, remade by `make -C syn synth-pnr` when it is missing or older than rtl/: a proof that the Liberty function of every cell type in the netlist equals the platform's model of the cell, a check of the SRAM macro model, a reset from unknown state in Icarus, nine top-level tests (`basic` among them) in Verilator on the netlist with each cell replaced by its Liberty function, and a planted fault in a copy of the netlist that the reset run and `basic` must both catch; ends with `gate: N passed, M failed`. `GATE_JOBS` sets the C++ compile jobs (default 4), and `GATE_CPUS`, when set, the cores (not part of CI) |
 
