@@ -1119,8 +1119,10 @@ the proof therefore covers a 4 KiB page filled just before or just after the fen
 fence's clear of its way in the set, and lookups that follow the fence through the pipeline or are
 accepted with its acknowledgement, up to step 26. It leaves out HFENCE, fences of all addresses, a
 fence queued behind another, stores, invalid PTEs, 64 KiB pages and requests sent between the
-fourth cycle and the fence, which the slice fence proof covers to its own depth. At 27 cycles the proof took 568 s on a machine
-with a load average of about 17, 196 s of it in its last step.
+fourth cycle and the fence, which the slice fence proof covers to its own depth. At 27 cycles the
+proof took 568 s alone on a machine with a load average of about 17, 196 s of it in its last step,
+and 374 s in a run of ``make formal-deep`` with one job at a load average of about 12. That run
+passed all six of its runs in 684 s, the deep proof and its covers taking 74 s and 48 s.
 
 The fence properties are checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
@@ -1288,7 +1290,8 @@ too, which shortens the search. A lookup counts as alone when no other request i
 open and no other request is accepted while it is live, so a PTE read in its life is its own walk. In
 the shortest traces two walks of three reads each answer at steps 23 and 24, the fence arrives at step
 24 or 25 and is acknowledged at step 28 or 29, the lookup that keeps its way is answered at step 32,
-and the lookups that miss send their first read at step 35. The three runs took 75 s, 113 s and 89 s.
+and the lookups that miss send their first read at step 35. The three runs took 75 s, 113 s and 89 s
+alone, and 45 s, 75 s and 68 s in ``make formal-deep``.
 These lookups lie beyond the proven depth of 27 cycles, so the proof covers only the lookups that
 follow the fence through the pipeline or are accepted with its acknowledgement.
 
@@ -1374,7 +1377,8 @@ the slice reads the right set for the fence and compares its ways with the wrong
 counterexample a walk for a 4 KiB page reads its leaf at step 18, the fence arrives at step 20, the
 walk fills the page and answers at step 23, the slice acknowledges the fence at step 24, and a
 request for the page accepted in that cycle hits the old translation at step 26. The slice fence and
-deep proofs fill no 4 KiB page within their depths, so F16 is not listed for them.
+deep proofs fill no 4 KiB page within their depths, and both pass with F16 applied, so it is not
+listed for them. ``make formal-deep-mutants`` with one job passed all four of its bugs, F16 in 431 s.
 
 Each property is also written as concurrent SVA for simulation. ``dv/checkers/dz_l1_tlb_prop_chk.sv``
 is bound to every L1 TLB and ``dv/checkers/dz_l2_slice_prop_chk.sv`` to every slice in every top-level

@@ -138,7 +138,8 @@ harness reaches a fill, a fence, its acknowledgement and a later lookup of the f
 depth of 23 cycles (`make formal-deep` and `make formal-deep-mutants`, outside CI, because it more
 than doubles the time of `make formal`). An exact clear proof on a second cut harness fills 4 KiB
 pages into the set array with walks of three levels, fences them by one page or by a few, and checks
-lookups that follow the fence, to 27 cycles (568 s, also in `make formal-deep`). Three reachability
+lookups that follow the fence, to 27 cycles (374 s to 568 s on a loaded machine, also in `make
+formal-deep`, whose six runs took 684 s with one job). Three reachability
 runs beside it show the other way of the fenced set kept and hit after a single-page fence (step
 32), and the fenced page missed and walked again after a single-page fence and after a fence of 2 to
 16 pages (step 36), beyond the proven depth. The same properties run as concurrent SVA
