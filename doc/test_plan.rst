@@ -1059,6 +1059,12 @@ that many cycles from reset breaks the property. It says nothing about longer tr
      - abc bmc3
      - 27 cycles
      - passes
+   * - The same, with the watched fence sent only after a 4 KiB translation that it covers has been
+       answered (task ``late`` of the exact clear proof)
+     - as above
+     - abc bmc3
+     - 36 cycles
+     - passes
    * - ``a_answer_in_bound`` (slice): with no fence in its life, a request that is not handed back is
        answered within ``3 + 4 + LEVELS * (MEM_BOUND + 4) + 4`` cycles of its acceptance, which is
        16 cycles for one PTE read with memory answering in the cycle after each read address
@@ -1123,6 +1129,13 @@ fourth cycle and the fence, which the slice fence proof covers to its own depth.
 proof took 568 s alone on a machine with a load average of about 17, 196 s of it in its last step,
 and 374 s in a run of ``make formal-deep`` with one job at a load average of about 12. That run
 passed all six of its runs in 684 s, the deep proof and its covers taking 74 s and 48 s.
+
+Task ``late`` of the same proof adds one assumption: the watched fence is sent only after a 4 KiB
+translation that it covers, carrying the marker, has been answered, so that page is in the set
+array before the fence arrives. It leaves out the fences that race a walk, which the 27-cycle task
+covers, and in return reaches 36 cycles, enough for a lookup accepted after the acknowledgement to
+be answered from the set array or to start its walk (the exact clear traces below). It took 354 s
+alone at a load average of about 12.
 
 The fence properties are checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
@@ -1292,8 +1305,8 @@ the shortest traces two walks of three reads each answer at steps 23 and 24, the
 24 or 25 and is acknowledged at step 28 or 29, the lookup that keeps its way is answered at step 32,
 and the lookups that miss send their first read at step 35. The three runs took 75 s, 113 s and 89 s
 alone, and 45 s, 75 s and 68 s in ``make formal-deep``.
-These lookups lie beyond the proven depth of 27 cycles, so the proof covers only the lookups that
-follow the fence through the pipeline or are accepted with its acknowledgement.
+These lookups lie beyond the 27 cycles of the exact clear proof and within the 36 cycles of its
+task ``late``, whose fence assumption they also meet.
 
 With the slice answering the cycle after each miss, at most two misses are outstanding at once, so
 the L1 bound proof never sees all four slots busy or a request waiting in the holding register.
@@ -1363,6 +1376,9 @@ checked in simulation only, by the twin checker below and by the scoreboard.
        ways of another page in the same set, 16-page block and 64 KiB page
      - slice exact ``a_no_stale_after_fence``
      - fails at step 26
+   * - F17: F16 in task ``late`` of the exact clear proof
+     - slice exact ``a_no_stale_after_fence`` (task ``late``)
+     - fails at step 29
 
 F5 to F8 are faults at the slice's ports, written into the copy of the harness, because the proofs
 and their bugs are written from the specification and the module ports alone. F9 changes the stage-1
@@ -1379,6 +1395,9 @@ walk fills the page and answers at step 23, the slice acknowledges the fence at 
 request for the page accepted in that cycle hits the old translation at step 26. The slice fence and
 deep proofs fill no 4 KiB page within their depths, and both pass with F16 applied, so it is not
 listed for them. ``make formal-deep-mutants`` with one job passed all four of its bugs, F16 in 431 s.
+In the counterexample of F17, run alone in 51 s, the page is answered and filled at step 23, before
+the fence arrives at step 24, so the fence's clear reads the way from the set array, and a lookup
+accepted at step 27 hits the old translation at step 29 with an answer epoch that counts the fence.
 
 Each property is also written as concurrent SVA for simulation. ``dv/checkers/dz_l1_tlb_prop_chk.sv``
 is bound to every L1 TLB and ``dv/checkers/dz_l2_slice_prop_chk.sv`` to every slice in every top-level

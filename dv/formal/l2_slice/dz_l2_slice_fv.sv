@@ -8,6 +8,7 @@ module dz_l2_slice_fv #(
     parameter integer LEVELS = 1,
     parameter integer CHECK = 0,
     parameter integer REACH = 0,
+    parameter integer LATE = 0,
     parameter integer SVADU = 1,
     parameter integer SVNAPOT = 1,
     parameter integer PARITY = 1
@@ -697,8 +698,10 @@ module dz_l2_slice_fv #(
   wire reach_range = star_few && relook_alone_walked;
 
   always @(*) begin
-    if (!rst && (REACH != 0)) begin
+    if (!rst && ((REACH != 0) || (LATE != 0))) begin
       if (s_fence_valid) assume (fill_seen && fill_small);
+    end
+    if (!rst && (REACH != 0)) begin
       if (s_fence_valid && (REACH == 1)) assume (keep_seen);
       if (REACH == 1) r_exact_keeps_way : assert (!reach_keeps);
       if (REACH == 2) r_exact_clears_way : assert (!reach_clears);

@@ -1,5 +1,6 @@
 [tasks]
 bmc
+late
 keeps
 clears
 range
@@ -7,6 +8,7 @@ range
 [options]
 mode bmc
 bmc: depth 27
+late: depth 36
 keeps: depth 36
 clears: depth 38
 range: depth 38
@@ -16,6 +18,7 @@ abc bmc3
 
 [script]
 bmc: read_slang -D FORMAL -I . dz_l2_slice.v dz_l2_pipe.v dz_l2_compare.v dz_l2_fence_queue.v dz_l2_fence_op.v dz_l2_issue.v dz_l2_lookup.v dz_l2_miss.v dz_l2_way.v dz_l2_pack.v dz_l2_perm.v dz_l2_respond.v dz_l2_valid.v dz_sp_array.v dz_mshr.v dz_fence_history.v dz_sweep.v dz_walker.v dz_walk_step.v dz_walk_lookup.v dz_pte_check.v dz_walk_cache.v dz_walk_context.v dz_walk_gpa_record.v dz_walk_result.v dz_mem_port.v dz_ram_sp.v dz_l2_slice_fv.sv --top dz_l2_slice_fv -G CHECK=3 -G SET_BITS=1 -G LEVELS=3 -G SVADU=0 -G SVNAPOT=0 -G PARITY=0
+late: read_slang -D FORMAL -I . dz_l2_slice.v dz_l2_pipe.v dz_l2_compare.v dz_l2_fence_queue.v dz_l2_fence_op.v dz_l2_issue.v dz_l2_lookup.v dz_l2_miss.v dz_l2_way.v dz_l2_pack.v dz_l2_perm.v dz_l2_respond.v dz_l2_valid.v dz_sp_array.v dz_mshr.v dz_fence_history.v dz_sweep.v dz_walker.v dz_walk_step.v dz_walk_lookup.v dz_pte_check.v dz_walk_cache.v dz_walk_context.v dz_walk_gpa_record.v dz_walk_result.v dz_mem_port.v dz_ram_sp.v dz_l2_slice_fv.sv --top dz_l2_slice_fv -G CHECK=3 -G SET_BITS=1 -G LEVELS=3 -G SVADU=0 -G SVNAPOT=0 -G PARITY=0 -G LATE=1
 keeps: read_slang -D FORMAL -I . dz_l2_slice.v dz_l2_pipe.v dz_l2_compare.v dz_l2_fence_queue.v dz_l2_fence_op.v dz_l2_issue.v dz_l2_lookup.v dz_l2_miss.v dz_l2_way.v dz_l2_pack.v dz_l2_perm.v dz_l2_respond.v dz_l2_valid.v dz_sp_array.v dz_mshr.v dz_fence_history.v dz_sweep.v dz_walker.v dz_walk_step.v dz_walk_lookup.v dz_pte_check.v dz_walk_cache.v dz_walk_context.v dz_walk_gpa_record.v dz_walk_result.v dz_mem_port.v dz_ram_sp.v dz_l2_slice_fv.sv --top dz_l2_slice_fv -G CHECK=3 -G SET_BITS=1 -G LEVELS=3 -G SVADU=0 -G SVNAPOT=0 -G PARITY=0 -G REACH=1
 clears: read_slang -D FORMAL -I . dz_l2_slice.v dz_l2_pipe.v dz_l2_compare.v dz_l2_fence_queue.v dz_l2_fence_op.v dz_l2_issue.v dz_l2_lookup.v dz_l2_miss.v dz_l2_way.v dz_l2_pack.v dz_l2_perm.v dz_l2_respond.v dz_l2_valid.v dz_sp_array.v dz_mshr.v dz_fence_history.v dz_sweep.v dz_walker.v dz_walk_step.v dz_walk_lookup.v dz_pte_check.v dz_walk_cache.v dz_walk_context.v dz_walk_gpa_record.v dz_walk_result.v dz_mem_port.v dz_ram_sp.v dz_l2_slice_fv.sv --top dz_l2_slice_fv -G CHECK=3 -G SET_BITS=1 -G LEVELS=3 -G SVADU=0 -G SVNAPOT=0 -G PARITY=0 -G REACH=2
 range: read_slang -D FORMAL -I . dz_l2_slice.v dz_l2_pipe.v dz_l2_compare.v dz_l2_fence_queue.v dz_l2_fence_op.v dz_l2_issue.v dz_l2_lookup.v dz_l2_miss.v dz_l2_way.v dz_l2_pack.v dz_l2_perm.v dz_l2_respond.v dz_l2_valid.v dz_sp_array.v dz_mshr.v dz_fence_history.v dz_sweep.v dz_walker.v dz_walk_step.v dz_walk_lookup.v dz_pte_check.v dz_walk_cache.v dz_walk_context.v dz_walk_gpa_record.v dz_walk_result.v dz_mem_port.v dz_ram_sp.v dz_l2_slice_fv.sv --top dz_l2_slice_fv -G CHECK=3 -G SET_BITS=1 -G LEVELS=3 -G SVADU=0 -G SVNAPOT=0 -G PARITY=0 -G REACH=3

@@ -138,11 +138,11 @@ harness reaches a fill, a fence, its acknowledgement and a later lookup of the f
 depth of 23 cycles (`make formal-deep` and `make formal-deep-mutants`, outside CI, because it more
 than doubles the time of `make formal`). An exact clear proof on a second cut harness fills 4 KiB
 pages into the set array with walks of three levels, fences them by one page or by a few, and checks
-lookups that follow the fence, to 27 cycles (374 s to 568 s on a loaded machine, also in `make
-formal-deep`, whose six runs took 684 s with one job). Three reachability
+lookups that follow the fence, to 27 cycles (374 s to 568 s on a loaded machine), and to 36 cycles
+(354 s) when the fence is sent only after a covered 4 KiB page has been filled. Three reachability
 runs beside it show the other way of the fenced set kept and hit after a single-page fence (step
 32), and the fenced page missed and walked again after a single-page fence and after a fence of 2 to
-16 pages (step 36), beyond the proven depth. The same properties run as concurrent SVA
+16 pages (step 36). All of them run in `make formal-deep`. The same properties run as concurrent SVA
 in every top-level simulation (dv/checkers/dz_l1_tlb_prop_chk.sv and dz_l2_slice_prop_chk.sv).
 The test plan (section Formal properties) gives each proof's engine, depth and assumptions.
 
@@ -304,7 +304,7 @@ seconds.
 | `make pnr` has routed six of its nine units clean, so the reduced build has not passed it | the request network, MSHR file, control block and fence tree were routed clean on the release before this one, whose RTL of those units this release keeps, and the sweep engine and memory port on earlier releases, which were not laid out again. The L1 TLB of this release reached detailed routing and was stopped when the machine's jobs were ended, and the two L2 pipelines and the walker were not run. On an earlier release the L2 pipeline, alone with port budgets on both ends, had a port-to-port path from the RAM read data to `alloc_valid` of -0.26 ps after global routing. Neither laying the pipeline out with its macros nor registering that path is built. `make -C syn pnr-check` fails and names each unit that is not clean |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
-| the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only, and the exact clear proof for a 4 KiB page filled within a few cycles of the fence; a 64 KiB page, and a 4 KiB page filled long before the fence, only the simulation twin and the scoreboard check |
+| the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | `make regress` has not been run on this release, and `make perf-live` ended ten of its 12 runs here | no seed of dv/tb/regress.txt (50 at the default build and ten at each other build) has a result, because the machine was given to CI, synthesis and layout. `top_perf_fence_serial_vmid` and `top_perf_fence_serial_gvma` were stopped before they ended. CI's own random runs pass on this release: eleven at eight cores and four slices and two at each smaller build |
