@@ -1135,7 +1135,9 @@ translation that it covers, carrying the marker, has been answered, so that page
 array before the fence arrives. It leaves out the fences that race a walk, which the 27-cycle task
 covers, and in return reaches 36 cycles, enough for a lookup accepted after the acknowledgement to
 be answered from the set array or to start its walk (the exact clear traces below). It took 354 s
-alone at a load average of about 12.
+alone at a load average of about 12. With it, ``make formal-deep`` with one job passed all seven of
+its runs in 1,121 s at a load average of about 10, the exact clear proof taking 457 s and task
+``late`` 355 s.
 
 The fence properties are checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
