@@ -1397,7 +1397,8 @@ walk fills the page and answers at step 23, the slice acknowledges the fence at 
 request for the page accepted in that cycle hits the old translation at step 26. The slice fence and
 deep proofs fill no 4 KiB page within their depths, and both pass with F16 applied, so it is not
 listed for them. ``make formal-deep-mutants`` with one job passed all four of its bugs, F16 in 431 s.
-In the counterexample of F17, run alone in 51 s, the page is answered and filled at step 23, before
+A later run with F17 added passed all five, F16 in 451 s and F17 in 58 s. In the counterexample of
+F17 the page is answered and filled at step 23, before
 the fence arrives at step 24, so the fence's clear reads the way from the set array, and a lookup
 accepted at step 27 hits the old translation at step 29 with an answer epoch that counts the fence.
 
