@@ -201,7 +201,7 @@ again.
 
 Keeping the testbench's tasks and the RTL's functions as calls (`-fno-inline-funcs-eager`) halved
 the generated C++ of the default coverage build (153 MB instead of 302 MB, 1,111 CPU-seconds to
-verilate and compile instead of 1,821), but the builds do not use it. With it and line coverage,
+verilate and compile instead of 1,821), and every build uses it. With it and line coverage,
 Verilator kept as a call the function of the walker's guest-physical page record that compares every
 recorded page with the entering fence's blocks, and that function read the blocks from the module
 instead of taking them as arguments. An `always @*` block is sensitive to the arguments of the
@@ -297,7 +297,7 @@ commit d420fc3, on a machine shared with layout and other simulation runs. All 1
 pass, and `top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. The
 RTL changes since that commit move the set-array macros into the L2 pipeline and pass the walker's
 task and function inputs as arguments, and neither changes the logic. The regression row comes from
-the same commit.
+the same commit. Both were built before the builds kept tasks and functions as calls.
 
 The full-block row comes from `make synth` on this release, with three ABC processes at a time on a
 machine shared with CI, layout and simulation runs. Its worst path now runs inside each slice's
@@ -341,5 +341,5 @@ seconds.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| the builds inline every task and function, and no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree without any simulation here showing it | the walker's guest-physical page record had such a function, which failed `unit_walker_fence_marks` and `unit_walker_all_4` when tasks and functions were kept as calls (`-fno-inline-funcs-eager`) with coverage. Every RTL task and function now takes what it reads as arguments, and the walker's unit tests pass with that flag (section Verification). The flag, which halved the generated C++ of the default build, is still not used by the builds and has been tried on this RTL only on the walker's unit testbench |
+| no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | Verilator keeps such calls only in the coverage builds, which keep tasks and functions as calls, so CI shows the fault only where a test changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function now takes what it reads as arguments, found by hand and by a scan of the syntax tree that is not kept in the project |
 | `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, the instruction-set case generator is compiled at -O0, and each top-level build compiles only the tests that its lists run (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On eight cores, with a static timing run of the full block beside it for its first minutes and before each top-level build compiled only its listed tests, this release's run on a clean clone with an empty HOME passed every stage in 1,300 s: coverage 981 s (183 tests, 182 passing and the one failure listed in dv/known_failing.txt; line 99.9%, branch 99.5%), mutants 426 s (30 of 30 killed), formal 123 s (10 of 10), isa 97 s, lint 133 s and elab 243 s |
