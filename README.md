@@ -279,7 +279,8 @@ slack at the slow corner is counted as failing, because wires and buffers are no
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +646.1 / +809.0 ps, hold +21.4 / +2.8 ps, 312,803 cells and 8 macros, 11 minutes | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,366 of 2,368) | `make coverage` |
+| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,427 s under `taskset -c 0,1` on commit ab73ed6, with a layout and simulation builds on the other six cores (coverage 1,777 s, mutants 653 s with 29 of 30 mutants, formal 201 s, lint 480 s, elab 401 s, isa 167 s); 977 s on eight cores on commit d71015c, every stage passing (coverage 673 s, mutants 406 s with 30 of 30 killed, formal 122 s, lint 135 s, elab 195 s, isa 87 s) | `bash .ci/run` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,370 of 2,372) | `make coverage` |
 | branch coverage of rtl/ over the CI tests | at least 90% | 99.5% (631 of 634) | `make coverage` |
 | cover points of the test plan | every bin at its goal | 14 of 15 cover points complete; 1 bin of the other short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 6 minutes, 1.6 GB | `make pnr` (unit `dz_sweep`) |
@@ -315,7 +316,12 @@ DTLB pre-placement row comes from the release before this one, before the exact-
 releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from `bash .ci/run` on this release. The gate-level row comes from one run of
+The coverage rows come from `bash .ci/run` on eight cores on commit d71015c. In the two-core run on
+commit ab73ed6 the row of mutant M030 named a line of the walk step that its guest-fault task had
+rewritten when it took its inputs as arguments, so that mutant was not run. The row now names the
+rewritten line with the same fault, and M030 alone was killed by `unit_walker_all_4`. Under the same
+two-core conditions, commit d420fc3, before each build compiled only its listed tests and kept
+tasks and functions as calls, spent 3,061 s in the coverage stage against 1,777 s. The gate-level row comes from one run of
 `make gate` on an earlier release (before the fence head register and the exact invalidates of this release, and before the refused-miss order, the HFENCE change of the
 build without two-stage translation, the per-way parity count and the walker restyling) with
 `GATE_CPUS=2 GATE_JOBS=1`, which made its netlist with `make -C syn
@@ -342,4 +348,3 @@ seconds.
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | Verilator keeps such calls only in the coverage builds, which keep tasks and functions as calls, so CI shows the fault only where a test changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function now takes what it reads as arguments, found by hand and by a scan of the syntax tree that is not kept in the project |
-| `bash .ci/run` under `taskset -c 0,1` has been timed only on an earlier release, where it took 2 h 29 min, above the aim of well under two hours | that run, on a clean clone with other jobs on the other six cores and memory never exhausted, passed every stage in 8,931 s: coverage 6,402 s (5,768 s of it building the 17 testbenches, 3 to 26 minutes each), mutants 2,533 s (30 of 30 killed), formal 344 s, isa 481 s, elab 568 s and lint 654 s. Since then the one-core build, the four builds with one option removed, the unit testbenches and the mutant copies are compiled at -O0, the mutant copies take their unchanged objects from the coverage builds through ccache, the instruction-set case generator is compiled at -O0, and each top-level build compiles only the tests that its lists run (section Verification gives the CPU-seconds measured for each change). The run has not been timed on two cores since. Measured alone with `/usr/bin/time`, Verilator's lint takes 36 CPU-seconds on the default build and slang well under one, elab 98 CPU-seconds (28 s reading the design, 13 s in `proc`, 12 s in `opt_clean` and 25 s in `check`) and isa 42, so their stage times in CI come from running at a lower priority beside the compiles. On eight cores, with a static timing run of the full block beside it for its first minutes and before each top-level build compiled only its listed tests, this release's run on a clean clone with an empty HOME passed every stage in 1,300 s: coverage 981 s (183 tests, 182 passing and the one failure listed in dv/known_failing.txt; line 99.9%, branch 99.5%), mutants 426 s (30 of 30 killed), formal 123 s (10 of 10), isa 97 s, lint 133 s and elab 243 s |
