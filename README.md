@@ -193,8 +193,7 @@ that is discarded. One copy of each testbench is built first, and the others fol
 `/usr/bin/time` at two compile jobs after `make coverage FILTER=unit_walker`, the ten mutants tested
 by the walker testbench took 295 CPU-seconds to verilate and build, 174 of their 200 objects from the
 cache, against 458 CPU-seconds and 140 of 320 objects when the copies were built at -O0 without
-coverage. Measured with tasks and functions kept as calls (a setting described below and not
-used), the ten copies of the ctrl, memory port
+coverage. Measured with tasks and functions kept as calls (the setting described below), the ten copies of the ctrl, memory port
 and L1 TLB testbenches took 263 of their 278 objects from the cache, and all ten mutants were killed.
 When a change alters the generated class header, every object that includes it is compiled
 again.
@@ -242,7 +241,8 @@ point. Keeping the L1 TLB and the L2 slice out of Verilator's module inlining cu
 C++ to 65 MB but not its CPU time (121 CPU-seconds), and the random test took another path through
 the same seed (165 checks instead of 169, both passing), so it is not used. The tasks of the
 testbench and the reference model's walk cannot be kept as calls one by one, because Verilator
-refuses its `no_inline_task` pragma on a task that reads state outside its arguments.
+refuses its `no_inline_task` pragma on a task that reads state outside its arguments, so the builds
+keep every task and function as a call instead.
 
 ## Measured results
 
