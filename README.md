@@ -343,7 +343,7 @@ seconds.
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
 | `make pnr` has routed seven of its nine units clean and the walker with a setup miss, so the reduced build has not passed it | the L1 TLB, sweep engine, memory port and walker were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it; the RTL of the first seven is unchanged since, and the walker's tasks and functions have since taken their inputs as arguments, a change that keeps its logic. The walker routes with no DRC violation but misses setup at the slow corner by 92.3 ps on a path from input to output port: a fence's mark block `s_mark_first` through the guest-physical page record's overlap compare and the walk context's finish to `m_done_fill` (and to `m_done_marked`, -69.6 ps), which gets only the 40% of the period that the two port budgets leave. Registering the record's compare, or the done outputs, with the marking rules kept, would cut it and is not built. The two L2 pipelines were not run. The L2 pipeline now holds its four set-array macros, so the read data no longer enters it as a port, and the path from the read data to `alloc_valid` that had -0.26 ps after global routing on an earlier release runs inside the unit. A Yosys cone analysis of each unit on its RTL, not kept in the project, found other paths from input to output ports through logic in every unit: the reset gating valid and ready outputs, readies from downstream readies (`m_axi_arready` to `s_rd_ready` in the memory port, the APB select to `pslverr`), the MSHR's merge search answering the pipeline in the same cycle, the walker's marks reaching its done outputs, and the set compare leaving the pipeline on `check_way_*` to the sweep filter and returning on `check_way_match` to `alloc_valid`. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth`. `make -C syn pnr-check` fails and names each unit that is not clean |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
-| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and `make gate` has not been run again since |
+| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change, and no netlist of this release's RTL has been synthesized |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
