@@ -300,12 +300,14 @@ RTL changes since that commit move the set-array macros into the L2 pipeline and
 task and function inputs as arguments, and neither changes the logic. The regression row comes from
 the same commit. Both were built before the builds kept tasks and functions as calls.
 
-The full-block row comes from `make synth` on this release, with three ABC processes at a time on a
+The full-block row comes from `make synth` on the RTL of commit d420fc3, before the set-array
+macros moved into the L2 pipeline and the walker's tasks and functions took their inputs as
+arguments (neither changes the logic, and neither has been synthesized), with three ABC processes at a time on a
 machine shared with CI, layout and simulation runs. Its worst path now runs inside each slice's
 walker, from the walk step's registered G-stage tag to the held walk results (+473.8 ps), followed by
 the L2 pipeline's valid-bit read (+478.7 ps). On the release before this one the worst path ran from
 the head of one slice's fence queue through the walk marking into the held walk results (+194.0 ps).
-The reduced-build row comes from `make -C syn synth-pnr` on this release's slice RTL, before the L1's
+The reduced-build row comes from `make -C syn synth-pnr` on the slice RTL of commit d420fc3, before the L1's
 exact-page fence match was added (a change of the L1 fence compare only), on a shared machine. With
 the fence queue head registered, no path from the queue reaches the walk marking, and the worst path
 now runs inside the walker, from a walk context's phase register to the next guest-physical address
