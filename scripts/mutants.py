@@ -174,7 +174,7 @@ def test_command(test):
             if config is None:
                 return None
             defines = subprocess.run([str(ROOT / "scripts/test_defines.sh"), fields[1]],
-                                     capture_output=True, text=True, check=False).stdout.split()
+                                     capture_output=True, text=True, check=True).stdout.split()
             return "tb_top", "dv/tb/files.f", config[2:] + defines, fields[2:], config[1]
     return None
 
