@@ -21,6 +21,16 @@ package dz_hit_probe_pkg;
   localparam byte TOOK_WRITE = 6;
   localparam int TOOK_KINDS = 7;
 
+  // Slice side of the latest send of each slot
+  typedef struct {
+    longint take_first;
+    longint take_last;
+    int takes;
+    int retries;
+    longint slice_return;
+    bit from_walk;
+  } slice_side_t;
+
   // One miss slot's life, from the cycle it is taken to the response
   typedef struct {
     int port;
@@ -36,23 +46,8 @@ package dz_hit_probe_pkg;
     longint l1_return;
     longint answer;
     longint response;
-    longint take_first;
-    longint take_last;
-    int takes;
-    int retries;
-    longint slice_return;
-    bit from_walk;
+    slice_side_t side;
   } episode_t;
-
-  // Slice side of the latest send of each slot
-  typedef struct {
-    longint take_first;
-    longint take_last;
-    int takes;
-    int retries;
-    longint slice_return;
-    bit from_walk;
-  } slice_side_t;
 
   bit enabled = 1'b0;
   bit enabled_read = 1'b0;
@@ -201,12 +196,7 @@ module dz_hit_l1_probe #(
           automatic slice_side_t side = slice_side[port][k];
           if (side.slice_return == 0 || side.slice_return > longint'(cycle)) mismatches++;
           open[k].l1_return = longint'(cycle);
-          open[k].take_first = side.take_first;
-          open[k].take_last = side.take_last;
-          open[k].takes = side.takes;
-          open[k].retries = side.retries;
-          open[k].slice_return = side.slice_return;
-          open[k].from_walk = side.from_walk;
+          open[k].side = side;
         end
       end
     end

@@ -89,10 +89,10 @@ function automatic void hit_segments(int id, dz_hit_probe_pkg::episode_t e, outp
   seg[SEG_HOLD] = int'(e.alloc - longint'(reqs[id].accept_cycle));
   seg[SEG_SLOT] = int'(e.first_send - e.alloc);
   seg[SEG_RESTART] = int'(e.last_send - e.first_send);
-  seg[SEG_INGRESS] = int'(e.take_first - e.last_send);
-  seg[SEG_RETRY] = int'(e.take_last - e.take_first);
-  seg[SEG_PIPE] = int'(e.slice_return - e.take_last);
-  seg[SEG_RETURN] = int'(e.l1_return - e.slice_return);
+  seg[SEG_INGRESS] = int'(e.side.take_first - e.last_send);
+  seg[SEG_RETRY] = int'(e.side.take_last - e.side.take_first);
+  seg[SEG_PIPE] = int'(e.side.slice_return - e.side.take_last);
+  seg[SEG_RETURN] = int'(e.l1_return - e.side.slice_return);
   seg[SEG_ANSWER] = int'(e.answer - e.l1_return);
   seg[SEG_RESPOND] = int'(longint'(reqs[id].rsp_cycle) - e.answer);
 endfunction
@@ -283,8 +283,8 @@ function automatic void live_hit_breakdown();
         if (seg[s] - base[s] > seg[worst] - base[worst]) worst = s;
       end
       main_cause[worst]++;
-      if (e.from_walk) from_walk++;
-      if (e.retries > 0) with_retry++;
+      if (e.side.from_walk) from_walk++;
+      if (e.side.retries > 0) with_retry++;
       if (e.restarts > 0) restarted++;
       if (e.fence_restarts > 0) fence_restarted++;
       if (dz_hit_probe_pkg::present_wait.exists(pkey) && dz_hit_probe_pkg::present_wait[pkey] > 0) begin
@@ -314,7 +314,7 @@ function automatic void live_hit_breakdown();
       // Name what the slice took while the request waited in ingress, while the ring still holds it
       if (seg[SEG_INGRESS] > base[SEG_INGRESS] && e.slice < dz_hit_probe_pkg::SLICES &&
           longint'(cycle) - e.last_send < dz_hit_probe_pkg::RING) begin
-        for (longint c = e.last_send + base[SEG_INGRESS]; c < e.take_first; c++)
+        for (longint c = e.last_send + base[SEG_INGRESS]; c < e.side.take_first; c++)
           took_cycles[dz_hit_probe_pkg::took[e.slice][c%dz_hit_probe_pkg::RING]]++;
       end
 
@@ -331,7 +331,7 @@ function automatic void live_hit_breakdown();
         $display(
             "[%0d] hit_slow: %s request %0d port %0d slice %0d accept %0d after_group %0d latency %0d segments%s sends %0d restarts %0d fence_restarts %0d takes %0d retries %0d from_walk %0d page_fenced_before %0d cause %s",
             cycle, after, id, e.port, e.slice, reqs[id].accept_cycle, offset, latency(id), line,
-            e.sends, e.restarts, e.fence_restarts, e.takes, e.retries, e.from_walk, since,
+            e.sends, e.restarts, e.fence_restarts, e.side.takes, e.side.retries, e.side.from_walk, since,
             seg_name(worst));
       end
     end
