@@ -247,8 +247,7 @@ merged into the bits read, and a way that a fill in stage 2 will overwrite is ta
 instead of the SRAM, so no operation sees a stale valid bit or word. Each way's permissions are checked
 in parallel with its compare. The superpage array likewise checks every entry's permissions beside its
 compare and reads the hit entry's fields through the match lines, because at most one entry matches.
-A 4 KiB completion counts as a set read even when a fence mark cancels its fill in the cycle it is
-chosen. A fill reads the set, then writes the way that already holds the same translation, or else a
+A 4 KiB completion counts as a set read whether or not it fills. A fill reads the set, then writes the way that already holds the same translation, or else a
 victim. It uses two SRAM cycles, and the arbiter keeps its write cycle free of set reads, the read of
 a single-page fence included. The single-port macros take the write address in that cycle, so a read
 issued then would return the words of the set being written. The fill's match also covers fills still
@@ -406,7 +405,9 @@ blocks overlap its leaf page (its VS-stage leaf at V=1), and by an address HFENC
 one of its recorded pages. A completion that carries a fault is marked by address space for
 SFENCE.VMA and HFENCE.VVMA. A walk that the fence leaves unmarked completes normally, and its answer
 carries an epoch that counts the fence, which is safe because the fence covers none of the pages the
-walk has read through. Whether it fills still follows the epoch rule below.
+walk has read through. Whether it fills still follows the epoch rule below. Because a fence step
+holds stage 1 alone, no completion enters in a mark cycle, and the walker presents a completion's mark
+from its register, so no fence input reaches the completion outputs in the same cycle.
 
 A marked walk fills neither the L2, the L1 nor the walk caches and starts no A/D update after the
 step that marks it. An AtomicCompare it had already queued is still sent, and the done pulse waits

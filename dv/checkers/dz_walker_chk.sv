@@ -135,6 +135,10 @@ module dz_walker_chk #(
   ))
   else $error("walker: atomic request changed before acceptance");
 
+  // The slice takes no completion in a mark cycle, so a completion's mark is always registered
+  assert property (@(posedge clk) disable iff (rst) s_mark_valid |-> !(m_done_valid && m_done_ready))
+  else $error("walker: completion taken in a fence mark cycle");
+
   // A completion may only gain its mark while it waits
   assert property (@(posedge clk) disable iff (rst) m_done_valid && !m_done_ready |=>
                    m_done_valid && $stable(

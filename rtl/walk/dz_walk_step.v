@@ -219,17 +219,12 @@ module dz_walk_step #(
     input [`DZ_PA_W-1:0] target;
     input [`DZ_WALK_PURPOSE_W-1:0] target_purpose;
     input sv48;
-    reg implicit;
     begin
       gpa_next = target;
       purpose_next = target_purpose;
       if (gpa_out_of_range(target[`DZ_PA_W-1:41], sv48)) begin
-        action_next = `DZ_WALK_ACTION_DONE;
-        fault_next = `DZ_FAULT_GUEST;
-        implicit = (target_purpose != `DZ_WALK_PURPOSE_FINAL);
-        implicit_next = implicit;
-        fault_gpa_next = implicit ? target[`DZ_GPA_W-1:0] :
-            {target[`DZ_GPA_W-1:`DZ_OFFSET_W], {`DZ_OFFSET_W{1'b0}}};
+        // The fault keeps the fill decision made so far
+        guest_fault(target[`DZ_GPA_W-1:0], target_purpose, fill_next);
       end else begin
         action_next = `DZ_WALK_ACTION_TRANSLATE;
       end

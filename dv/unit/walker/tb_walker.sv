@@ -31,7 +31,8 @@ module tb_walker;
   logic [`DZ_SNAP_W-1:0] s_start_ctx = '0;
   logic s_start_nofill = 1'b0;
   wire m_done_valid;
-  logic m_done_ready = 1'b0;
+  logic done_ready_draw = 1'b0;
+  wire m_done_ready;
   wire [MSHR_W-1:0] m_done_mshr;
   wire m_done_marked;
   wire [`DZ_FAULT_W-1:0] m_done_fault;
@@ -453,7 +454,9 @@ module tb_walker;
     end
   end
 
-  always @(posedge clk) m_done_ready <= !rst && ($urandom_range(99) < done_ready_pct);
+  // Take completions at random, never in a mark cycle: the slice's fence step holds stage 1 alone
+  always @(posedge clk) done_ready_draw <= !rst && ($urandom_range(99) < done_ready_pct);
+  assign m_done_ready = done_ready_draw && !s_mark_valid;
 
   // Settle pulses
   int marks_sent = 0;
