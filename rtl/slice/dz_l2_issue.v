@@ -146,10 +146,10 @@ module dz_l2_issue #(
   wire done_skip = done_nofill || done_stale;
 
   // Arbitrate stage 1
-  // Every 4 KiB completion counts as a set read, filled or not. A fence mark in
-  // this cycle can still cancel its fill, and keeping the mark out of the
-  // arbitration keeps the set index early enough for the valid-bit read. Such a
-  // completion then reads the macros for nothing or waits out a write cycle.
+  // Every 4 KiB completion counts as a set read, filled or not, which keeps its
+  // mark and fill flags out of the arbitration and the set index early enough for
+  // the valid-bit read. A completion that fills nothing then reads the macros for
+  // nothing or waits out a write cycle.
   // A registered fence step holds stage 1 for itself, so in a fill's write cycle
   // stage 1 idles rather than let a younger operation pass the fence.
   wire sweep_forced = s_sweep_valid && (sweep_wait_reg == SWEEP_WAIT_MAX);
