@@ -670,8 +670,8 @@ closes with ``isa: N passed, M failed``.
 Measurements
 ------------
 
-These top-level tests measure the latency targets of the requirements in ``make test``. The README
-gives their figures.
+These top-level tests measure the latency targets of the interface specification (section Latency,
+and section Fences for the fence targets) in ``make test``. The README gives their figures.
 
 .. list-table::
    :header-rows: 1
@@ -711,15 +711,16 @@ gives their figures.
        300, and every fenced page must return its new mapping after done.
      - default, c2s2
 
-The fence figures of the live runs below are taken under the load that the requirements state for the loaded L2-hit
-latency. Half of the cores run ASID 1 on a working set of 384 host pages, and the other half run a
-guest with ASID 2 and VMID 5 on 384 guest pages. Every core is given ASID domain 0, so each working
-set is held once in the L2 and is larger than the L1s of the cores that share it. Each working set is
-contiguous, which spreads it evenly over the slices and sets. Every port sends one request per 20
-cycles. In 95% of them it picks a working-set page that it has not used in its last requests (twice
-its L1 entries), so the request misses its L1 and hits the L2. The other 5% go to a cold page that
-has never been read, out of 4,096 per address space, and walk. Memory answers in 50 to 70 cycles, so
-walks are in flight when fences arrive. Drain times are 4 to 18 cycles.
+The fence figures of the live runs below are taken under the load that the interface specification
+states for the loaded L2-hit latency (section Latency). Half of the cores run ASID 1 on a working
+set of 384 host pages, and the other half run a guest with ASID 2 and VMID 5 on 384 guest pages.
+Every core is given ASID domain 0, so each working set is held once in the L2 and is larger than the
+L1s of the cores that share it. Each working set is contiguous, which spreads it evenly over the
+slices and sets. Every port sends one request per 20 cycles. In 95% of them it picks a working-set
+page that it has not used in its last requests (twice its L1 entries), so the request misses its L1
+and hits the L2. The other 5% go to a cold page that has never been read, out of 4,096 per address
+space, and walk. Memory answers in 50 to 70 cycles, so walks are in flight when fences arrive. Drain
+times are 4 to 18 cycles.
 
 Before the measurement starts every working-set page is read once. A page counts as held in the L2
 once a request accepted after its last covering fence has been answered. Each fence, or each group
@@ -830,9 +831,9 @@ CI also runs a shortened serial run of every fence kind at two cores and two sli
 ``c2s2``), so that a fence that leaves a request waiting fails CI. Core 0 runs the host address
 space and core 1 the guest, each port at the stated rate. Each run has 30 fences of its kind, one
 at a time, with the same scoreboard, fence targets and response bound as the eight-core runs. They
-report the L2-hit figures without checking them, because the requirements state the 14-cycle target
-for all sixteen ports, which only the eight-core runs of ``make perf-live`` have. Each takes well
-under five minutes of one core.
+report the L2-hit figures without checking them, because the interface specification states the
+14-cycle target for all sixteen ports, which only the eight-core runs of ``make perf-live`` have.
+Each takes well under five minutes of one core.
 
 .. list-table::
    :header-rows: 1
@@ -887,9 +888,9 @@ requests and fences are open every 1,000 cycles. If the bound passes, it lists t
 every port with the oldest one, the open fences and the cycle of the last response, and says
 deadlock when no response came for 3,000 cycles. The scoreboard checks every response with its usual
 20,000-cycle time-out, and the remapped pages are read again at the end. The fence latencies of this
-run are printed without a target, because the load is not the one the requirements state. The run
-reports the starvation guard's episodes and checks the longest response against the response bound,
-as the measurement runs do.
+run are printed without a target, because the load is not the one the interface specification
+states. The run reports the starvation guard's episodes and checks the longest response against the
+response bound, as the measurement runs do.
 
 With ``+live_probe=N`` the probes of ``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and
 walk that stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles
