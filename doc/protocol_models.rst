@@ -2,9 +2,10 @@ Protocol models
 ===============
 
 The fence, fill and drain protocol is checked by two Murphi models before and beside the RTL. They
-run under Rumur at two cores and two slices, the smallest size at which two misses meet on one page
-while a fence is in flight. Both models are in ``model/``, and ``make model`` runs every
-configuration listed below through ``model/run.sh``. The run is not part of CI.
+run under Rumur at two cores. The message model uses two slices in the configurations with two pages
+and in two others, and one slice in the rest, and the pipeline model holds the pipeline of one slice
+(section Configurations and results says why). Both models are in ``model/``, and ``make model``
+runs every configuration listed below through ``model/run.sh``. The run is not part of CI.
 
 ``dz_fence_protocol.m`` is a message model. It holds the ordered fence stream with its three phases
 and counted acknowledgements, the L1 miss slots with their fence records, discard and resend, slice
