@@ -310,3 +310,32 @@ covers, and an L1 that matches a single-page fence on the exact page.
        range matches every V=1 entry of its VMID in the L1.
      - ``top_exact_gvma_gpa``, ``unit_l1_tlb_seed1`` (cases ``exact_page``, ``exact_superpage``,
        ``exact_leaf``, ``exact_gvma`` and ``range_blocks``)
+
+Later review: walk completion marks from a register
+---------------------------------------------------
+
+The walker used to present a waiting completion's mark as its registered flag or the mark of a fence
+entering in the same cycle. That term ran from the fence inputs through the guest-physical page
+compare to the completion outputs, a path from input to output port of the walker that missed setup
+at the slow corner in the walker's layout. The change to present the registered flag alone was
+reviewed against the slice's stage-1 arbitration before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - A walk of page P has completed and waits to enter stage 1 when a single-page fence of P
+       steps into stage 1. If the slice took the completion in the fence's own cycle, its mark
+       would not yet be registered, so it would enter unmarked and fill the translation the fence
+       covers.
+     - High
+     - None needed, because a fence step takes stage 1 alone and the slice offers no completion
+       ready in that cycle. The completion enters a later cycle with its mark registered. The
+       walker checker asserts that no completion is taken in a mark cycle.
+     - The walker checker in every top-level simulation, ``unit_walker_fence_marks`` and
+       ``unit_walker_all_4`` (the unit testbench keeps the slice's rule), ``make formal``
+       ``slice_fence``
