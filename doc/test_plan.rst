@@ -476,8 +476,9 @@ Random regression
 
 The random test (``+test=random``) runs every core at once against a set of address spaces that are
 larger than the L1 and the L2, while a second agent edits page tables, the APB port is written and
-the block is reset in the middle of the traffic. The scoreboard checks every response against the
-reference model. A translation must equal a walk of the page tables whose PTE reads each see their
+the block is reset in the middle of the traffic. After each reset every core issues again the
+requests that the reset discarded, so each core still makes its full count. The scoreboard checks
+every response against the reference model. A translation must equal a walk of the page tables whose PTE reads each see their
 word as it stood at the end of their own cycle, with cycles that never decrease in walk order. Every
 read lies in the translation's window, which ends with the response and starts at the end of the
 latest reset or at the acceptance of the latest completed fence that covers the translation
@@ -1017,8 +1018,8 @@ Formal properties
 line per run and closes with ``formal: N passed, M failed``. A failed, undecided or timed-out run
 counts as failed. ``make formal-mutants`` applies each deliberate bug of ``dv/formal/mutants.txt`` to a
 copy of the tree and passes only when the proof named in its row fails. ``make formal-deep`` and
-``make formal-deep-mutants`` do the same for the deep slice fence proof and the exact clear proof,
-which run outside CI.
+``make formal-deep-mutants`` do the same for the deep slice fence proof and the exact clear proof.
+CI runs ``make formal`` only, so the deliberate bugs and the deep proofs run outside it.
 
 Every proof is bounded, and a depth counts the reset cycle. A bounded proof shows that no trace of
 that many cycles from reset breaks the property. It says nothing about longer traces.
@@ -1449,3 +1450,93 @@ test. Each prints its counts at the end of a run.
 
 The starvation guard's bound on a request that fences keep restarting, nested walks, A/D updates,
 and a bound at the top level are not proven formally.
+
+Gate-level runs
+---------------
+
+``make gate`` checks the synthesized netlist of the reduced build (``rtl/builds/pnr.f``). It fails
+when a file of ``rtl/`` is newer than the netlist it is given. It prints one line per run and closes
+with ``gate: N passed, M failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it checks
+   * - ``gate_cells``
+     - Yosys proves, for every cell type of the netlist, that its Liberty function equals the
+       platform's Verilog model of the cell. The flip-flop models are user-defined primitives that
+       Yosys cannot read, so each flip-flop is compared with a plain positive-edge register instead.
+   * - ``gate_ram``
+     - ``dv/gate/tb_gate_ram.v`` checks the SRAM macro model described below.
+   * - ``gate_reset_unknown_data``, ``gate_reset_known_data``
+     - In Icarus, with the platform's cell models, the netlist starts from unknown state with its
+       data inputs unknown, and again at zero. Every ready, valid, done and drain request output
+       and the AXI and APB handshake outputs must be low from the second reset cycle, every channel
+       must be ready in the first cycle after reset, and all of them must stay known for 64 cycles.
+   * - ``gate_reset_skipped``
+     - The same run without reset must find unknown outputs.
+   * - ``gate_basic``, ``gate_two_stage``, ``gate_faults``, ``gate_ad``, ``gate_fences``,
+       ``gate_fence_race``, ``gate_apb``, ``gate_reset``, ``gate_random``
+     - The top-level tests of the same names at seed 1 (``random`` with ``+sb_window=fence``), each
+       checked by the scoreboard as in the RTL runs.
+   * - ``gate_fault``
+     - The reset run and ``basic`` on a copy of the netlist with a planted fault must both fail.
+
+For the top-level tests, Yosys replaces every cell by its Liberty function, and Verilator builds the
+top-level testbench on the result without the RTL and its bound checkers, with only these nine tests
+compiled in. These runs have no delays, and all but the Icarus runs are two-state.
+
+The SRAM macro has its own model (``syn/fakeram_256x128.v``), because the platform's model ORs each
+write into the word. It follows the macro's Liberty file: one port without a write mask, a write of
+the whole word at the clock edge, and the addressed word on the output after the clock edge of a
+read. Its output is unknown after a write or an idle cycle, and an unknown enable, write enable or
+address makes the whole array unknown.
+
+The planted fault is a deliberate test bug, made by ``dv/gate/plant_fault.py`` in a copy of the
+netlist. The AND gate that drives the L1 TLB's response valid from its register and the inverted
+reset becomes a NAND gate, in the one L1 module that every ITLB and DTLB of the reduced build
+shares, so the valid is high in reset and whenever the L1 has no response. A run counts as catching
+the fault only with a closing line that counts failed checks, so a crash or a time-out is not a
+catch. ``basic`` runs on the faulty copy with a watchdog of 50,000 cycles, because the netlist runs
+about 100 cycles a second. The product netlist is never changed.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line RTL bugs, drawn once by ``scripts/mutants.py
+draw`` with ``shuf`` from a fixed random source, half of them on lines of control logic. The script
+picks each one's change from a fixed list of operators. They are test bugs, never part of the
+design. Each row gives the unit, the file and line, the old text, the new text and the test that
+must fail on it. Later draws only add rows (``draw --add N``).
+
+``make mutants`` runs the rows of every unit whose unit tests all passed in the last test run. It
+applies each row to a copy of ``rtl/`` and runs the test named in its row on that copy. A mutant is
+killed when the test's closing line counts a failed check, an assertion fails or the cycle watchdog
+stops the run. A build error, a wall-clock time-out (600 s), a row whose old text no longer matches
+exactly one line and a row whose test is unknown are not kills, and each of them fails the run, as a
+survivor does. At most two survivors may be waived, each with its reason, in
+``dv/mutants/waivers.txt``, and none is. The run closes with ``mutants: N passed, M failed``.
+
+Each copy is built with the Verilator arguments and C++ optimization of its testbench's coverage
+build, with coverage on, so after ``make coverage`` the shared ccache in ``build/ccache`` serves
+every object that the one-line change leaves alone. One copy of each testbench is built first, and
+the others follow and take its unchanged objects from the cache. A change that alters the generated
+class header compiles every object that includes it again. The coverage data of a copy's run is
+written into its build folder and discarded.
+
+Simulation builds
+-----------------
+
+Every Verilator build keeps tasks and functions as calls (``-fno-inline-funcs-eager``), which
+halves the generated C++ of the top-level testbench. The C++ of the ``default`` and ``c2s2``
+configurations is compiled at ``-O1``, and that of the other configurations and of the unit
+testbenches at ``-O0``, because their tests are short. ``dv/tb/configs.txt`` gives the level of
+each configuration, and a mutant copy is compiled at the level of its testbench.
+
+Every RTL task and function must take what it reads as its arguments. An ``always @*`` block is
+sensitive to the arguments of the tasks and functions it calls, but not to what their bodies read
+(IEEE 1364-2005, section 9.7.5). A body that reads a module signal is therefore not evaluated again
+when only that signal changes, in an event-driven simulator and in a call that Verilator keeps,
+while synthesis builds the logic from everything the body reads. Simulation and the netlist would
+then disagree.
