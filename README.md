@@ -34,8 +34,8 @@ across the cluster in bounded time.
 | L2 TLB | per slice 256 sets by 4 ways in single-port SRAM macros behind a wrapper, a 32-entry superpage array, parity that invalidates and forces a rewalk |
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
 | walkers | four per slice on one datapath, Sv39, Sv48, Sv39x4 and Sv48x4 with the full nested walk, Svnapot, Svpbmt, Svadu by AtomicCompare with retry |
-| walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB, keyed by the roots they were read under, so replayed and nofill walks use them too |
-| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, as an ordered descriptor stream in three phases with drain, A/D settle and a starvation guard, broadcast over a registered hub tree that counts acknowledgements (two cores or two slices per hub by default); a fence of a range orders only leaf entries, restarts only walks and misses whose leaf or guest-physical pages it reaches, and leaves the non-leaf caches in place, a miss held in a slice is refused a fill only by the fences that cover it, a single-page SFENCE.VMA or HFENCE.VVMA reads its L2 set and clears only the ways it covers and matches the exact page in the L1s, and a range of up to 16 pages clears its L2 sets in one step; each slice takes its fence steps and walk marks from one register after its fence queue |
+| walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB, keyed by the roots they were read under |
+| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, sent as an ordered stream in three phases (slices, L1s, drain) over a registered hub tree, with A/D settle and a starvation guard, walks in flight stopped from filling by per-walk marks, single-page fences that clear only the L2 ways and L1 entries they cover, and ranges of up to 16 pages cleared in one step |
 | sweeps | per-slice set sweeps with a four-entry pending-invalidation filter |
 | control | per-core context registers with ASID domains, APB4 registers, counters, parity log, register header in sw/ |
 | build options | `HYP_EN`, `SVADU_EN`, `SVNAPOT_EN` and `PARITY_EN`, each removable |
@@ -48,206 +48,116 @@ across the cluster in bounded time.
 | doc/architecture.rst | units, pipelines and budgets |
 | doc/design_review.rst | failing cases found in the architecture before design work, their fixes and the tests that cover them |
 | doc/protocol_models.rst | the Rumur models of the fence, fill and drain protocol |
-| doc/test_plan.rst | directed, random and measurement tests, cover points and formal properties |
+| doc/test_plan.rst | tests, cover points, formal properties, gate-level runs and mutants |
 | sw/dz_tlb_regs.h | register header for software |
 
-## Layout
+## Repository
 
 | folder | content |
 | --- | --- |
 | rtl/ | Verilog-2005 RTL, one module per file, and the file lists (rtl/dz_top.f, rtl/builds/*.f) |
-| dv/ | bound checkers, unit testbenches, reference model, BFMs, top-level testbench, cover modules, formal harnesses, gate-level testbench, test inputs |
+| dv/ | bound checkers, unit testbenches, reference model, BFMs, top-level testbench, cover modules, formal harnesses, gate-level testbench, mutant table, test inputs |
 | model/ | Rumur protocol models |
 | syn/ | synthesis and layout configuration for ASAP7 |
 | scripts/ | build, test, coverage, mutant and flow-report scripts |
 | sw/ | register header for software |
 
-## Using it
+## Building and testing
 
-You need Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on your PATH. The test
-scripts use ccache when it is installed. `make synth`, `make pnr` and `make gate` also need the
-OpenROAD flow scripts with the ASAP7 platform (`ORFS` for syn/Makefile and `FLOW_HOME` for
-`make gate`, both defaulting to /opt/orfs/flow), and `make gate` needs Icarus Verilog.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3 on your PATH. The
+test scripts use ccache in build/ccache when it is installed. `make isa` also needs
+gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package `spike`, which ships a simulator
+binary and stands in for Spike because Debian does not package it. `make model` needs the Debian
+package rumur. `make synth`, `make pnr` and `make gate` need the OpenROAD flow scripts with the ASAP7
+platform (`ORFS` for syn/Makefile and `FLOW_HOME` for `make gate`, both defaulting to /opt/orfs/flow),
+and `make gate` also needs Icarus Verilog.
 
-| command | what it does |
-| --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and each build with one option removed |
-| `make test` | every unit and top-level test of dv/tb/tests.txt; ends with `test: N passed, M failed` |
-| `make coverage` | the same tests on builds with coverage, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt; CI runs it in place of `make test` |
-| `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutant table against the unit tests that passed in the last test run |
-| `make formal` | the SymbiYosys proofs and their reachability covers; `make formal-mutants` checks that each proof fails on its deliberate bug |
-| `make formal-deep` | the deep slice fence proof with its covers and the exact clear proof, and `make formal-deep-mutants` their deliberate bugs (not part of CI) |
-| `make perf-live` | the live fence measurements of dv/tb/perf_live.txt at eight cores and four slices, each a few hundred thousand to a few million cycles (not part of CI) |
-| `make regress` | the seeds of dv/tb/regress.txt (not part of CI) |
-| `make isa` | the reference model against Spike (needs gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package spike) |
-| `make model` | the Rumur protocol models (needs the Debian package rumur; not part of CI) |
-| `make synth` | synthesis of the full block with the unit hierarchy kept, identical units merged and each unit mapped by ABC in its own process, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths (not part of CI) |
-| `make pnr` | layout of the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because that build is 312,803 cells before placement. That build also reduces each L1 TLB to 8 entries and, per slice, the superpage array to 4 entries, the MSHRs to 4, the two non-leaf walk caches to 4 entries each, the nested TLB to 8 and the filter to 2. The units are the L2 pipeline with its four set-array macros, the walker with its walk caches, the request network, the L1 TLB, the MSHR file, the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at its size in that build, from syn/config.mk and syn/constraints.sdc, checked by scripts/flow_check.py (not part of CI) |
-| `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn pnr-unit UNIT=... PARAMS=...` | pre-placement timing of the reduced build and of one full-size slice, and layout of one unit from the same configuration and SDC (not part of CI) |
-| `make gate` | gate-level runs of the synthesized reduced build, remade by `make -C syn synth-pnr` when it is missing or older than rtl/: a proof that the Liberty function of every cell type in the netlist equals the platform's model of the cell, a check of the SRAM macro model, a reset from unknown state in Icarus, nine top-level tests (`basic` among them) in Verilator on the netlist with each cell replaced by its Liberty function, and a planted fault in a copy of the netlist that the reset run and `basic` must both catch; ends with `gate: N passed, M failed`. `GATE_JOBS` sets the C++ compile jobs (default 4), and `GATE_CPUS`, when set, the cores (not part of CI) |
+| command | what it does | in CI |
+| --- | --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the default build and on each build with one option removed | yes |
+| `make test` | every unit test and every top-level test of dv/tb/tests.txt, ending with `test: N passed, M failed` | no, CI runs `make coverage` instead |
+| `make coverage` | the same tests on coverage builds, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt | yes |
+| `make elab` | Yosys elaboration of the default build, which must find no latch, combinational loop, undriven or multiply driven net | yes |
+| `make isa` | the reference model against Spike on 324 single-stage and two-stage cases | yes |
+| `make formal` | the bounded SymbiYosys proofs of the L1 TLB and one L2 slice with their reachability covers | yes |
+| `make mutants` | the 30 rows of dv/mutants/mutants.tsv, for every unit whose unit tests passed in the last test run | yes |
+| `make formal-mutants` | each proof of `make formal` against the deliberate bug it must catch | no |
+| `make formal-deep`, `make formal-deep-mutants` | the deep slice fence proof and the exact clear proof with their covers, and their deliberate bugs | no |
+| `make regress` | the seeds of dv/tb/regress.txt | no |
+| `make perf-live` | the live fence measurements of dv/tb/perf_live.txt at eight cores and four slices, each a few hundred thousand to a few million cycles | no |
+| `make model` | the Rumur protocol models, 16 configurations that must pass and 17 deliberate counterexamples | no |
+| `make synth` | synthesis of the full block with the unit hierarchy kept, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths | no |
+| `make pnr` | layout of the reduced build unit by unit, described below | no |
+| `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn synth-unit UNIT=... PARAMS=...` | timing before placement of the reduced build, of one full-size slice and of one unit | no |
+| `make -C syn pnr-unit UNIT=... PARAMS=...`, `make -C syn pnr-check` | layout of one unit from the same configuration and SDC, and the check of every unit of `make pnr` | no |
+| `make gate` | gate-level runs of the synthesized reduced build, ending with `gate: N passed, M failed` | no |
 
-`make test FILTER=regex` runs the matching tests only. Top-level tests run at eight cores and four
-slices (`default`), at one core and one slice (`c1s1`), at two cores and two slices (`c2s2`, the
-shortened live fence runs), and with each build option removed at two cores and two slices, as
-dv/tb/configs.txt lists.
+`make test FILTER=regex` runs the tests whose names start with a match. `JOBS` sets how many tests
+run at once and `BUILD_CORES` how many compile jobs the builds share, both defaulting to the number
+of cores. Top-level tests run at eight cores and four slices (`default`), at one core and one slice
+(`c1s1`), at two cores and two slices (`c2s2`), and with each build option removed at two cores and
+two slices, as dv/tb/configs.txt lists with the C++ optimization level of each.
 
-`bash .ci/run` runs what CI runs. It starts the tests on coverage builds (`make coverage`) and the
-proofs (`make formal`) at normal priority, and lint, elab and isa beside them at a lower priority, then
-the mutants once every unit test has a result. Each stage's log is printed whole when the stage ends,
-with its time, and the last lines give every stage's status. A failed stage fails the run.
+Each top-level build compiles only the tests that dv/tb/tests.txt, dv/tb/regress.txt or
+dv/tb/perf_live.txt run on its configuration, and a test that is not compiled in fails. To run
+another test on a configuration, you add its line to one of the lists or name it to
+dv/tb/run_top.sh. Every build keeps tasks and functions as calls, and every RTL task and function
+takes what it reads as its arguments, for the reason the test plan gives (section Simulation
+builds).
+
+`bash .ci/run` runs what CI runs on a clean clone. It starts `make coverage` and `make formal` at
+normal priority and `make lint`, `make elab` and `make isa` beside them at a lower priority, then
+`make mutants` once every unit test has a result. Each stage's log is printed whole when the stage
+ends, with its time, and the last lines give every stage's status. A failed stage fails the run.
+A test listed with its reason in dv/known_failing.txt is reported as known failing and does not
+fail its stage.
+
+`make pnr` lays out the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because
+that build is 312,803 cells before placement. That build also reduces each L1 TLB to 8 entries and,
+per slice, the superpage array to 4 entries, the MSHRs to 4, the two non-leaf walk caches to 4
+entries each, the nested TLB to 8 and the filter to 2. The units are the L2 pipeline with its four
+set-array macros, the walker with its walk caches, the request network, the L1 TLB, the MSHR file,
+the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at
+its size in that build. All of them use syn/config.mk and syn/constraints.sdc, and
+scripts/flow_check.py checks each one. Three units are laid out at once (`PNR_JOBS`).
+
+`make gate` remakes the reduced build's netlist with `make -C syn synth-pnr` when the netlist is
+missing or older than rtl/. `GATE_JOBS` sets its C++ compile jobs (default 4), and `GATE_CPUS`, when
+set, the cores it runs on.
 
 ## Verification
 
 Every unit has a testbench of its own in dv/unit/ (the fence hubs are tested in the shootdown
-testbench), and the block is tested at the top level by
-dv/tb/tb_top.sv with task-driven core BFMs, an AXI memory BFM with AtomicCompare, a PTE-editing second
-agent and an APB BFM. Expected values come from one transaction-level reference model
-(dv/model/dz_ref_pkg.sv), and a scoreboard checks every response against a walk of the page tables
-whose PTE reads see their words at non-decreasing cycles of its window and whose A/D updates are in
-memory, every AtomicCompare against the updates that the walks of outstanding requests can make,
-exactly one response per request, and the fence contract. Bound checkers in dv/checkers/
-carry the concurrent assertions of every unit and are bound in every simulation. Top-level tests run
-at eight cores and four slices, at one core and one slice, and with each build option removed at two
-cores and two slices.
+testbench). At the top level, dv/tb/tb_top.sv drives the block with task-driven core BFMs, an AXI
+memory BFM with AtomicCompare, a PTE-editing second agent and an APB BFM. Expected values come from
+one transaction-level reference model (dv/model/dz_ref_pkg.sv), and a scoreboard checks every
+response against a walk of the page tables, every AtomicCompare, exactly one response per request
+and the fence contract. Bound checkers in dv/checkers/ carry the concurrent assertions of every unit
+and are bound in every simulation.
 
-The live fence runs put the stated load (sixteen ports, or four at two cores, each missing once per 20
-cycles, 95% of them on pages the L2 holds, memory latency 50 to 70 cycles) on a host address space and
-a guest, and fence pages and address spaces the load is using, one at a time and from all cores at
-once. Each run checks every response with the scoreboard, measures every fence beyond drain with its
-acceptance wait, and reports the L2-hit 99th percentile by the kind of the last fence, the working
-set's refill time after wide fences, how often the starvation guard engaged, and the longest response
-against the bound of the interface specification (section Response time under fences). CI runs a
-shortened run of each fence kind at two cores and two slices (`top_live_serial_*_c2s2`), and `make
-perf-live` runs the full ones at eight cores.
+CI runs directed tests of normal translation, the registers, every corner case of the
+requirements, the cases of the design review and the counterexamples of the protocol models, the
+latency measurements and shortened live fence runs at two cores and two slices. It also runs random
+tests at the default build, at one core and one slice and on each build with an option removed. The
+random test draws requests over seven address spaces with every page size in both stages, AXI
+errors, PTE edits racing AtomicCompares, APB traffic, fences and resets in mid-traffic. `make
+regress` runs more seeds, and `make perf-live` the full live fence runs at eight cores. The test plan
+lists every test, its knobs and its cover points.
 
-The random test draws requests over seven address spaces (Sv48, Sv39, global pages, Sv48 over
-Sv48x4, Sv39 over Sv39x4, G-stage only and VS-stage only) with every page size in both stages, more
-4 KiB pages than the L2 holds, AXI errors on VS-stage and G-stage PTE reads at every level, PTE edits
-racing AtomicCompares, APB traffic, fences and resets in mid-traffic, after which each core issues
-again the requests the reset discarded. CI runs eleven random runs at eight cores and four slices
-(ten seeds of 600 operations per core and one of 1,500 from random initial state without fences)
-and two seeds at one core and one slice and on each build with an option removed. `make regress`
-runs 50 more at the default build and ten on each other build. The test plan lists every test and
-its knobs.
+`make formal` proves at small sizes, on the L1 TLB and on one L2 slice, that no response carries a
+translation covered by an acknowledged fence, including one from a walk in flight, that every
+response answers exactly one open request, and that a request is answered within a stated bound.
+Every proof is bounded and states its depth, and each has reachability covers and a deliberate bug
+that must make it fail. Two deeper slice proofs on cut harnesses run in `make formal-deep`. The same
+properties run as concurrent SVA in every top-level simulation. The test plan (section Formal
+properties) gives each proof's engine, depth, assumptions and reach.
 
-`make formal` runs bounded SymbiYosys proofs at small sizes on the L1 TLB and on one L2 slice: no
-response carries a translation covered by an acknowledged fence, including one from a walk in flight;
-every response answers exactly one open request; and a request is answered within a stated bound when
-the slice, or memory, answers within its own. Each proof states its depth, has reachability covers and
-a deliberate bug that makes it fail (`make formal-mutants`). A deeper slice fence proof on a cut
-harness reaches a fill, a fence, its acknowledgement and a later lookup of the fenced page within its
-depth of 23 cycles (`make formal-deep` and `make formal-deep-mutants`, outside CI, because it more
-than doubles the time of `make formal`). An exact clear proof on a second cut harness fills 4 KiB
-pages into the set array with walks of three levels, fences them by one page or by a few, and checks
-lookups that follow the fence, to 27 cycles (374 s to 568 s on a loaded machine), and to 36 cycles
-(354 s) when the fence is sent only after a covered 4 KiB page has been filled. Three reachability
-runs beside it show the other way of the fenced set kept and hit after a single-page fence (step
-32), and the fenced page missed and walked again after a single-page fence and after a fence of 2 to
-16 pages (step 36). All of them run in `make formal-deep`. The same properties run as concurrent SVA
-in every top-level simulation (dv/checkers/dz_l1_tlb_prop_chk.sv and dz_l2_slice_prop_chk.sv).
-The test plan (section Formal properties) gives each proof's engine, depth and assumptions.
-
-The reference model is cross-checked against Spike on 324 single-stage and two-stage cases by
-`make isa` (dv/isa/). Spike comes from the PyPI package `spike`, which ships a simulator binary,
-because Debian does not package Spike. The program is built with gcc-riscv64-unknown-elf.
-
-The Rumur models in model/ check the fence, fill and drain protocol at two cores, the message model
-with two slices in six of its 25 configurations and one slice in the others, and the pipeline model
-on the pipeline of one slice (the protocol models document, section Configurations and results, says
-why), including the leaf and guest-physical page rules of fences of a range and the precise
-staleness of held misses, and the slice pipeline with its registered fence head and set-reading
-single-page fences (`make model`, 16 configurations that must pass and 17 deliberate
-counterexamples, outside CI). The eight pipeline model configurations were run on this release (4
-minutes 16 seconds on a loaded machine), and the message model's on an earlier one, because that
-model did not change. The protocol models document says what they found (section Findings) and what
-they leave out (section What the models leave out).
-
-`make gate` checks the synthesized netlist of the reduced build (rtl/builds/pnr.f). In Icarus, with
-the platform's cell models, the netlist starts from unknown state with its data inputs unknown and
-again at zero. Every ready, valid, done and drain request output and the AXI and APB handshake
-outputs must be low from the second reset cycle, every channel must be ready in the first cycle after
-reset, and all of them must stay known for 64 cycles. The same run without reset must find unknown
-outputs. For the top-level tests, Yosys replaces every cell by its Liberty function, once it has proven
-for each cell type of the netlist that the function equals the platform's Verilog model of the cell.
-Verilator builds the top-level testbench on the result without the RTL and its bound checkers, and
-runs `basic`, `two_stage`, `faults`, `ad`, `fences`, `fence_race`, `apb`, `reset` and `random` at seed 1,
-each checked by the scoreboard as in the RTL runs. These runs have no delays, and all but the Icarus
-run are two-state. The SRAM macro has its own model (syn/fakeram_256x128.v), because the platform's
-model ORs each write into the word. It follows the macro's Liberty file: one port without a write
-mask, a write of the whole word at the clock edge, and the addressed word on the output after the
-clock edge of a read. Its output is unknown after a write or an idle cycle, and an unknown enable,
-write enable or address makes the whole array unknown. dv/gate/tb_gate_ram.v checks the model.
-
-To show that these runs can fail, dv/gate/plant_fault.py plants a deliberate test bug in a copy of the
-netlist. The AND gate that drives the L1 TLB's response valid from its register and the inverted reset
-becomes a NAND gate, in the one L1 module that every ITLB and DTLB of the reduced build shares, so
-the valid is high in reset and whenever the L1 has no response. The reset run and `basic` run on that
-copy, and `gate_fault` passes only when both fail, each with a closing line that counts failed
-checks. The product netlist is never changed.
-
-dv/mutants/mutants.tsv holds 30 deliberate one-line RTL bugs drawn once by `scripts/mutants.py draw`.
-They are test bugs, never part of the design. `make mutants` applies each one to a copy of rtl/ and
-runs the test named in its row. A build error or a wall-clock time-out does not count as a kill.
-
-Nearly all of the CPU time of CI goes into compiling the C++ that Verilator generates, so each
-mutant copy is built with exactly the Verilator arguments and C++ flags of its testbench's coverage
-build. The shared ccache in build/ccache then serves every object that the one-line change leaves
-alone, from the coverage builds that CI has just made, and the copy's test runs with coverage counting
-that is discarded. One copy of each testbench is built first, and the others follow. Measured with
-`/usr/bin/time` at two compile jobs after `make coverage FILTER=unit_walker`, the ten mutants tested
-by the walker testbench took 295 CPU-seconds to verilate and build, 174 of their 200 objects from the
-cache, against 458 CPU-seconds and 140 of 320 objects when the copies were built at -O0 without
-coverage. Measured with tasks and functions kept as calls (the setting described below), the ten copies of the ctrl, memory port
-and L1 TLB testbenches took 263 of their 278 objects from the cache, and all ten mutants were killed.
-When a change alters the generated class header, every object that includes it is compiled
-again.
-
-Keeping the testbench's tasks and the RTL's functions as calls (`-fno-inline-funcs-eager`) halved
-the generated C++ of the default coverage build (153 MB instead of 302 MB, 1,111 CPU-seconds to
-verilate and compile instead of 1,821), and every build uses it. With it and line coverage,
-Verilator kept as a call the function of the walker's guest-physical page record that compares every
-recorded page with the entering fence's blocks, and that function read the blocks from the module
-instead of taking them as arguments. An `always @*` block is sensitive to the arguments of the
-functions and tasks it calls but not to what their bodies read (IEEE 1364-2005, section 9.7.5), so
-the compare was not evaluated again when only the blocks changed. The walker then marked walks from
-the previous fence's blocks, and `unit_walker_fence_marks` and `unit_walker_all_4` failed the walker
-checker's HFENCE.GVMA marking assertion. An event-driven simulator reads the block the same way,
-while synthesis builds the compare from everything it reads, and Verilator hides the difference
-wherever it inlines the call.
-
-Every task and function of the RTL now takes what it reads as arguments. Besides that function, the
-walk step's translate and guest fault tasks and the walk context's finish task read module signals
-and were changed the same way. Built with coverage and the flag at -O0, the walker's unit testbench
-passes all 18 of its tests with the same check counts as without the flag (`fence_marks` 858 and
-`all_4` 3,842 passed, each with 0 failed), and the same build of the RTL before the change still
-fails both at the marking assertion.
-
-The generated C++ of the default and two-core top-level builds is compiled at -O1. The one-core
-build, the builds with one option removed, the unit testbenches and the mutant copies are compiled at
--O0, because their tests are short (dv/tb/configs.txt gives the level of each top-level
-configuration). On the no_hyp coverage build, -O0 took
-306 CPU-seconds to verilate and compile against 750 at -O1, and its seven tests then ran in 52 seconds
-against 13.
-
-Every top-level test is inlined into a function of its own, together with the reference model walks
-and page-table helpers it calls, so the tests made up most of the generated C++ of the smaller builds.
-Each configuration is therefore built with only the tests that dv/tb/tests.txt, dv/tb/regress.txt or
-dv/tb/perf_live.txt run on it (the test plan says how), and a test that is not compiled in fails.
-Measured with `/usr/bin/time` at two compile jobs with ccache disabled, on a machine shared with other
-builds, the no_hyp coverage build, which runs seven of the 60 tests, took 110 CPU-seconds to verilate
-and compile and had 82 MB of C++, against 207 CPU-seconds and 156 MB with every test. The one-core
-build runs 49 tests and hardly changed (192 MB against 197 MB, 251 CPU-seconds against 248). The
-default build runs 57 tests and is unchanged (354 MB, 1,559 CPU-seconds at -O1). The coverage builds
-already count lines and branches of rtl/ and the cover modules only (dv/cover/coverage.vlt), so the
-coverage instrumentation has nothing left to cut. On the tests of the one-core and no_hyp builds, the
-merged coverage data of the selected builds equals that of the builds with every test, point for
-point. Keeping the L1 TLB and the L2 slice out of Verilator's module inlining cut the no_hyp build's
-C++ to 65 MB but not its CPU time (121 CPU-seconds), and the random test took another path through
-the same seed (165 checks instead of 169, both passing), so it is not used. The tasks of the
-testbench and the reference model's walk cannot be kept as calls one by one, because Verilator
-refuses its `no_inline_task` pragma on a task that reads state outside its arguments, so the builds
-keep every task and function as a call instead.
+`make isa` checks the reference model's results and fault causes against Spike on the same
+page-table images. The Rumur models check the fence, fill and drain protocol at two cores, and the
+protocol models document says what they found and what they leave out. `make gate` checks the
+synthesized netlist of the reduced build in Icarus from unknown state and with nine top-level tests
+in Verilator, and dv/mutants/mutants.tsv holds the 30 one-line RTL mutants of `make mutants`. The
+test plan (sections Gate-level runs and Mutants) describes both.
 
 ## Measured results
 
