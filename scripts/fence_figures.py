@@ -10,7 +10,7 @@ MIN_FENCES = 100
 L2_TARGET = 14
 DEFAULT_LOGS = ("build/perf_live/top_perf_fence_*.log", "build/perf_live/top_fence_drain.log")
 
-# Response bound of the interface specification (Fences, Starvation guard)
+# Response bound of the interface specification, section Response time under fences
 BOUND_QUEUE = 9
 BOUND_WALK_ACCESSES = 28
 BOUND_ACCESS_OVERHEAD = 4

@@ -1,4 +1,4 @@
-// Corner cases of the requirements, included in tb_top
+// Corner cases of the test plan, included in tb_top
 
 // Fresh address-space identifiers, so no two cases share cached entries
 int corner_id_next = 200;

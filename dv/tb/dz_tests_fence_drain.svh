@@ -197,7 +197,9 @@ task automatic test_fence_drain();
   end
   wait fork;
 
-  // Fence latencies of this load, which is not the requirements' load, so without a target
+  // Fence latencies of this load, without a target
+  // The specification's fence targets hold under another load (interface specification, section
+  // Fences), so these latencies are only reported.
   foreach (drain_fences[i]) begin
     fence_rec_t rec = fences[drain_fences[i]];
     if (int'(rec.done_cycle - rec.present_cycle) > worst_fence)

@@ -1,6 +1,6 @@
 // Live fence run reports, included in tb_top
 
-// Response bound of the specification (Fences, Starvation guard)
+// Response bound of the interface specification, section Response time under fences
 localparam int BOUND_QUEUE = 9;
 localparam int BOUND_WALK_ACCESSES = 28;
 localparam int BOUND_ACCESS_OVERHEAD = 4;
@@ -319,11 +319,12 @@ function automatic void live_refill_report(int kind, string mode);
 endfunction
 
 // L2-hit latency of the stated load, split by the kind of the last fence group presented before
-// each request was accepted. The requirements' 14 cycles are checked for the load without fences
-// and after single-address SFENCE.VMA and HFENCE.VVMA, which cost the load about one page each.
-// After an HFENCE.GVMA or a wide fence the working set must be walked again, so the figure is
-// reported beside the refill time that explains it. The requirements state the 14 cycles for all
-// sixteen ports, so a build with fewer cores reports the figure without checking it.
+// each request was accepted. The specification's 14 cycles (interface specification, section
+// Latency) are checked for the load without fences and after single-address SFENCE.VMA and
+// HFENCE.VVMA, which cost the load about one page each. After an HFENCE.GVMA or a wide fence the
+// working set must be walked again, so the figure is reported beside the refill time that explains
+// it. The specification states the 14 cycles for all sixteen ports, so a build with fewer cores
+// reports the figure without checking it.
 function automatic void live_l2_by_kind();
   int l2_latency[LK_KINDS+1][$];
   int requests[LK_KINDS+1];
