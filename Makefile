@@ -1,6 +1,7 @@
 # Desenzano-TLB
 
-BUILDS := default no_hyp no_svadu no_napot no_parity
+BUILDS := default no_hyp no_svadu no_napot no_parity pnr
+ELAB_BUILDS := default pnr
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
@@ -8,7 +9,7 @@ export TMPDIR := /tmp
 
 all: lint test elab
 
-# Verilator -Wall and slang on every shipped build
+# Verilator -Wall and slang on every shipped build and the reduced layout build
 lint:
 	@scripts/lint.sh $(BUILDS)
 
@@ -37,12 +38,17 @@ coverage:
 	echo "coverage: missed lines and branches are listed in build/cov/missed.txt"; \
 	[ $$tests -eq 0 ] && [ $$cover -eq 0 ]
 
-# Yosys elaboration: no latch, combinational loop, undriven or multiply driven net
+# Yosys elaboration of the default and the reduced layout build: no latch, combinational loop,
+# undriven or multiply driven net
 elab:
-	@set -e; mkdir -p build; for b in default; do \
+	@mkdir -p build; passed=0; failed=0; for b in $(ELAB_BUILDS); do \
 	  echo "elab $$b"; \
-	  yosys -q -l build/elab_$$b.log -p "read_slang -f rtl/builds/$$b.f syn/fakeram_256x128_blackbox.v --top dz_top; hierarchy -top dz_top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
-	done; echo "elab: 1 passed, 0 failed"
+	  if yosys -q -l build/elab_$$b.log -p "read_slang -f rtl/builds/$$b.f syn/fakeram_256x128_blackbox.v --top dz_top; hierarchy -top dz_top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; then \
+	    echo "elab $$b: passed"; passed=$$((passed + 1)); \
+	  else \
+	    echo "elab $$b: failed, see build/elab_$$b.log"; failed=$$((failed + 1)); \
+	  fi; \
+	done; echo "elab: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # Protocol models (outside CI)
 model:

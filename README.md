@@ -74,10 +74,10 @@ and `make gate` also needs Icarus Verilog.
 
 | command | what it does | in CI |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and on each build with one option removed | yes |
+| `make lint` | Verilator `-Wall` and slang on the default build, on each build with one option removed and on the reduced layout build | yes |
 | `make test` | every unit test and every top-level test of dv/tb/tests.txt, ending with `test: N passed, M failed` | no, CI runs `make coverage` instead |
 | `make coverage` | the same tests on coverage builds, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt | yes |
-| `make elab` | Yosys elaboration of the default build, which must find no latch, combinational loop, undriven or multiply driven net | yes |
+| `make elab` | Yosys elaboration of the default build and of the reduced layout build, which must find no latch, combinational loop, undriven or multiply driven net | yes |
 | `make isa` | the reference model against Spike on 324 single-stage and two-stage cases | yes |
 | `make formal` | the bounded SymbiYosys proofs of the L1 TLB and one L2 slice with their reachability covers | yes |
 | `make mutants` | the 30 rows of dv/mutants/mutants.tsv, for every unit whose unit tests passed in the last test run | yes |
