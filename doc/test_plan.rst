@@ -893,29 +893,31 @@ run are printed without a target, because the load is not the one the interface 
 states. The run reports the starvation guard's episodes and checks the longest response against the
 response bound, as the measurement runs do.
 
-With ``+live_probe=N`` the probes of ``dv/tb/dz_live_probe.sv`` report every L1 miss slot, MSHR and
-walk that stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles
-the state of the slots, MSHRs, walk contexts and the sequencer's stream. With ``+stuck_report=N``
+With ``+live_probe=N`` the live fence probes (``dv/tb/dz_l1_probe.sv``, ``dz_mshr_probe.sv``,
+``dz_walk_probe.sv`` and ``dz_shootdown_probe.sv``) report every L1 miss slot, MSHR and walk that
+stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles the state
+of the slots, MSHRs, walk contexts and the sequencer's stream. With ``+stuck_report=N``
 the random test reports up to three requests that stay open N cycles, and the three slowest
 answered ones at the end: their port, V, address space and acceptance cycle, the fences accepted
 while they waited and which of those cover their address space, the cycles in which the guard was
 seen at the fence ports, and their slice's memory reads in that time, including the reads of each
 PTE of their own walk.
 
-With ``+hit_probe`` the probes of ``dv/tb/dz_hit_probe.sv`` follow every L1 miss slot from the cycle
-it is taken, through each send of its miss, the slice's take, any retry for an MSHR and the return,
-to its answer, and note what each slice pipeline took in every cycle. The live runs then break every
-L2 hit of the stated load that takes more than 14 cycles into nine segments: the holding register,
-the slot before its first send, resends after an L1 restart, the ingress wait, MSHR retries, the
-slice pipeline with any MSHR wait, the return path, the L1 answer and the response register. Each
-segment is compared with its shortest length over all L2 hits of the run, and the segment that lost
-most is named as the cause (``hit_slow`` and ``hit_cause``). For a request that waited in the
-holding register the run names what the four slots held (``hit_held``), and for an ingress wait
-what the slice took instead (``hit_ingress``). ``hit_time`` counts the slow hits by the time from
-their group's first fence to their acceptance, and ``hit_fence_steps`` gives the fence steps that
-each slice took between a group's first presentation and its last done. The run also counts the L2
-hits that were presented with ready low before acceptance, a wait that their latency leaves out. The
-probe only prints, and no check depends on it.
+With ``+hit_probe`` the L2-hit probes (``dv/tb/dz_hit_l1_probe.sv`` and ``dz_hit_slice_probe.sv``)
+follow every L1 miss slot from the cycle it is taken, through each send of its miss, the slice's
+take, any retry for an MSHR and the return, to its answer, and note what each slice pipeline took in
+every cycle. The live runs then break every L2 hit of the stated load that takes more than 14 cycles
+into nine segments: the holding register, the slot before its first send, resends after an L1
+restart, the ingress wait, MSHR retries, the slice pipeline with any MSHR wait, the return path, the
+L1 answer and the response register. Each segment is compared with its shortest length over all L2
+hits of the run, and the segment that lost most is named as the cause (``hit_slow`` and
+``hit_cause``). For a request that waited in the holding register the run names what the four slots
+held (``hit_held``), and for an ingress wait what the slice took instead (``hit_ingress``).
+``hit_time`` counts the slow hits by the time from their group's first fence to their acceptance,
+and ``hit_fence_steps`` gives the fence steps that each slice took between a group's first
+presentation and its last done. The run also counts the L2 hits that were presented with ready low
+before acceptance, a wait that their latency leaves out. The probes only print, and no check depends
+on them.
 
 Cover points
 ------------

@@ -2,22 +2,6 @@
 
 `timescale 1ns / 1ps
 
-`include "dz_defs.vh"
-
-package dz_probe_pkg;
-
-  // One sweep read taken by a slice pipeline
-  typedef struct {
-    string path;
-    longint unsigned stamp;
-    int set;
-  } sweep_read_t;
-
-  sweep_read_t sweep_reads[$];
-  bit sweep_log_on = 1'b0;
-
-endpackage
-
 // Bound into every sweep engine; it only watches the engine's own ports
 module dz_sweep_probe #(
     parameter int SET_BITS = 8

@@ -14,9 +14,16 @@ dv/bfm/dz_axi_mem_bfm.sv
 dv/bfm/dz_pte_agent.sv
 dv/bfm/dz_apb_bfm.sv
 dv/model/dz_scoreboard.sv
+dv/tb/dz_probe_pkg.sv
 dv/tb/dz_sweep_probe.sv
-dv/tb/dz_live_probe.sv
-dv/tb/dz_hit_probe.sv
+dv/tb/dz_live_probe_pkg.sv
+dv/tb/dz_l1_probe.sv
+dv/tb/dz_mshr_probe.sv
+dv/tb/dz_walk_probe.sv
+dv/tb/dz_shootdown_probe.sv
+dv/tb/dz_hit_probe_pkg.sv
+dv/tb/dz_hit_l1_probe.sv
+dv/tb/dz_hit_slice_probe.sv
 dv/tb/tb_top.sv
 dv/checkers/dz_ctrl_chk.sv
 dv/checkers/dz_fence_hub_chk.sv
