@@ -5,7 +5,7 @@ ELAB_BUILDS := default pnr
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test regress perf-live coverage elab model isa synth pnr gate mutants clean
+.PHONY: all lint test regress perf-live coverage elab model isa synth pnr gate mutants rule-faults clean
 
 all: lint test elab
 
@@ -85,6 +85,12 @@ mutants:
 	done; echo "mutants: units with passing tests:$$units"; \
 	if [ -z "$$units" ]; then echo "mutants: no unit has passing tests"; exit 1; fi; \
 	python3 scripts/mutants.py run --jobs $$(nproc) --unit $$units
+
+# Deliberate faults that each remove one fence rule, against the test of that rule (outside CI).
+# ID=R001 runs one row, and JOBS sets the builds and runs at a time (default nproc).
+rule-faults:
+	@jobs=$${JOBS:-$$(nproc)}; \
+	BUILD_CORES=$$jobs python3 scripts/mutants.py --table dv/mutants/rule_faults.tsv run --jobs $$jobs $(if $(ID),--id $(ID))
 
 # SymbiYosys proofs at small sizes with their covers, and the deliberate bugs they must catch
 .PHONY: formal formal-mutants formal-deep formal-deep-mutants

@@ -235,6 +235,8 @@ superpage shares the walk's slice. Two more findings of the fence precision rule
 fence precision tests below.
 The G-stage page recorded when its leaf is consumed is retold by ``top_fence_gvma_leaf_inflight``,
 and the nested TLB cleared at 4 KiB by ``top_fence_gvma_superpage``.
+``make rule-faults`` applies each one-line fault of ``dv/mutants/rule_faults.tsv``, which removes one
+fence precision rule, to a copy of the RTL and passes only when the test named in its row fails.
 
 .. list-table::
    :header-rows: 1

@@ -81,6 +81,7 @@ and `make gate` also needs Icarus Verilog.
 | `make isa` | the reference model against Spike on 324 single-stage and two-stage cases | yes |
 | `make formal` | the bounded SymbiYosys proofs of the L1 TLB and one L2 slice with their reachability covers | yes |
 | `make mutants` | the 30 rows of dv/mutants/mutants.tsv, for every unit whose unit tests passed in the last test run | yes |
+| `make rule-faults` | the deliberate one-line faults of dv/mutants/rule_faults.tsv, each removing one fence rule, applied alone to a copy of rtl/ and run against the top-level test that must fail on it (`ID=R001` runs one row) | no |
 | `make formal-mutants` | each proof of `make formal` against the deliberate bug it must catch | no |
 | `make formal-deep`, `make formal-deep-mutants` | the deep slice fence proof and the exact clear proof with their covers, and their deliberate bugs | no |
 | `make regress` | the seeds of dv/tb/regress.txt | no |
