@@ -644,6 +644,7 @@ module gen_isa_cases;
     foreach (mem_words[index]) words[index<<3] = mem_words[index];
 
     $fwrite(image_fd, "// Cross-check cases, written by gen_isa_cases\n");
+    $fwrite(expect_fd, "# Expected results, written by gen_isa_cases (dv/isa/run.sh --update)\n");
     $fwrite(expect_fd, "# index cause data va gpa/4 implicit name (cause 0: no trap)\n");
 
     // Cases, with the model's answer and the data the access reaches
