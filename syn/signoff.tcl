@@ -56,4 +56,10 @@ foreach net [$block getNets] {
 puts "signoff cells $cells"
 puts "signoff macros $macros"
 puts "signoff unrouted $unrouted"
+
+# Report the paths from input to output ports of each corner
+source [file join [file dirname [file normalize [info script]]] port_paths.tcl]
+foreach corner $::env(CORNERS) {
+  report_port_paths signoff $corner [list -scenes $corner]
+}
 puts "signoff end"

@@ -69,3 +69,10 @@ puts "endpoints below $margin ps"
 report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
   -slack_max $margin -format summary
 puts "end of endpoints"
+
+# Report the paths from input to output ports
+# Lift the false path from reset first, so that its paths to the outputs are
+# counted too. Their slack is that of an unbuffered reset net.
+unset_path_exceptions -from [get_ports rst]
+source [file join [file dirname [file normalize [info script]]] port_paths.tcl]
+report_port_paths timing $corner {}
