@@ -7,7 +7,20 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-NUMBER = r"(-?\d+(?:\.\d+)?)"
+VALUE = r"-?\d+(?:\.\d+)?"
+NUMBER = rf"({VALUE})"
+KIND = r"(wire|buffers|logic)"
+
+# Lines of the port path section, after the prefix and "ports"
+PORT_LINES = {
+    "summary": rf"(\w+) (\d+) ({VALUE}|none) inputs (\d+) outputs (\d+) without logic (\d+)",
+    "reset": rf"reset (\w+) (\d+) ({VALUE}|none)",
+    "bus": rf"bus (\w+) ({VALUE}|unconstrained) (\S+) (\S+) (\d+) {KIND}",
+    "path": rf"path (\w+) ({VALUE}|unconstrained) (\S+) (\S+) {KIND}",
+    "listed": r"(paths|buses) listed (\w+) (\d+) of (\d+)",
+    "end": r"end (\w+)",
+    "error": r"error (\w+) (.*)",
+}
 
 
 class CheckError(Exception):
@@ -55,13 +68,88 @@ def last_step(run):
     return logs[-1] if logs else "no step"
 
 
+def port_section(text, prefix):
+    """Lines of the port path section, by corner and kind, each split into its fields."""
+    section = {corner: {kind: [] for kind in PORT_LINES} for corner in CORNERS}
+    for line in text.splitlines():
+        if not line.startswith(f"{prefix} ports "):
+            continue
+        rest = line[len(f"{prefix} ports "):]
+        for kind, pattern in PORT_LINES.items():
+            match = re.fullmatch(pattern, rest)
+            if match:
+                break
+        else:
+            raise CheckError(f"unparsed port path line: {line}")
+        fields = list(match.groups())
+        # The corner is the first field, except for the listed lines
+        corner = fields.pop(1 if kind == "listed" else 0)
+        if corner not in section:
+            raise CheckError(f"port path line of an unknown corner: {line}")
+        section[corner][kind].append(fields)
+    return section
+
+
+def port_paths(text, prefix, figures):
+    """Count the input-to-output port paths and their worst setup slack at every corner.
+
+    Adds the count of data and handshake paths, their worst slack per corner and the
+    count of reset paths to the figures, and returns the bus pairs of the first corner
+    for the log.
+    """
+    section = port_section(text, prefix)
+    counts = set()
+    buses = []
+    for corner in CORNERS:
+        lines = section[corner]
+        if not lines["end"]:
+            raise CheckError(f"no port path section for {corner}")
+        if lines["error"]:
+            raise CheckError(f"port path section of {corner}: {lines['error'][0][0]}")
+        if len(lines["summary"]) != 1 or len(lines["reset"]) != 1 or len(lines["end"]) != 1:
+            raise CheckError(f"port path section of {corner} is incomplete or repeated")
+        count, worst, _, _, _ = lines["summary"][0]
+        # Check the listed paths and bus pairs against their listed counts and the summary
+        listed = {name: (int(shown), int(total)) for name, shown, total in lines["listed"]}
+        if sorted(listed) != ["buses", "paths"] or len(lines["listed"]) != 2:
+            raise CheckError(f"port path section of {corner} has no listed counts")
+        for name, found in (("paths", lines["path"]), ("buses", lines["bus"])):
+            shown, total = listed[name]
+            if shown != len(found) or shown > total:
+                raise CheckError(f"port path section of {corner} lists {len(found)} {name}"
+                                 f" but says {shown} of {total}")
+        bits = sum(int(bus[3]) for bus in lines["bus"])
+        if listed["paths"][1] != int(count) or (listed["buses"][0] == listed["buses"][1]
+                                                and bits != int(count)):
+            raise CheckError(f"port path counts of {corner} disagree")
+        timed = [float(path[0]) for path in lines["path"] if path[0] != "unconstrained"]
+        if timed and (worst == "none" or min(timed) < float(worst)):
+            raise CheckError(f"port path worst slack of {corner} is above a listed path")
+        counts.add((int(count), int(lines["reset"][0][0])))
+        figures[f"io {corner}"] = None if worst == "none" else float(worst)
+        if corner == CORNERS[0]:
+            buses = [f"{source} -> {sink}, {bits} bits, {slack} ps, {kind}"
+                     for slack, source, sink, bits, kind in lines["bus"]]
+            shown, total = listed["buses"]
+            if shown < total:
+                buses.append(f"{total - shown} more bus pairs not listed")
+    # Every corner times the same netlist, so their path counts must agree
+    if len(counts) != 1:
+        raise CheckError("port path counts differ between corners")
+    figures["io paths"], figures["rst paths"] = counts.pop()
+    return buses
+
+
 def synth_figures(run, design):
     """Pre-placement slack per corner, the cell count and the run time of one synthesis run."""
     figures = {}
+    texts = []
     for corner in CORNERS:
         text = read(run / f"timing_{corner}.txt")
         figures[f"setup {corner}"] = figure(text, rf"^worst slack max {NUMBER}", f"setup slack {corner}")
         figures[f"hold {corner}"] = figure(text, rf"^worst slack min {NUMBER}", f"hold slack {corner}")
+        texts.append(text)
+    buses = port_paths("\n".join(texts), "timing", figures)
     stat = read(run / f"reports/asap7/{run.name}/base/synth_stat.txt")
     # The last cell count of the statistics is the whole design
     figures["cells"] = figure(
@@ -69,7 +157,7 @@ def synth_figures(run, design):
     logs = run / f"logs/asap7/{run.name}/base"
     figures["minutes"] = sum(
         elapsed(read(logs / name), name) for name in ("1_1_yosys_canonicalize.log", "1_2_yosys.log")) / 60
-    return figures
+    return figures, buses
 
 
 def port_delays(run, design):
@@ -115,6 +203,7 @@ def pnr_figures(run, design):
                 text, rf"^signoff slack {kind} {corner} {NUMBER}", f"{kind} slack {corner}")
     for name in ("cells", "macros", "unrouted"):
         figures[name] = figure(text, rf"^signoff {name} {NUMBER}", name)
+    buses = port_paths(text, "signoff", figures)
     route_log = read(run / f"logs/asap7/{run.name}/base/5_2_route.log")
     figures["drc"] = figure(route_log, rf"Number of violations = {NUMBER}", "router violations")
     missing, count = port_delays(run, design)
@@ -125,7 +214,7 @@ def pnr_figures(run, design):
               + " ".join(missing[:20]))
     figures["minutes"] = figure(record, rf"^elapsed {NUMBER}", "run time") / 60
     figures["peak MB"] = peak_memory(run)
-    return figures
+    return figures, buses
 
 
 def failures_of(mode, figures, setup_margin):
@@ -154,8 +243,9 @@ def main():
     args = parser.parse_args()
 
     columns = ["cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC", "drc", "unrouted",
-               "minutes", "peak MB"] if args.mode == "pnr" else [
-               "cells", "setup WC", "hold WC", "setup BC", "hold BC", "minutes"]
+               "io paths", "io WC", "io BC", "rst paths", "minutes", "peak MB"] if args.mode == "pnr" else [
+               "cells", "setup WC", "hold WC", "setup BC", "hold BC", "io paths", "io WC", "io BC",
+               "rst paths", "minutes"]
     rows = [f"{'unit':16}" + "".join(f"{name:>10}" for name in columns) + "  result"]
     failed = 0
     for spec in args.runs:
@@ -163,7 +253,8 @@ def main():
         run = Path(folder)
         print(f"flow_check: reading the {args.mode} reports of {run}")
         try:
-            figures = synth_figures(run, design) if args.mode == "synth" else pnr_figures(run, design)
+            figures, buses = (synth_figures(run, design) if args.mode == "synth"
+                              else pnr_figures(run, design))
         except CheckError as error:
             if args.mode == "pnr" and run.is_dir() and "last step" not in str(error):
                 error = f"{error}, last step {last_step(run)}"
@@ -172,13 +263,17 @@ def main():
             failed += 1
             continue
         for name, value in figures.items():
-            print(f"flow_check: {run.name} {name} = {value:g}")
+            print(f"flow_check: {run.name} {name} = {'none' if value is None else f'{value:g}'}")
+        for bus in buses:
+            print(f"flow_check: {run.name} input to output port path {bus}")
         failures = failures_of(args.mode, figures, args.setup_margin)
         for failure in failures:
             print(f"flow_check: FAIL {run.name} {failure}")
         print(f"flow_check: {'FAIL' if failures else 'PASS'} {run.name} {design} {args.mode}")
         rows.append(f"{run.name:16}" + "".join(
-            f"{figures[name]:10.0f}" if name in ("cells", "macros", "drc", "unrouted", "peak MB")
+            f"{'-':>10}" if figures[name] is None
+            else f"{figures[name]:10.0f}" if name in ("cells", "macros", "drc", "unrouted", "io paths",
+                                                      "rst paths", "peak MB")
             else f"{figures[name]:10.1f}" for name in columns)
                     + f"  {'FAIL ' + '; '.join(failures) if failures else 'PASS'}")
         failed += bool(failures)
