@@ -122,6 +122,20 @@ the fence tree with the sequencer, the memory port, the control block and the sw
 its size in that build. All of them use syn/config.mk and syn/constraints.sdc, and
 scripts/flow_check.py checks each one. Three units are laid out at once (`PNR_JOBS`).
 
+scripts/flow_check.py checks each synthesis or layout run and prints a table of its figures, which
+`make pnr` keeps in build/syn/pnr_figures.txt. Besides cells and slack, the table counts the paths
+from an input port through a unit to an output port. Such a path gets only 40% of the period inside
+the unit, because each port gives 30% to the logic outside, and in the assembled block it chains
+with the paths of the units around it. `io paths` is the number of input and output port bit pairs
+joined by a timed path, other than from the reset, and `io WC` and `io BC` are the worst setup slack
+of those paths at each corner (`-` when there are none). `rst paths` counts the outputs that the
+reset reaches, which is by design, because no port accepts a transfer while the logic behind it is
+in reset. The timing report lists the 50 worst pairs of buses and the 50 worst bit pairs, each
+marked `logic`, `buffers` (buffers and inverters only) or `wire`, and such paths count whether or
+not they pass through logic. A port path does not fail the check by itself, since a negative slack
+already fails the setup figure, but a missing or unreadable port path section does. Before placement
+the reset net is not buffered, so the slack of its paths is not a sign-off figure there.
+
 `make gate` remakes the reduced build's netlist with `make -C syn synth-pnr` when the netlist is
 missing or older than rtl/. `GATE_JOBS` sets its C++ compile jobs (default 4), and `GATE_CPUS`, when
 set, the cores it runs on.
