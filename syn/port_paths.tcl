@@ -79,15 +79,21 @@ proc report_port_paths { prefix corner scene_args { limit 50 } } {
       }
     }
   }
-  set paths {}
+  # Keep the worst path of each pair, since an endpoint may end paths of more than one group
+  set pairs [dict create]
   set reached [dict create]
   foreach input [lsort -unique $inputs] {
     foreach path_end [find_timing_paths {*}$search -from [get_ports $input] -to $outputs] {
       set output [get_full_name [get_property $path_end endpoint]]
       dict set reached $output 1
-      lappend paths [list [port_path_slack $path_end] $input $output [port_path_kind $path_end]]
+      set path [list [port_path_slack $path_end] $input $output [port_path_kind $path_end]]
+      set key [list $input $output]
+      if { ![dict exists $pairs $key] || [port_path_compare $path [dict get $pairs $key]] < 0 } {
+        dict set pairs $key $path
+      }
     }
   }
+  set paths [dict values $pairs]
 
   # Check that the traced paths reach every output found at first
   foreach pin $outputs {
@@ -112,12 +118,14 @@ proc report_port_paths { prefix corner scene_args { limit 50 } } {
   set reset [get_ports -quiet rst]
   if { [llength $reset] > 0 && [llength [all_outputs]] > 0 } {
     set reset_slacks {}
+    set reset_outputs [dict create]
     foreach path_end [find_timing_paths {*}$search -from $reset -to [all_outputs]] {
-      incr reset_count
+      dict set reset_outputs [get_full_name [get_property $path_end endpoint]] 1
       if { ![$path_end is_unconstrained] } {
         lappend reset_slacks [get_property $path_end slack]
       }
     }
+    set reset_count [dict size $reset_outputs]
     if { [llength $reset_slacks] > 0 } {
       set reset_worst [format %.1f [tcl::mathfunc::min {*}$reset_slacks]]
     }
