@@ -674,7 +674,10 @@ Measurements
 ------------
 
 These top-level tests measure the latency targets of the interface specification (section Latency,
-and section Fences for the fence targets) in ``make test``. The README gives their figures.
+and section Fences for the fence targets) in ``make test``. The README gives their figures. A
+request's latency runs from the first cycle in which its core presents it to the cycle of its
+response, so any cycles it waits for ready count. Each test also prints the latency from acceptance
+and the number of requests that waited for acceptance, with the longest wait.
 
 .. list-table::
    :header-rows: 1
@@ -738,7 +741,8 @@ The same runs report the L2-hit latency. A response counts as an L1 hit when it 
 after acceptance, and as a walk when a read of its leaf PTE was in flight at some point between its
 acceptance and its response, which includes a request that waited on another core's walk. Every other
 response is an L2 hit. The figure is the 99th percentile of the L2 hits among the requests issued
-while both working sets were held in the L2, which is the stated load. The figure over every
+while both working sets were held in the L2, which is the stated load, with each latency counted
+from presentation as in the other measurements. The figure over every
 request, including those issued during the walk storms after wide fences, is printed beside it. The
 run also checks that most requests of the stated load hit the L2 and that at most 5% hit their L1.
 

@@ -89,9 +89,10 @@ module dz_core_bfm
   int fence_wait[$];
   longint unsigned drain_due[$];
 
-  // Drive one side's request signals
+  // Drive one side's request signals from the next cycle on
   task automatic drive_req(int side, int id);
     req_rec_t rec = reqs[id];
+    reqs[id].present_cycle = cycle + 1;
     if (side == SIDE_I) begin
       ireq_valid  <= 1'b1;
       ireq_va     <= rec.va;
@@ -107,6 +108,26 @@ module dz_core_bfm
       dreq_virt   <= rec.virt;
       dreq_tag    <= rec.tag[TAG_W-1:0];
     end
+  endtask
+
+  // Record the acceptance of the presented request of one side
+  task automatic accept_req(int side);
+    int id = cur_req[side];
+    if (reqs[id].present_cycle == 0 || reqs[id].present_cycle > cycle)
+      bfm_error($sformatf(
+                "core %0d side %0d: request %0d accepted at %0d, presented at %0d",
+                CORE,
+                side,
+                id,
+                cycle,
+                reqs[id].present_cycle
+                ));
+    reqs[id].accepted = 1'b1;
+    reqs[id].accept_cycle = cycle;
+    reqs[id].ctx = ctx_now[CORE];
+    cur_req[side] = -1;
+    if (side == SIDE_I) ireq_valid <= 1'b0;
+    else dreq_valid <= 1'b0;
   endtask
 
   // Record one response
@@ -259,20 +280,8 @@ module dz_core_bfm
     end else begin
 
       // Complete request handshakes
-      if (ireq_valid && ireq_ready) begin
-        reqs[cur_req[SIDE_I]].accepted = 1'b1;
-        reqs[cur_req[SIDE_I]].accept_cycle = cycle;
-        reqs[cur_req[SIDE_I]].ctx = ctx_now[CORE];
-        cur_req[SIDE_I] = -1;
-        ireq_valid <= 1'b0;
-      end
-      if (dreq_valid && dreq_ready) begin
-        reqs[cur_req[SIDE_D]].accepted = 1'b1;
-        reqs[cur_req[SIDE_D]].accept_cycle = cycle;
-        reqs[cur_req[SIDE_D]].ctx = ctx_now[CORE];
-        cur_req[SIDE_D] = -1;
-        dreq_valid <= 1'b0;
-      end
+      if (ireq_valid && ireq_ready) accept_req(SIDE_I);
+      if (dreq_valid && dreq_ready) accept_req(SIDE_D);
 
       // Complete the context handshake
       if (ctx_valid && ctx_ready) begin

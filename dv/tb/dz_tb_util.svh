@@ -228,9 +228,38 @@ function automatic string rsp_string_ref(ref_rsp_t want);
   );
 endfunction
 
-// Latency of an answered request
+// Latency of an answered request from its acceptance
 function automatic int latency(int id);
   return int'(reqs[id].rsp_cycle - reqs[id].accept_cycle);
+endfunction
+
+// Latency from the first cycle the request was presented, which counts its wait for ready
+function automatic int present_latency(int id);
+  return int'(reqs[id].rsp_cycle - reqs[id].present_cycle);
+endfunction
+
+// Cycles a request waited for ready
+function automatic int accept_wait(int id);
+  return int'(reqs[id].accept_cycle - reqs[id].present_cycle);
+endfunction
+
+// Print a set of answered requests' latency from presentation beside that from acceptance
+function automatic void latency_compare(string name, int ids[$]);
+  int from_present [$];
+  int from_accept  [$];
+  int waited = 0;
+  int wait_max = 0;
+  foreach (ids[i]) begin
+    from_present.push_back(present_latency(ids[i]));
+    from_accept.push_back(latency(ids[i]));
+    if (accept_wait(ids[i]) > 0) waited++;
+    if (accept_wait(ids[i]) > wait_max) wait_max = accept_wait(ids[i]);
+  end
+  $display(
+      "[%0d] latency_compare: %s: %0d requests, from presentation median %0d p99 %0d max %0d, from acceptance median %0d p99 %0d max %0d, %0d waited for acceptance, longest wait %0d cycles",
+      cycle, name, ids.size(), percentile(from_present, 50), percentile(from_present, 99),
+      percentile(from_present, 100), percentile(from_accept, 50), percentile(from_accept, 99),
+      percentile(from_accept, 100), waited, wait_max);
 endfunction
 
 // Slice that serves a 4 KiB page

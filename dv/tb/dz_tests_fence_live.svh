@@ -649,9 +649,11 @@ function automatic bit live_walked(int id);
 endfunction
 
 // Sort the measured requests into L1 hits, L2 hits and walks, and report the L2-hit latency of
-// the stated load, which is the requests issued while both working sets were held in the L2
+// the stated load, which is the requests issued while both working sets were held in the L2. The
+// sort uses the latency from acceptance, and the L2-hit figure counts from presentation.
 function automatic void live_load_report();
   int l2_latency[2][$];
+  int l2_ids[2][$];
   int l1_hits[2];
   int walks[2];
   int cold[2];
@@ -674,7 +676,10 @@ function automatic void live_load_report();
       if (live_meta[id].cold) cold[w]++;
       if (latency(id) <= 1) l1_hits[w]++;
       else if (live_walked(id)) walks[w]++;
-      else l2_latency[w].push_back(latency(id));
+      else begin
+        l2_latency[w].push_back(present_latency(id));
+        l2_ids[w].push_back(id);
+      end
     end
   end
   for (int w = 0; w < 2; w++)
@@ -683,6 +688,8 @@ function automatic void live_load_report();
         cycle, label[w], total[w], cold[w], l1_hits[w], walks[w], l2_latency[w].size(),
         percentile(l2_latency[w], 50), percentile(l2_latency[w], 99),
         percentile(l2_latency[w], 100));
+  latency_compare("fence_live: L2 hits of all requests", l2_ids[0]);
+  latency_compare("fence_live: L2 hits of the stated load", l2_ids[1]);
   $display("[%0d] fence_live: %0d waits for the working sets to return to the L2, longest %0d cycles",
            cycle, live_rewarm_cycles.size(), live_rewarm_max());
   check(total[1] > 0 && l2_latency[1].size() * 2 > total[1], $sformatf(

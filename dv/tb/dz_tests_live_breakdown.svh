@@ -260,6 +260,12 @@ function automatic void live_hit_breakdown();
       if (group >= 0) all_in[bucket_of(offset)]++;
       pkey = dz_hit_probe_pkg::key(2 * reqs[id].core + reqs[id].side, reqs[id].tag,
                                    longint'(reqs[id].accept_cycle));
+
+      // Compare the wait the probe saw at the L1 port with the core model's record
+      check(dz_hit_probe_pkg::present_wait.exists(pkey) &&
+                dz_hit_probe_pkg::present_wait[pkey] == accept_wait(id), $sformatf(
+            "hit_probe: request %0d waited %0d cycles for acceptance at its L1 port as the probe saw it",
+            id, accept_wait(id)));
       if (dz_hit_probe_pkg::present_wait.exists(pkey) && dz_hit_probe_pkg::present_wait[pkey] > 0) begin
         any_present_waited++;
         if (latency(id) <= BREAKDOWN_ABOVE &&
@@ -346,7 +352,7 @@ function automatic void live_hit_breakdown();
     $display("[%0d] hit_cause: after %s: %0d answered from a walk completion, %0d retried for an MSHR, %0d restarted by the L1 (%0d of them by a fence finding the answer held), %0d waited for ready before acceptance (longest %0d cycles), %0d to a page fenced within 1000 cycles before",
              cycle, after, from_walk, with_retry, restarted, fence_restarted, present_waited,
              present_wait_max, own_page_fenced);
-    $display("[%0d] hit_cause: after %s: %0d L2 hits waited for ready before acceptance, which their latency leaves out, and %0d of them would be above %0d cycles counted from presentation",
+    $display("[%0d] hit_cause: after %s: %0d L2 hits waited for ready before acceptance, which the latency from acceptance leaves out, and %0d of them are above %0d cycles only when counted from presentation",
              cycle, after, any_present_waited, hidden_slow, BREAKDOWN_ABOVE);
     for (int o = 0; o < OCCUPANTS; o++)
       if (occupants[o] > 0)

@@ -318,15 +318,16 @@ function automatic void live_refill_report(int kind, string mode);
       refill_figures, 100), not_back, no_sample);
 endfunction
 
-// L2-hit latency of the stated load, split by the kind of the last fence group presented before
-// each request was accepted. The specification's 14 cycles (interface specification, section
-// Latency) are checked for the load without fences and after single-address SFENCE.VMA and
-// HFENCE.VVMA, which cost the load about one page each. After an HFENCE.GVMA or a wide fence the
-// working set must be walked again, so the figure is reported beside the refill time that explains
-// it. The specification states the 14 cycles for all sixteen ports, so a build with fewer cores
-// reports the figure without checking it.
+// L2-hit latency of the stated load from presentation, split by the kind of the last fence group
+// presented before each request was accepted. The specification's 14 cycles (interface
+// specification, section Latency) are checked for the load without fences and after single-address
+// SFENCE.VMA and HFENCE.VVMA, which cost the load about one page each. After an HFENCE.GVMA or a
+// wide fence the working set must be walked again, so the figure is reported beside the refill time
+// that explains it. The specification states the 14 cycles for all sixteen ports, so a build with
+// fewer cores reports the figure without checking it.
 function automatic void live_l2_by_kind();
   int l2_latency[LK_KINDS+1][$];
+  int l2_ids[LK_KINDS+1][$];
   int requests[LK_KINDS+1];
   int next_group = 0;
   int ordered[$];
@@ -342,7 +343,10 @@ function automatic void live_l2_by_kind();
     next_group++;
     kind = next_group == 0 ? LK_KINDS : live_groups[next_group-1].kind;
     requests[kind]++;
-    if (latency(id) > 1 && !live_walked(id)) l2_latency[kind].push_back(latency(id));
+    if (latency(id) > 1 && !live_walked(id)) begin
+      l2_latency[kind].push_back(present_latency(id));
+      l2_ids[kind].push_back(id);
+    end
   end
   for (int k = 0; k <= LK_KINDS; k++) begin
     string after = "no_fence_yet";
@@ -355,6 +359,7 @@ function automatic void live_l2_by_kind();
         "[%0d] fence_live: stated load after %s: %0d requests, %0d L2 hits with latency median %0d p99 %0d max %0d, target %s",
         cycle, after, requests[k], l2_latency[k].size(), percentile(l2_latency[k], 50), percentile(
         l2_latency[k], 99), percentile(l2_latency[k], 100), target);
+    latency_compare({"fence_live: L2 hits of the stated load after ", after}, l2_ids[k]);
     if (checked)
       measure({"l2_hit_latency_p99_after_", after}, percentile(l2_latency[k], 99), 14, "cycles");
   end

@@ -15,6 +15,7 @@ task automatic test_perf_l1();
   int ids[$];
   int id;
   int worst = 0;
+  longint unsigned first_present;
   longint unsigned first_accept;
   longint unsigned last_accept;
   void'(pt_map(PT_SV48, root, va, 64'h2_0000_0000, 0, PTE_LEAF_RWX, cycle));
@@ -28,21 +29,30 @@ task automatic test_perf_l1();
   foreach (ids[i]) wait_req(ids[i]);
   foreach (ids[i]) begin
     expect_ok(ids[i], 64'h2_0000_0000, `DZ_SIZE_4K, 0, "L1 hit");
-    if (latency(ids[i]) > worst) worst = latency(ids[i]);
+    if (present_latency(ids[i]) > worst) worst = present_latency(ids[i]);
   end
+  latency_compare("perf_l1: L1 hits", ids);
   measure("l1_hit_latency_max", worst, 1, "cycles");
+
+  // Count each side's hits from the first one's presentation to the last one's acceptance
   for (int side = 0; side < 2; side++) begin
-    first_accept = 0;
-    last_accept  = 0;
+    first_present = 0;
+    first_accept  = 0;
+    last_accept   = 0;
     foreach (ids[i])
     if (reqs[ids[i]].side == side) begin
-      if (first_accept == 0) first_accept = reqs[ids[i]].accept_cycle;
+      if (first_accept == 0) begin
+        first_present = reqs[ids[i]].present_cycle;
+        first_accept  = reqs[ids[i]].accept_cycle;
+      end
       last_accept = reqs[ids[i]].accept_cycle;
     end
+    $display("[%0d] perf_l1: side %s: 32 hits accepted in %0d cycles from the first acceptance",
+             cycle, side == SIDE_I ? "I" : "D", int'(last_accept - first_accept + 1));
     measure(
         side == SIDE_I ? "l1_hit_cycles_for_32_back_to_back_I" :
               "l1_hit_cycles_for_32_back_to_back_D",
-        int'(last_accept - first_accept + 1), 32, "cycles");
+        int'(last_accept - first_present + 1), 32, "cycles");
   end
 endtask
 
@@ -52,6 +62,7 @@ task automatic test_perf_hit_under_miss();
   longint unsigned va = 64'h0000_0000_1000_0000;
   int misses[$];
   int hits[$];
+  int answered[$];
   int id;
   int worst = 0;
   slow_memory(200);
@@ -75,8 +86,10 @@ task automatic test_perf_hit_under_miss();
   foreach (hits[i])
     if (reqs[hits[i]].answered) begin
       expect_ok(hits[i], 64'h2_0000_0000, `DZ_SIZE_4K, 0, "hit under misses");
-      if (latency(hits[i]) > worst) worst = latency(hits[i]);
+      if (present_latency(hits[i]) > worst) worst = present_latency(hits[i]);
+      answered.push_back(hits[i]);
     end
+  latency_compare("perf_hit_under_miss: L1 hits", answered);
   check(reqs[misses[0]].answered == 0, "the misses were still outstanding during the hits");
   measure("hit_under_four_misses_latency_max", worst, 1, "cycles");
   foreach (misses[i]) wait_req(misses[i]);
@@ -88,6 +101,7 @@ task automatic test_perf_l2();
   longint unsigned root = pt_new_root(PT_SV48);
   longint unsigned va = 64'h0000_0000_1000_0000;
   int lat[$];
+  int hits[$];
   int id;
   set_ctx(0, ctx_make(pt_atp(PT_SV48, root, 1), 0, 0));
   for (int k = 0; k < 16; k++) begin
@@ -98,8 +112,10 @@ task automatic test_perf_l2();
     tick(20);
     translate(0, SIDE_I, va + 64'h1000 * k, ACC_FETCH, PRIV_S, 0, id);
     expect_ok(id, 64'h2_0000_0000 + 64'h1000 * k, `DZ_SIZE_4K, 0, "L2 hit");
-    lat.push_back(latency(id));
+    lat.push_back(present_latency(id));
+    hits.push_back(id);
   end
+  latency_compare("perf_l2: L2 hits", hits);
   lat.sort();
   measure("l2_hit_unloaded_latency_max", lat[lat.size()-1], 8, "cycles");
 endtask
@@ -107,6 +123,7 @@ endtask
 // Background load: every port misses once per 20 cycles on L2-resident pages
 int load_running = 0;
 int load_lat[$];
+int load_ids[$];
 
 task automatic load_port(int core, int side, longint unsigned pages[$], int period, int count);
   int id;
@@ -118,7 +135,10 @@ task automatic load_port(int core, int side, longint unsigned pages[$], int peri
   end
   foreach (ids[i]) begin
     wait_req(ids[i]);
-    if (reqs[ids[i]].answered) load_lat.push_back(latency(ids[i]));
+    if (reqs[ids[i]].answered) begin
+      load_lat.push_back(present_latency(ids[i]));
+      load_ids.push_back(ids[i]);
+    end
   end
 endtask
 
@@ -155,6 +175,7 @@ endtask
 task automatic start_load(longint unsigned pages[32][$], int period, int count);
   load_running = 1;
   load_lat.delete();
+  load_ids.delete();
   for (int p = 0; p < 2 * NUM_CORES; p++) begin
     fork
       automatic int port = p;
@@ -178,6 +199,7 @@ task automatic test_perf_l2_load();
   load_running = 0;
   $display("[%0d] perf_l2_load: %0d requests, median %0d, worst %0d", cycle, load_lat.size(),
            percentile(load_lat, 50), percentile(load_lat, 100));
+  latency_compare("perf_l2_load: L2 hits", load_ids);
   measure("l2_hit_loaded_latency_p99", percentile(load_lat, 99), 14, "cycles");
 endtask
 
@@ -232,7 +254,8 @@ task automatic test_perf_walk();
   for (int s = 0; s < NUM_SLICES; s++) axi_log[s].delete();
   translate(0, SIDE_D, 64'h0000_1234_5678_9000, ACC_LOAD, PRIV_S, 0, id);
   expect_ok(id, 64'h2_0000_0000, `DZ_SIZE_4K, 0, "Sv48 walk");
-  $display("[%0d] perf_walk: Sv48 walk of 4 reads took %0d cycles", cycle, latency(id));
+  $display("[%0d] perf_walk: Sv48 walk of 4 reads took %0d cycles, %0d from acceptance", cycle,
+           present_latency(id), latency(id));
   walk_overhead("single_stage", 4);
   if (HYP_EN != 0) begin
     guest_t g;
@@ -259,7 +282,8 @@ task automatic test_perf_walk();
     translate(0, SIDE_D, va, ACC_LOAD, PRIV_U, 1, id);
     expect_ok(id, pt_gpa_to_pa(g.gmode, g.groot, table_gpa[4]), `DZ_SIZE_4K, 0,
               "Sv48 over Sv48x4 walk");
-    $display("[%0d] perf_walk: nested walk took %0d cycles", cycle, latency(id));
+    $display("[%0d] perf_walk: nested walk took %0d cycles, %0d from acceptance", cycle,
+             present_latency(id), latency(id));
     walk_overhead("nested", 24);
   end
   axi_log_on = 1'b0;
@@ -316,4 +340,5 @@ task automatic test_perf_fence();
   wait fork;
   $display("[%0d] perf_fence: load of %0d requests, p99 %0d cycles", cycle, load_lat.size(),
            percentile(load_lat, 99));
+  latency_compare("perf_fence: load", load_ids);
 endtask
