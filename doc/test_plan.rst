@@ -686,7 +686,8 @@ and the number of requests that waited for acceptance, with the longest wait.
      - What it measures
      - Configurations
    * - ``top_perf_l1``
-     - L1 hit latency and the back-to-back hit rate on the I and D sides.
+     - L1 hit latency and the back-to-back hit rate on the I and D sides. The back-to-back figure
+       runs from the first hit's presentation to the last hit's acceptance.
      - default, c1s1
    * - ``top_perf_hit_under_miss``
      - Hit latency while four slow misses hold every miss slot of the side.
@@ -742,9 +743,9 @@ after acceptance, and as a walk when a read of its leaf PTE was in flight at som
 acceptance and its response, which includes a request that waited on another core's walk. Every other
 response is an L2 hit. The figure is the 99th percentile of the L2 hits among the requests issued
 while both working sets were held in the L2, which is the stated load, with each latency counted
-from presentation as in the other measurements. The figure over every
-request, including those issued during the walk storms after wide fences, is printed beside it. The
-run also checks that most requests of the stated load hit the L2 and that at most 5% hit their L1.
+from presentation as in the other measurements. The figure over every request, including those
+issued during the walk storms after wide fences, is printed beside it. The run also checks that most
+requests of the stated load hit the L2 and that at most 5% hit their L1.
 
 The stated load is also split by the kind of the last group of fences presented before each request
 was accepted, and each part is printed as ``stated load after KIND``. The 14-cycle target is checked
@@ -913,17 +914,17 @@ With ``+hit_probe`` the L2-hit probes (``dv/tb/dz_hit_l1_probe.sv`` and ``dz_hit
 follow every L1 miss slot from the cycle it is taken, through each send of its miss, the slice's
 take, any retry for an MSHR and the return, to its answer, and note what each slice pipeline took in
 every cycle. The live runs then break every L2 hit of the stated load that takes more than 14 cycles
-into nine segments: the holding register, the slot before its first send, resends after an L1
-restart, the ingress wait, MSHR retries, the slice pipeline with any MSHR wait, the return path, the
-L1 answer and the response register. Each segment is compared with its shortest length over all L2
-hits of the run, and the segment that lost most is named as the cause (``hit_slow`` and
-``hit_cause``). For a request that waited in the holding register the run names what the four slots
-held (``hit_held``), and for an ingress wait what the slice took instead (``hit_ingress``).
-``hit_time`` counts the slow hits by the time from their group's first fence to their acceptance,
-and ``hit_fence_steps`` gives the fence steps that each slice took between a group's first
-presentation and its last done. The run also counts the L2 hits that were presented with ready low
-before acceptance, a wait that their latency leaves out. The probes only print, and no check depends
-on them.
+from acceptance into nine segments: the holding register, the slot before its first send, resends
+after an L1 restart, the ingress wait, MSHR retries, the slice pipeline with any MSHR wait, the
+return path, the L1 answer and the response register. Each segment is compared with its shortest
+length over all L2 hits of the run, and the segment that lost most is named as the cause
+(``hit_slow`` and ``hit_cause``). For a request that waited in the holding register the run names
+what the four slots held (``hit_held``), and for an ingress wait what the slice took instead
+(``hit_ingress``). ``hit_time`` counts the slow hits by the time from their group's first fence to
+their acceptance, and ``hit_fence_steps`` gives the fence steps that each slice took between a
+group's first presentation and its last done. The run also counts the L2 hits that were presented
+with ready low before acceptance, and checks that the wait the probe saw at each L2 hit's L1 port
+equals the one the core model recorded. The breakdown itself only prints.
 
 Cover points
 ------------
