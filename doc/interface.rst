@@ -169,9 +169,11 @@ implicit access it is the guest-physical address of the PTE that was being read 
 Latency
 ~~~~~~~
 
-An L1 hit is answered in the cycle after the request is accepted, and a side accepts and answers one
-hit per cycle. Local answers (below) have the same latency. An L1 miss that hits the L2 is answered
-within 8 cycles on an unloaded block. With all sixteen ports each missing their L1 once per 20
+Latency counts from the first cycle in which a request is presented, so a wait for ready is part of
+it. An L1 hit is answered in the cycle after the request is accepted, and a side accepts and answers
+one hit per cycle while its ready is high (the request channel above says when it is low). Local
+answers (below) have the same latency. An L1 miss that hits the L2 is answered within 8 cycles on an
+unloaded block. With all sixteen ports each missing their L1 once per 20
 cycles on random pages, 99% of the misses that hit the L2 are answered within 14 cycles. A walk
 adds at most 4 cycles per PTE read to the memory's read latency, from the R beat of one read to the
 AR of the next read of the same walk, in single-stage and nested walks alike. Misses and walks have
