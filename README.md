@@ -203,8 +203,8 @@ counted as failing, because wires and buffers are not in that figure.
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for each | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
 | back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 26 / 26 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
-| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 19 cycles (missed) | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from acceptance; not yet measured from presentation | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 19 cycles from acceptance (missed); not yet measured from presentation | `make perf-live FILTER=top_perf_fence_burst_single` |
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 538 cycles (refill 12), eight at once 289 (refill 25); one at a time: ASID-wide 91 (refill 2,533), VMID-wide 161 (8,329), all-VMID HFENCE.GVMA 511 (10,611); eight at once: ASID-wide 205 (4,425), VMID-wide 185 (9,684), all-VMID HFENCE.GVMA 232 (9,970); back-to-back ASID-wide 118 (4,274) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in all 12 runs | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences; no request open at the end of any run | `make perf-live` |
@@ -273,7 +273,8 @@ seconds.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 19 cycles (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, would remove the 47 waits (16 cycles by these counts); it is not built. The figure counts latency from acceptance, and 34 hits that waited for acceptance would be over 14 cycles counted from presentation |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 19 cycles (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, would remove the 47 waits (16 cycles by these counts); it is not built. This figure counts latency from acceptance, and 34 hits that waited for acceptance would be over 14 cycles counted from presentation, as the testbench now counts it |
+| the live fence runs' L2-hit figures at eight cores were measured from the request's acceptance, and have not been measured since the testbench counts latency from the request's first presentation, as the specification does | at two cores and two slices the shortened run `top_live_serial_single_c2s2` gives an L2-hit 99th percentile after single-address fences of 30 cycles from presentation against 13 from acceptance (no target at two cores), because 13 of its 554 hits waited up to 67 cycles for acceptance behind a holding register whose four miss slots held walks of cold and fenced pages and re-reads of remapped pages. The eight-core figure after single-address fences one at a time (9 cycles from acceptance) may therefore miss its 14 cycles once measured from presentation. The CI latency figures (`top_perf_l1`, `top_perf_l2`, `top_perf_l2_load`) are the same both ways, because none of their requests waited for acceptance |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 91 to 538 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,533 to 10,611 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 12 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | `top_perf_fence_serial_c1s1` fails in `make test` and `make coverage` and is listed in dv/known_failing.txt, which lets CI pass with it: the fences meet their targets (20 cycles beyond drain) and every response passes its check, but the run fails its check that most misses of the stated load hit the L2 (646 of 1,438 do) | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice most of the load is measured while the working set refills. The L2-hit 99th percentile is 16 cycles after the single-address fences and 77 after the ASID-wide ones, reported without a target at one core |
 | a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
