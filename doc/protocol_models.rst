@@ -791,7 +791,16 @@ Walk marks one cycle after the fence step (pipeline model)
 
   To reproduce it, apply the stimulus above with P's own walk completing in the cycle after the
   fence's step. The assertion of the L2 pipeline checker that a fence marks walks in its stage-1
-  cycle checks the rule in every simulation.
+  cycle checks the rule in every simulation. The top-level test ``top_model_marks_after_step``
+  remaps P after its leaf read has taken the old PTE and fences P at every offset from 8 cycles
+  before the read's R beat to 8 after it. The fence step is not visible at the block's ports, so the
+  test watches the ports of the slice's pipeline (the walk completion handshake and the mark pulse)
+  and of its fence queue (the step handshake). It counts the offsets at which P's completion enters
+  stage 1 in the cycle after the step and fails if there are none. At every offset the mark pulse
+  must come in the step cycle, a completion taken after the step must be marked and one taken
+  before must not, and no step may fall in a write cycle. After done a load of P from a side that
+  never held it must return the new mapping and walk again, unless a walk of P that began after the
+  fence could have refilled the L2.
 
 Single-page fence without the fill bypass (pipeline model)
   A fill of page P enters stage 1 one cycle ahead of a single-page fence of P. The fence reads its set
@@ -801,7 +810,11 @@ Single-page fence without the fill bypass (pipeline model)
   lookup bypass (``fence_without_bypass``).
 
   To reproduce it, apply the first stimulus with the fill of P itself one cycle ahead of the fence's
-  step, after P's PTE has been changed.
+  step, after P's PTE has been changed. The top-level test ``top_model_fence_without_bypass``
+  applies the stimulus of ``top_model_marks_after_step`` and counts instead the offsets at which P's
+  completion, an unmarked fill of the old page, enters stage 1 one cycle before the step, so that
+  its write cycle comes after the fence's set read. It fails if there are none, and makes the same
+  checks after done.
 
 Head register waits out two write cycles (pipeline model)
   Two walk completions enter stage 1 in consecutive cycles, and a fence reaches the head register in
@@ -811,4 +824,16 @@ Head register waits out two write cycles (pipeline model)
 
   To reproduce it, let two walks of one slice complete back to back under ``top_perf_fence`` and
   issue a single-address fence in the cycle after the second completion. The fence's time then
-  includes both write cycles.
+  includes both write cycles. The top-level test ``top_model_one_write_cycle`` runs the load of
+  ``top_perf_fence`` (every port misses its L1 once per 20 cycles on pages held in the L2, and core
+  c drains in 4 + 2c cycles). Two ports walk two pages of slice 0, and a single-page SFENCE.VMA of a
+  page that slice holds is accepted at every offset from 10 cycles before the second leaf read's R
+  beat to 6 after it, in two passes, after four fences without walks that give the baseline. The
+  test watches the same unit ports as ``top_model_marks_after_step`` and the enables of the slice's
+  way macros. It counts the fences whose head register waited two cycles, both write cycles, behind
+  completions taken in consecutive cycles, and fails if there are none. Every wait must be a write
+  cycle and no fence may wait more than two. For each counted fence, phase 1 in the slice (from the
+  descriptor to the acknowledgement) must take the baseline plus two cycles, the fence's time from
+  presentation to done must be at least the baseline plus two, and it must stay within 32 cycles
+  beyond the slowest drain. The test reports the worst such time as
+  ``two_write_cycles_single_fence_latency_minus_drain``.

@@ -231,7 +231,8 @@ the stimulus given in the protocol models document (section Findings). The first
 cores and two slices, so they run at the ``default`` configuration only, except the sweep race,
 which also runs at ``c1s1``. The five tests of the fence precision findings run at ``default`` and
 ``c1s1``. At one core, core 0 both misses and fences, and at one slice the fenced page of a
-superpage shares the walk's slice. Two more findings of the fence precision rules are covered by the
+superpage shares the walk's slice. The three tests of the fence head register findings also run at
+``default`` and ``c1s1``. Two more findings of the fence precision rules are covered by the
 fence precision tests below.
 The G-stage page recorded when its leaf is consumed is retold by ``top_fence_gvma_leaf_inflight``,
 and the nested TLB cleared at 4 KiB by ``top_fence_gvma_superpage``.
@@ -332,6 +333,31 @@ fence precision rule, to a copy of the RTL and passes only when the test named i
        answered, core 1's answer must be the new translation if it comes after done, and a load
        from core 0 and a fetch from core 1 afterwards must return the new page.
      - ``top_model_gpa_size_4k``
+   * - Walk marks one cycle after the fence step.
+     - Memory answers in 20 cycles and takes a read's data at its address. A walk's leaf is remapped
+       after its read and the page is fenced at every offset from 8 cycles before the R beat to 8
+       after it. The walk completions, mark pulses and fence steps are seen at the ports of the
+       slice's pipeline and fence queue. At least one offset must put the page's completion into
+       stage 1 in the cycle after the step. Marks must come in the step cycle, a completion after
+       the step must be marked and one before it must not, and no step may fall in a write cycle.
+       After done the page must return the new mapping on every side, and walk again from a side
+       that never held it unless a walk of the page that began after the fence could have refilled
+       the L2.
+     - ``top_model_marks_after_step``
+   * - Single-page fence without the fill bypass.
+     - The stimulus and checks of ``top_model_marks_after_step``, with at least one offset at which
+       the page's completion, an unmarked fill of the old page, enters stage 1 one cycle before the
+       step.
+     - ``top_model_fence_without_bypass``
+   * - Head register waits out two write cycles.
+     - Under the load of ``top_perf_fence``, two ports walk two pages of one slice and a held page of
+       that slice is remapped and fenced at every offset from 10 cycles before the second leaf read's
+       R beat to 6 after it, twice, after four baseline fences. At least one fence must wait out two
+       write cycles of fills taken in consecutive cycles. No wait may fall outside a write cycle and
+       none may exceed two, the counted fences must spend two cycles more than the baseline in phase
+       1 in the slice and at least two more in all, and every fence must be done within 32 cycles
+       beyond the slowest drain. The held page must then walk again and return its new mapping.
+     - ``top_model_one_write_cycle``
 
 Fence precision
 ---------------

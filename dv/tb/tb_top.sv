@@ -402,6 +402,7 @@ module tb_top
   `include "dz_tests_ad_error.svh"
   `include "dz_tests_sweep.svh"
   `include "dz_tests_exact.svh"
+  `include "dz_tests_step.svh"
 
   // Test selection
   string test_name;
@@ -620,6 +621,15 @@ module tb_top
 `endif
 `ifdef DZ_TEST_perf_fence_crossing
   `DZ_TEST(perf_fence_crossing)
+`endif
+`ifdef DZ_TEST_model_marks_after_step
+  `DZ_TEST(model_marks_after_step)
+`endif
+`ifdef DZ_TEST_model_fence_without_bypass
+  `DZ_TEST(model_fence_without_bypass)
+`endif
+`ifdef DZ_TEST_model_one_write_cycle
+  `DZ_TEST(model_one_write_cycle)
 `endif
 
   // Watchdog
