@@ -634,8 +634,10 @@ task automatic test_apb();
         (32'(SVNAPOT_EN) << 10) | (32'(PARITY_EN) << 11);
   sizes = 32'(DTLB_ENTRIES) | (32'(ITLB_ENTRIES) << 8) | (32'(SP_ENTRIES) << 16) |
         (32'(MSHR_ENTRIES) << 24);
-  apb_expect(`DZ_REG_ID, `DZ_ID_VALUE, '1, 0, "ID");
-  apb_expect(`DZ_REG_VERSION, `DZ_VERSION_VALUE, '1, 0, "VERSION");
+
+  // Compare with the values of the interface specification, section Configuration registers
+  apb_expect(12'h000, 32'h445A_544C, '1, 0, "ID");
+  apb_expect(12'h004, 32'h0001_0000, '1, 0, "VERSION");
   apb_expect(`DZ_REG_BUILD, build, 32'hfff, 0, "BUILD");
   apb_expect(`DZ_REG_SIZES, sizes, '1, 0, "SIZES");
   apb_expect(`DZ_REG_CTRL, 32'h1, 32'h3, 0, "CTRL reset");
@@ -656,7 +658,7 @@ task automatic test_apb();
   u_apb.write(12'(`DZ_REG_DOMAIN_BASE), 32'h0, 4'hf, error);
   u_apb.write(`DZ_REG_ID, 32'h0, 4'hf, error);
   check(error, "write to ID gives PSLVERR");
-  apb_expect(`DZ_REG_ID, `DZ_ID_VALUE, '1, 0, "ID after write");
+  apb_expect(`DZ_REG_ID, 32'h445A_544C, '1, 0, "ID after write");
   u_apb.write(12'h0f8, 32'h0, 4'hf, error);
   check(error, "write to an unmapped address gives PSLVERR");
 
