@@ -72,6 +72,10 @@ Unit tests
    * - ``dv/unit/scoreboard``
      - scoreboard
      - ``unit_scoreboard_directed``, described under Random regression.
+   * - ``dv/unit/regs``
+     - C register header
+     - ``unit_regs_header`` compares every offset, field, counter index and fixed value of the
+       header with the register table of the interface specification.
 
 Directed top-level tests
 ------------------------
