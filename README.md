@@ -177,12 +177,12 @@ test plan (sections Gate-level runs and Mutants) describes both.
 ## Measured results
 
 Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
-Each row names the make target that measured it. No row was measured on commit 135fe48. That commit
-changed the walker's logic: a walk completion's mark (`m_done_marked`) now comes from its register
-alone, so no fence input reaches the walker's completion outputs in the same cycle, and the walk
-step's out-of-range G-stage fault reuses its guest fault task. The walker layout row below, and the
-path from the walker's mark inputs to its done outputs named under Known issues, come from the RTL
-before that change. A pre-placement path with less than 300 ps of setup slack at the slow corner is
+Each row names the make target that measured it. Commit 135fe48 changed the walker's logic: a walk
+completion's mark (`m_done_marked`) now comes from its register alone, so no fence input reaches the
+walker's completion outputs in the same cycle, and the walk step's out-of-range G-stage fault reuses
+its guest fault task. The walker layout row comes from that commit. The other rows come from the
+commits they name, before it, and the rows of `make test`, `make coverage` and `.ci/run` were not
+measured again on it. A pre-placement path with less than 300 ps of setup slack at the slow corner is
 counted as failing, because wires and buffers are not in that figure.
 
 | figure | target | measured | make target |
@@ -221,12 +221,21 @@ counted as failing, because wires and buffers are not in that figure.
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 6 minutes, 1.6 GB | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 11 minutes, 2.1 GB | `make pnr` (unit `dz_mem_port`) |
 | L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, 105 minutes, 8.1 GB | `make pnr` (unit `dz_l1_tlb`) |
-| walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup -92.3 / +404.8 ps (missed at the slow corner), hold +31.8 / +14.8 ps, 45,804 cells, 0 DRC, 0 unrouted nets, 159 minutes, 16.4 GB | `make pnr` (unit `dz_walker`) on commit d420fc3 |
+| walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +42.3 / +498.5 ps, hold +28.5 / +12.6 ps, 44,790 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +125.8 ps) and 7 from reset, 140 minutes, 16.5 GB | `make pnr` (unit `dz_walker`) on commit 135fe48, resumed once from global routing (below) |
+| L2 pipeline of each slice of the reduced build with its four set-array macros, routed | no negative slack, no DRC violation | not finished. Slice 0: 41,937 cells, +42.3 ps setup at the slow corner after global routing (worst path from the lookup's forward register to `alloc_valid`), detailed routing stopped by the kernel's out-of-memory handler at 14.9 GB in its first pass. Slice 1: +109.4 ps after global routing, not yet routed | `make pnr` (units `dz_l2_pipe_0` and `dz_l2_pipe_1`) on commits 8cf3831 and 6c38622, whose pipeline RTL differs only in a comment |
 | request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 61 minutes, 5.9 GB | `make pnr` (unit `dz_req_net`) |
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 86 minutes, 3.6 GB | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 20 minutes, 3.5 GB | `make pnr` (unit `dz_ctrl`) |
 | fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, 7 minutes, 2.0 GB | `make pnr` (unit `dz_fence_tree`) |
 | reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset; 69 cell types proven equal to their models; SRAM model 531 passed, 0 failed; planted fault caught by the reset run (15 failed); on one core shared with other jobs and one compile job: netlist conversion 301 s, Verilator 4,700 s (verilation 18 min at 3.8 GB, C++ 61 min with no compiler process above 0.84 GB), `basic` 7 s, `random` 316 s | `make gate` |
+
+The walker was laid out on commit 135fe48 with three OpenROAD threads up to global routing (41
+minutes of steps). Its first detailed routing was stopped after 27 minutes to free memory, and the
+run was resumed from the global routing result with four threads (99 minutes). The 140 minutes of its
+row add the steps of the completed run and leave out the stopped attempt, and its sign-off was run
+once more to add the port path report. The slice-0 pipeline's detailed routing ran beside that
+stopped route (8.4 GB) and simulation builds, and the kernel ended it at 14.9 GB in its first pass,
+so a pipeline must be routed with no other layout beside it.
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
 commit d420fc3, on a machine shared with layout and other simulation runs. All 12 runs ended: eleven
@@ -283,7 +292,7 @@ seconds.
 | the live fence runs make no A/D updates | their page tables are built with A and D set, so every live run ends with no AtomicCompare; A/D updates racing fences are exercised by the random test, `top_fence_waits_ad_update` and the A/D corner tests, not under the stated load |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
-| `make pnr` has routed seven of its nine units clean and the walker with a setup miss, so the reduced build has not passed it | the L1 TLB, sweep engine, memory port and walker were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it; the RTL of the first seven is unchanged since, and the walker's tasks and functions have since taken their inputs as arguments, a change that keeps its logic. The walker routes with no DRC violation but misses setup at the slow corner by 92.3 ps on a path from input to output port: a fence's mark block `s_mark_first` through the guest-physical page record's overlap compare and the walk context's finish to `m_done_fill` (and to `m_done_marked`, -69.6 ps), which gets only the 40% of the period that the two port budgets leave. Registering the record's compare, or the done outputs, with the marking rules kept, would cut it and is not built. The two L2 pipelines were not run. The L2 pipeline now holds its four set-array macros, so the read data no longer enters it as a port, and the path from the read data to `alloc_valid` that had -0.26 ps after global routing on an earlier release runs inside the unit. A Yosys cone analysis of each unit on its RTL, not kept in the project, found other paths from input to output ports through logic in every unit: the reset gating valid and ready outputs, readies from downstream readies (`m_axi_arready` to `s_rd_ready` in the memory port, the APB select to `pslverr`), the MSHR's merge search answering the pipeline in the same cycle, the walker's marks reaching its done outputs, and the set compare leaving the pipeline on `check_way_*` to the sweep filter and returning on `check_way_match` to `alloc_valid`. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth`. `make -C syn pnr-check` fails and names each unit that is not clean |
+| `make pnr` has routed seven of its nine units clean and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those six rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change, and no netlist of this release's RTL has been synthesized |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
