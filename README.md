@@ -292,7 +292,7 @@ seconds.
 | the live fence runs make no A/D updates | their page tables are built with A and D set, so every live run ends with no AtomicCompare; A/D updates racing fences are exercised by the random test, `top_fence_waits_ad_update` and the A/D corner tests, not under the stated load |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
-| `make pnr` has routed seven of its nine units clean and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those six rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
+| `make pnr` has routed eight of its ten units clean (the L2 pipeline is laid out once per slice) and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those six rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change, and no netlist of this release's RTL has been synthesized |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
