@@ -214,9 +214,9 @@ counted as failing, because wires and buffers are not in that figure.
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +646.1 / +809.0 ps, hold +21.4 / +2.8 ps, 312,803 cells and 8 macros, 11 minutes | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,427 s under `taskset -c 0,1` on commit ab73ed6, with a layout and simulation builds on the other six cores (coverage 1,777 s, mutants 653 s with 29 of 30 mutants, formal 201 s, lint 480 s, elab 401 s, isa 167 s); 977 s on eight cores on commit d71015c, every stage passing (coverage 673 s, mutants 406 s with 30 of 30 killed, formal 122 s, lint 135 s, elab 195 s, isa 87 s) | `bash .ci/run` |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,370 of 2,372) | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.5% (631 of 634) | `make coverage` |
+| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,143 s on eight cores on commit 8db389f, shared with helper simulation builds and a walker layout's sign-off, every stage passing (coverage 1,616 s with 189 of 190 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 745 s with 30 of 30 killed, formal 355 s, lint 343 s, elab 657 s with the reduced layout build added, isa 291 s); earlier, 2,427 s under `taskset -c 0,1` on commit ab73ed6 with a layout on the other six cores, and 977 s on eight idle cores on commit d71015c | `bash .ci/run` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,364 of 2,366) on commit 8db389f | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (630 of 632) on commit 8db389f | `make coverage` |
 | cover points of the test plan | every bin at its goal | 14 of 15 cover points complete; 1 bin of the other short, listed in dv/cover/known_short.txt | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 6 minutes, 1.6 GB | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 11 minutes, 2.1 GB | `make pnr` (unit `dz_mem_port`) |
@@ -264,12 +264,9 @@ DTLB pre-placement row comes from the release before this one, before the exact-
 releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from `bash .ci/run` on eight cores on commit d71015c. In the two-core run on
-commit ab73ed6 the row of mutant M030 named a line of the walk step that its guest-fault task had
-rewritten when it took its inputs as arguments, so that mutant was not run. The row now names the
-rewritten line with the same fault, and M030 alone was killed by `unit_walker_all_4`. Under the same
-two-core conditions, commit d420fc3, before each build compiled only its listed tests and kept
-tasks and functions as calls, spent 3,061 s in the coverage stage against 1,777 s. The gate-level row comes from one run of
+The coverage rows come from `bash .ci/run` on eight cores on commit 8db389f, which holds the walker
+change of commit 135fe48 and the tests and checks added since. The coverage cover points stay at 14
+of 15 complete, with the one short bin listed. The gate-level row comes from one run of
 `make gate` on an earlier release (before the fence head register and the exact invalidates of this release, and before the refused-miss order, the HFENCE change of the
 build without two-stage translation, the per-way parity count and the walker restyling) with
 `GATE_CPUS=2 GATE_JOBS=1`, which made its netlist with `make -C syn
