@@ -209,7 +209,7 @@ counted as failing, because wires and buffers are not in that figure.
 | starvation guard engagements in the live runs | none under the stated load | none in all 12 runs | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences; no request open at the end of any run | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 78 minutes at two tests at a time on a shared machine | `make regress` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +473.8 / +807.7 ps, hold +21.4 / +2.8 ps, 2,063,138 cells and 16 macros, 50 minutes | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +646.1 / +809.0 ps, hold +21.4 / +2.8 ps, 312,803 cells and 8 macros, 11 minutes | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
@@ -245,15 +245,7 @@ and function inputs as arguments, and neither changes the logic, while the later
 commit 135fe48 does. The regression row comes from the same commit. Both were built before the
 builds kept tasks and functions as calls.
 
-The full-block row comes from `make synth` on the RTL of commit d420fc3, before the set-array macros
-moved into the L2 pipeline and the walker's tasks and functions took their inputs as arguments
-(neither changes the logic, and neither has been synthesized), and before the walker change of
-commit 135fe48, which changes its logic and has not been synthesized either, with three ABC
-processes at a time on a machine shared with CI, layout and simulation runs. Its worst path now runs
-inside each slice's walker, from the walk step's registered G-stage tag to the held walk results
-(+473.8 ps), followed by the L2 pipeline's valid-bit read (+478.7 ps). On the release before this
-one the worst path ran from the head of one slice's fence queue through the walk marking into the
-held walk results (+194.0 ps). The reduced-build row comes from `make -C syn synth-pnr` on the slice
+The full-block row comes from `make synth` on commit 5f3071e, whose RTL holds the walker change of commit 135fe48, with three ABC processes at a time beside one layout run. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk results (+458.1 ps). On commit d420fc3, before the walker change, the same path had +473.8 ps. The reduced-build row comes from `make -C syn synth-pnr` on the slice
 RTL of commit d420fc3, before the L1's exact-page fence match was added (a change of the L1 fence
 compare only), on a shared machine. With the fence queue head registered, no path from the queue
 reaches the walk marking, and the worst path now runs inside the walker, from a walk context's phase
