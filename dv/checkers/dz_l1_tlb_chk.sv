@@ -49,22 +49,31 @@ module dz_l1_tlb_chk #(
     input wire                         event_hit,
 
     // Internal state
-    input wire               req_accept,
-    input wire               req_lookup,
-    input wire [ENTRIES-1:0] lookup_match,
-    input wire               answer_valid,
-    input wire [        1:0] answer_slot,
-    input wire               fill_valid,
-    input wire               hold_full,
-    input wire               hold_valid_reg,
-    input wire [        1:0] slot_state_reg [4],
-    input wire [        1:0] slot_state_next[4],
-    input wire [        3:0] slot_covered,
-    input wire [        4:0] slot_fenced    [4],
-    input wire [       24:0] slot_need      [4],
-    input wire               pend_miss_reg,
-    input wire               pend_hold_reg,
-    input wire [        1:0] pend_slot_reg,
+    input wire                  req_accept,
+    input wire                  req_lookup,
+    input wire [   ENTRIES-1:0] lookup_match,
+    input wire                  answer_valid,
+    input wire [           1:0] answer_slot,
+    input wire                  fill_valid,
+    input wire [ `DZ_VPN_W-1:0] fill_vpn,
+    input wire [`DZ_SIZE_W-1:0] fill_size,
+    input wire                  fill_virt,
+    input wire [`DZ_ASID_W-1:0] fill_asid,
+    input wire [`DZ_VMID_W-1:0] fill_vmid,
+    input wire                  fill_s1bare,
+    input wire                  fill_global,
+    input wire [   ENTRIES-1:0] fill_slot,
+    input wire [   ENTRIES-1:0] entry_valid_next,
+    input wire                  hold_full,
+    input wire                  hold_valid_reg,
+    input wire [           1:0] slot_state_reg  [4],
+    input wire [           1:0] slot_state_next [4],
+    input wire [           3:0] slot_covered,
+    input wire [           4:0] slot_fenced     [4],
+    input wire [          24:0] slot_need       [4],
+    input wire                  pend_miss_reg,
+    input wire                  pend_hold_reg,
+    input wire [           1:0] pend_slot_reg,
 
     // Entry array
     input wire [   ENTRIES-1:0] entry_valid,
@@ -467,23 +476,68 @@ module dz_l1_tlb_chk #(
     end
   end
 
+  // Whether one lookup can match two entries: the same V (and at V=1 the same VMID and stage-1
+  // Bare bit), the same ASID or a global bit on either, and pages that overlap at the larger size
+  function automatic logic lookups_meet(
+      input logic virt_a, input logic global_a, input logic [`DZ_ASID_W-1:0] asid_a,
+      input logic [`DZ_VMID_W-1:0] vmid_a, input logic s1bare_a, input logic [`DZ_VPN_W-1:0] vpn_a,
+      input logic [`DZ_SIZE_W-1:0] size_a, input logic virt_b, input logic global_b,
+      input logic [`DZ_ASID_W-1:0] asid_b, input logic [`DZ_VMID_W-1:0] vmid_b,
+      input logic s1bare_b, input logic [`DZ_VPN_W-1:0] vpn_b, input logic [`DZ_SIZE_W-1:0] size_b);
+    return (virt_a == virt_b) && (global_a || global_b || (asid_a == asid_b)) &&
+        (!virt_a || ((vmid_a == vmid_b) && (s1bare_a == s1bare_b))) &&
+        (((vpn_a ^ vpn_b) & ~{11'h0, page_mask(size_a) | page_mask(size_b)}) == '0);
+  endfunction
+
   // Check that no two valid entries can match one lookup
   always_comb begin
     entries_ok = 1'b1;
     for (int a = 0; a < ENTRIES; a++) begin
       for (int b = a + 1; b < ENTRIES; b++) begin
-        if (entry_valid[a] && entry_valid[b] && (entry_virt[a] == entry_virt[b]) &&
-            (entry_global[a] || entry_global[b] || (entry_asid[a] == entry_asid[b])) &&
-            (!entry_virt[a] || ((entry_vmid[a] == entry_vmid[b]) &&
-                                (entry_s1bare[a] == entry_s1bare[b]))) &&
-            (((entry_vpn[a] ^ entry_vpn[b]) &
-              ~{11'h0, page_mask(
-                entry_size[a]
-            ) | page_mask(
+        if (entry_valid[a] && entry_valid[b] && lookups_meet(
+                entry_virt[a],
+                entry_global[a],
+                entry_asid[a],
+                entry_vmid[a],
+                entry_s1bare[a],
+                entry_vpn[a],
+                entry_size[a],
+                entry_virt[b],
+                entry_global[b],
+                entry_asid[b],
+                entry_vmid[b],
+                entry_s1bare[b],
+                entry_vpn[b],
                 entry_size[b]
-            )}) == '0)) begin
+            )) begin
           entries_ok = 1'b0;
         end
+      end
+    end
+  end
+
+  // Check that a fill leaves no other valid entry that one lookup could match with it
+  logic [ENTRIES-1:0] fill_duplicates;
+  always_comb begin
+    fill_duplicates = '0;
+    if (fill_valid) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        fill_duplicates[e] = entry_valid_next[e] && !fill_slot[e] && lookups_meet(
+          entry_virt[e],
+          entry_global[e],
+          entry_asid[e],
+          entry_vmid[e],
+          entry_s1bare[e],
+          entry_vpn[e],
+          entry_size[e],
+          fill_virt,
+          fill_global,
+          fill_asid,
+          fill_vmid,
+          fill_s1bare,
+          fill_vpn,
+          fill_size
+        );
       end
     end
   end
@@ -516,6 +570,8 @@ module dz_l1_tlb_chk #(
   assert property (@(posedge clk) disable iff (rst) req_lookup |-> $onehot0(lookup_match));
   a_no_overlapping_entries :
   assert property (@(posedge clk) disable iff (rst) entries_ok);
+  a_no_duplicate_fill :
+  assert property (@(posedge clk) disable iff (rst) fill_valid |-> fill_duplicates == '0);
   a_hit_counted :
   assert property (@(posedge clk) disable iff (rst) event_hit |-> event_lookup);
 
@@ -607,6 +663,15 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .answer_valid(answer_valid),
     .answer_slot(slots.answer_slot),
     .fill_valid(fill_valid),
+    .fill_vpn(fill_vpn),
+    .fill_size(fill_size),
+    .fill_virt(fill_virt),
+    .fill_asid(fill_asid),
+    .fill_vmid(fill_vmid),
+    .fill_s1bare(fill_s1bare),
+    .fill_global(fill_global),
+    .fill_slot(array.victim),
+    .entry_valid_next(array.valid_next),
     .hold_full(hold_full),
     .hold_valid_reg(slots.hold_valid_reg),
     .slot_state_reg(slots.slot_state_reg),

@@ -355,6 +355,56 @@ module dz_l2_pipe_chk #(
              fence_reads, fence_ranges, fence_ways_kept);
   end
 
+  // Tag halves of the set-array words, shadowed from the macro write port
+  // The macros are not reset, so a shadow word is read only where its valid bit is set, and
+  // every valid way was written since reset.
+  logic [W_TAG_HALF-1:0] shadow_tag[4*SETS];
+  logic [3:0] write_duplicates;
+  int way_writes;
+  int ways_compared;
+
+  // Entries that one lookup can hit together: same tag, V, stage-1 Bare bit and ASID domain,
+  // the same VMID at V=1, and the same ASID or a global bit on either
+  function automatic logic same_translation(logic [W_TAG_HALF-1:0] a, logic [W_TAG_HALF-1:0] b);
+    logic virt = a[W_VIRT];
+    if (a[TAG_W-1:0] != b[TAG_W-1:0]) return 1'b0;
+    if (a[W_VIRT+:2+`DZ_DOMAIN_W] != b[W_VIRT+:2+`DZ_DOMAIN_W]) return 1'b0;
+    if (virt && (a[W_VMID+:`DZ_VMID_W] != b[W_VMID+:`DZ_VMID_W])) return 1'b0;
+    return a[W_GLOBAL] || b[W_GLOBAL] || (a[W_ASID+:`DZ_ASID_W] == b[W_ASID+:`DZ_ASID_W]);
+  endfunction
+
+  // Compare the written word with the other valid ways of its set, in write cycles only
+  // The valid bits of this cycle already hold the fill's stage-2 update, in which it set its own
+  // way and cleared the ways it replaces.
+  always_comb begin
+    write_duplicates = 4'd0;
+    if (|ram_we) begin
+      for (int w = 0; w < 4; w++) begin
+        write_duplicates[w] = !ram_we[w] && valid_array[int'(ram_addr)*4+w] &&
+            same_translation(shadow_tag[int'(ram_addr)*4+w], ram_wdata[W_TAG_HALF-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && |ram_we) begin
+      way_writes++;
+      for (int w = 0; w < 4; w++) begin
+        if (ram_we[w]) shadow_tag[int'(ram_addr)*4+w] <= ram_wdata[W_TAG_HALF-1:0];
+        else if (valid_array[int'(ram_addr)*4+w]) ways_compared++;
+      end
+    end
+  end
+
+  final begin
+    $display("dz_l2_pipe_chk: %m %0d way writes checked against %0d valid ways", way_writes,
+             ways_compared);
+  end
+
+  // No translation is held twice in a set
+  a_no_duplicate_fill :
+  assert property (@(posedge clk) disable iff (rst) |ram_we |-> write_duplicates == 4'd0);
+
   // A fence clears exactly what it covers, plus the ways that fail parity in its read
   a_fence_has_descriptor :
   assert property (@(posedge clk) disable iff (rst) !fence_extra);

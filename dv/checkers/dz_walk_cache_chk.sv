@@ -39,7 +39,10 @@ module dz_walk_cache_chk #(
     input wire [ENTRIES*`DZ_SIZE_W-1:0] entry_sizes,
     input wire fill_write,
     input wire [`DZ_VPN_W-1:0] s_fill_page,
-    input wire [`DZ_SIZE_W-1:0] s_fill_size
+    input wire [`DZ_SIZE_W-1:0] s_fill_size,
+    input wire [1:0] s_fill_level,
+    input wire [1:0] level_reg[ENTRIES],
+    input wire [ENTRIES-1:0] valid_next
 );
 
   // Expand care bits into a mask of the tag bits compared
@@ -179,6 +182,25 @@ module dz_walk_cache_chk #(
   )) == '0))
   else $error("walk cache: cancelled fill left a valid entry");
 
+  // Entries that stay valid beside a kept fill and that one lookup meets at the same level
+  // A lookup compares the whole tag and the page above the level's offset, and picks a level
+  // before it reads the data, so only an entry of the same tag, level and page is a second copy.
+  logic [ENTRIES-1:0] fill_duplicates;
+  always_comb begin
+    fill_duplicates = '0;
+    if (s_fill_valid && fill_write) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        fill_duplicates[e] = valid_next[e] && !fill_select[e] && (tag_reg[e] == s_fill_tag) &&
+            (level_reg[e] == s_fill_level) &&
+            (((page_reg[e] ^ s_fill_page) & ({`DZ_VPN_W{1'b1}} << (9 * s_fill_level))) == '0);
+      end
+    end
+  end
+
+  // No translation is held twice in the cache
+  a_no_duplicate_fill :
+  assert property (@(posedge clk) disable iff (rst) s_fill_valid |-> fill_duplicates == '0);
+
   assert property (@(posedge clk) !$isunknown(valid_reg) || rst)
   else $error("walk cache: unknown valid bits");
 
@@ -221,5 +243,8 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .entry_sizes       (entry_sizes),
     .fill_write        (fill_write),
     .s_fill_page       (s_fill_page),
-    .s_fill_size       (s_fill_size)
+    .s_fill_size       (s_fill_size),
+    .s_fill_level      (s_fill_level),
+    .level_reg         (level_reg),
+    .valid_next        (valid_next)
 );
