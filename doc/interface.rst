@@ -75,6 +75,35 @@ stage Bare), the ASID domain registers return to their core index and the counte
 the cores are expected to share the reset. In the first cycle after ``rst`` falls every channel is
 ready and works normally.
 
+Each channel meets a reset in mid-transfer as the table gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Transfer under way when ``rst`` rises
+   * - Request, context, fence
+     - A request, update or fence that you hold valid through reset is accepted in the first cycle
+       after it, as a new transfer. A context update presented while ``rst`` is high is ignored.
+   * - Response, fence done, drain request
+     - Nothing is sent for work accepted before reset.
+   * - Drain acknowledge
+     - Acknowledges given while ``rst`` is high are ignored. A core must not acknowledge after reset
+       a drain request sent before it. Such an acknowledge is ignored while no drain request is
+       outstanding, but it would answer the oldest drain request sent after reset.
+   * - AXI AR, AW and W
+     - Valid drops at once and the transaction is abandoned, including an AtomicCompare whose AW or
+       W beats were only partly accepted. Memory must drop every transaction of the block when it
+       is reset and must never return an R beat or B response for one of them after reset, because
+       the block would take it for a new transaction on the same ID.
+   * - AXI R and B
+     - RREADY and BREADY are low, so no beat is taken.
+   * - APB
+     - ``s_apb_pready`` is low, so a transfer in its access phase does not complete. If you hold it
+       until ``rst`` falls, it completes in the first cycle after reset. A held read then returns
+       zero with ``s_apb_pslverr`` low, whatever its address, because its data was sampled in the
+       setup phase before reset. A held write takes effect. Start a new transfer after reset instead.
+
 Translation requests
 --------------------
 
@@ -123,8 +152,9 @@ a miss, and it stays low while the side has four misses outstanding and a fifth 
 present a request in any cycle and hold it until it is accepted. The payload must stay stable while
 valid is high and ready is low.
 
-You must not reuse a tag that is still outstanding on the same side. Responses can return in any order
-and you match them by tag. Every accepted request gets exactly one response.
+You must not reuse a tag that is still outstanding on the same side. A tag is free again in the cycle
+its response is valid, so you can present a request with it in that cycle. Responses can return in
+any order and you match them by tag. Every accepted request gets exactly one response.
 
 Translation responses
 ---------------------
@@ -239,14 +269,17 @@ do not see directly.
   ``DOMAIN`` registers, reset to its core index. Shared translations, merged misses and walk-cache
   entries are only used between cores with the same domain, global entries included. If you give
   several cores one domain, you promise that equal ASIDs (and VMIDs) name equal page tables on them.
-  After you change a core's domain, issue a fence that covers the old and new address spaces before
-  you rely on the new value.
+  A ``DOMAIN`` write applies to the requests of that core accepted from the cycle after its access
+  phase. A miss accepted earlier completes, and fills, under the old domain, and the core's L1
+  entries carry no domain. After you change a core's domain, issue a fence that covers the old and
+  new address spaces before you rely on the new value.
 - Stage-1 Bare. A translation made at V=1 with vsatp Bare is only used while vsatp is Bare, and a
   translation made with vsatp in a paged mode is only used while it is not Bare. A change of vsatp
   between Bare and a paged mode therefore takes effect at once, without a fence, as RISC-V requires.
-- Stale snapshot. A miss whose satp, vsatp or hgatp differs from its core's current value when the miss
-  is sent to the L2 (or sent again after a fence) is answered from a walk of its own snapshot but fills
-  no TLB or walk cache. An ASID recycled after a context switch is therefore never refilled from the
+- Stale snapshot. A miss whose translation registers (satp at V=0, vsatp and hgatp at V=1) differ from
+  its core's current values when the miss is sent to the L2 (or sent again after a fence) is answered
+  from a walk of its own snapshot but fills no TLB or walk cache. An ASID recycled after a context
+  switch is therefore never refilled from the
   old page tables.
 
 Any other change to satp, vsatp or hgatp (a new root for the same ASID, a new mode of hgatp) needs the
@@ -333,7 +366,7 @@ Sv39x4 and Sv48x4, with Svnapot, Svpbmt and Svadu. The table lists the results y
      - Access fault. Nothing is cached.
    * - AtomicCompare whose returned value differs from the compare value
      - The returned PTE is checked again from the start of that level's checks. The update is retried
-       or the fault that the new PTE calls for is returned. Each retry is counted.
+       or the fault that the new PTE calls for is returned. Each lost AtomicCompare is counted.
 
 Faults are never cached. A leaf that is valid and has A set may be cached even when the requester's
 own permission check failed, so that other requesters can hit it.
@@ -419,23 +452,27 @@ address, so every HFENCE.GVMA removes all of them of its VMID from the L1 TLBs a
 may invalidate more than a fence covers, never less.
 
 A core holds at most one fence in the block. ``s_fence_ready`` is low while that core's fence is
-pending and while the starvation guard (below) holds fences off. The issuer must make its page-table
-stores visible in memory before it presents the fence.
+pending, in the cycle of its done pulse, and while the starvation guard (below) holds fences off, so
+the core's next fence is accepted from the cycle after the done pulse at the earliest. Ready does not
+depend on valid. The block reads the fence's fields only in the cycle it accepts the fence, so you
+can change or withdraw a fence that has not been accepted. The issuer must make its page-table stores
+visible in memory before it presents the fence.
 
 When ``s_fence_done`` pulses:
 
 - no port returns a translation that the fence covers and that was taken from the page tables before
   the fence was accepted, including translations from walks that were in flight when it arrived;
 - every core has acknowledged a drain request sent after every L1 and slice was clean;
-- every A/D update that a covered walk had issued has completed in memory.
+- every A/D update that a covered walk had issued has completed in memory, which means that both its
+  R beat and its B response have returned.
 
-Fences from different cores are handled in the order they enter the block, and several can be in
-flight at once. The order of done pulses of different cores is free. A single-address fence completes
+Several fences of different cores can be in flight at once. The block sends the fences it holds to
+every L1 and slice as one stream, in an order it chooses, and every L1 and slice applies them in that
+order. The order between fences held at the same time is free, so a fence accepted later can be
+applied before one accepted earlier. The order of done pulses of different cores is free, and at most
+one done pulse is given per cycle. A single-address fence completes
 within 32 cycles plus the slowest core's drain time, and an ASID-wide or VMID-wide fence within 300
 cycles plus that drain, under the load that the test plan describes (section Measurements).
-
-On a build with ``HYP_EN=0``, HFENCE.VVMA and HFENCE.GVMA complete with their drain and invalidate
-nothing.
 
 What a fence of a few pages removes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -503,11 +540,13 @@ L1 keeps the answer to a miss if that number includes every covering fence that 
 since it sent the miss. Otherwise it discards the answer and sends the miss again, which is a
 restart of the miss. A covering fence that leaves the answer in place, because the slice took it
 after that fence, does not restart the miss and is not counted. If an L1 has restarted one miss
-eight times, the block accepts no new fence from the second cycle after that restart until the cycle
+``STARVE_LIMIT`` times, a fixed eight, the block accepts no new fence from the second cycle after that
+restart until the cycle
 after that miss's response. A fence presented in the cycle right after the restart can still be
 accepted, because the guard reaches the sequencer through the broadcast tree. Fences already
-accepted complete normally. A miss is therefore restarted at most eight times plus once for each
-fence held at that point, at most ``NUM_CORES``. This bounds the time any request waits, whatever
+accepted complete normally. A miss is therefore restarted at most ``STARVE_LIMIT`` times plus once
+for each fence held at that point, at most ``NUM_CORES``. This bounds the time any request waits,
+whatever
 the fence rate. A fence presented while the guard holds fences off waits for that response, so its
 time to completion includes the walk that the restarted miss needs after the last fence.
 
@@ -520,11 +559,11 @@ V=1 walk with vsatp Bare, by address space. An HFENCE.GVMA of a range marks a wa
 has started the G-stage translation of a guest-physical address whose page, at the size of its
 G-stage leaf, overlaps the range. Each of the slice's MSHR entries counts these restarts for its miss,
 once per marked walk however many fences marked it, and counts a waiter on a marked walk the same as
-its primary. If one entry has been restarted ``STARVE_LIMIT`` times (eight), the block accepts no
+its primary. If one entry has been restarted ``STARVE_LIMIT`` times, the block accepts no
 new fence from the third cycle after the slice decides that restart until the second cycle after the
 slice's answer for that miss. A fence restarts an entry at most once, because the walk that replaces
-a marked one starts after the fence. The entry is therefore restarted at most eight times plus once
-for each fence held when the guard takes hold, at most ``NUM_CORES``.
+a marked one starts after the fence. The entry is therefore restarted at most ``STARVE_LIMIT`` times
+plus once for each fence held when the guard takes hold, at most ``NUM_CORES``.
 
 Response time under fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,10 +602,15 @@ Drain handshake
      - One-cycle pulse: the core has drained. Acknowledge requests in the order they came.
 
 The block sends one drain request to every core for every fence, after every L1 and slice has applied
-it. Several drain requests can be outstanding to one core, up to 16. What a core does before it
-acknowledges is up to the core (typically it retires or replays the accesses that used old
-translations). The block does not wait for a core's translation requests before it sends a drain
-request.
+it. Drain requests of later fences do not wait for the acknowledges of earlier ones, so several can be
+outstanding to one core, at most one for each fence in flight and therefore at most ``NUM_CORES``.
+Each cycle in which ``m_drain_ack`` is high acknowledges the oldest drain request of that core that
+is still unacknowledged, including one sent in that same cycle. An acknowledge with no drain request
+outstanding is ignored. A fence's done pulse waits until every core has acknowledged its drain
+request, so a core that never acknowledges holds the done pulse of every fence from then on. What a
+core does before it acknowledges is up to the core (typically it retires or replays the accesses that
+used old translations). The block does not wait for a core's translation requests before it sends a
+drain request.
 
 Where requests meet
 -------------------
@@ -578,7 +622,8 @@ Where requests meet
      - Outcome
    * - Two requests of one side to one page
      - Both are answered. Their responses can come in either order.
-   * - Requests of several cores miss on one page with the same V, VMID and ASID domain
+   * - Requests of several cores, or of the I and D sides of one core, miss on one page with the same
+       V, VMID and ASID domain
      - One walk serves them all where the resulting entry matches (same ASID, or a global leaf). Other
        requests walk on their own. Each gets exactly one response.
    * - A request and an L2 fill of the same set
@@ -590,6 +635,11 @@ Where requests meet
        cached translation from before the edit can be returned until a fence covers it.
    * - An A/D update and a PTE edit by another agent
      - The AtomicCompare loses, the new PTE is checked again, and the result follows the new PTE.
+   * - Two walks that update one PTE, in one slice or in two
+     - Each sends its own AtomicCompare. The first to reach memory wins. The other loses, checks the
+       returned PTE again, and retries its update only if a bit it needs is still clear. A PTE read
+       on another ID can return the value before or after an AtomicCompare in flight, because AXI does not
+       order transactions with different IDs. Both outcomes are handled the same way.
    * - A request and a context update in the same cycle
      - The request uses the old context.
    * - A fence and a walk or fill in flight
@@ -601,8 +651,21 @@ Where requests meet
        waited covers it, so a translation of a recycled ASID or VMID is never refilled from its old
        page tables.
    * - Fences from several cores
-     - Applied in the order they were accepted. When two are accepted in one cycle the order between
-       them is free. The window of a translation starts at the fence's acceptance.
+     - Every L1 and slice applies them in one order, which is free among the fences held at once
+       (section Fences). The window of a translation starts at the fence's acceptance, whatever
+       that order.
+   * - A request and a fence in flight that covers it
+     - A response before the fence's done pulse can carry the translation from before the fence or
+       after it. From the done pulse on, the rule of section Fences holds, also for requests that
+       were accepted before the fence.
+   * - A fence and a context update, on one core or on different cores
+     - A fence covers what its own fields name, in every core and ASID domain, whatever the context
+       of any core. The context decides only whether a miss that the fence restarts may fill
+       (section Caching rules that follow from the context).
+   * - A context update with misses of that core in flight
+     - Each miss completes under the context it was accepted with. It fills only if the translation
+       registers it uses (satp at V=0, vsatp and hgatp at V=1) still equal the core's current ones
+       when it is sent to the L2.
    * - All MSHRs of a slice busy
      - Misses wait in the network. Hits from other requests keep passing them. Once a miss has
        waited, every MSHR that frees goes to the waiting misses of that slice, oldest first, before
@@ -656,6 +719,19 @@ at most one transaction outstanding, so responses on different IDs can return in
    * - Error
      - RRESP or BRESP of SLVERR or DECERR turns the walk into an access fault. Nothing is cached.
 
+The block holds each valid and its payload stable until the handshake, as AXI requires. A slice
+presents at most one AR at a time and can present the next in the cycle after ARREADY. An
+AtomicCompare presents AW and its first W beat in the same cycle, and neither waits for the other, so
+you can accept W before AW. The slice presents its next AtomicCompare only after AW and both W beats
+of the previous one have been accepted, while earlier ones can still await their responses on other
+IDs.
+
+The R beat and the B response of an AtomicCompare can return in either order, and the walk goes on
+once both have returned. If either carries SLVERR or DECERR, the walk ends with an access fault
+whatever the returned value, even though memory may have made the swap. OKAY and EXOKAY are treated
+alike, and RLAST is not checked. You must not return an R beat or B response on an ID that has no
+transaction outstanding.
+
 Configuration registers
 -----------------------
 
@@ -664,8 +740,14 @@ reset) and honours ``s_apb_pstrb`` on writable registers. ``s_apb_pprot`` is ign
 unmapped address returns zero with ``s_apb_pslverr`` high. A write to an unmapped or read-only address
 is ignored with ``s_apb_pslverr`` high. An address whose two low bits are not zero is unmapped. Read
 data and ``s_apb_pslverr`` are sampled in the setup phase. ``CTRL`` and ``DOMAIN`` are written by
-strobe byte 0, and the ``PARITY_LOG`` clear needs strobe byte 3. The C header ``sw/dz_tlb_regs.h``
-gives the same map.
+strobe byte 0, and the ``PARITY_LOG`` clear needs strobe byte 3. A write to a writable register whose
+strobes miss a field's byte leaves that field unchanged and completes without error. A write takes
+effect at the end of its access phase, so every later transfer sees it. No read has a side effect.
+Bits that the register table does not name read as zero, and writes to them are ignored. A write to
+``CTRL`` or ``DOMAIN`` never waits for, and never disturbs, the requests, walks, fences and sweeps in
+flight, and it applies to them as the rules below and section Caching rules that follow from the
+context give. The C header
+``sw/dz_tlb_regs.h`` gives the same map.
 
 .. list-table::
    :header-rows: 1
@@ -728,12 +810,16 @@ gives the same map.
      - ``CTRL``
      - RW
      - 0x1
-     - [0] COUNT_EN: counters count. [1] COUNT_CLEAR: writing 1 clears every counter, reads 0.
+     - [0] COUNT_EN: counters count. [1] COUNT_CLEAR: writing 1 clears every counter and
+       ``PARITY_COUNT``, reads 0.
    * - 0x014
      - ``STATUS``
      - RO
      - 0x0
-     - [0] FENCE_BUSY: a fence is pending. [7:4] SWEEP_ACTIVE: a sweep runs in slice 0 to 3.
+     - [0] FENCE_BUSY: the fence of some core has been accepted and has not had its done pulse. [7:4]
+       SWEEP_ACTIVE: bit 4 + s is 1 while slice s runs a sweep. Bits of slices beyond ``NUM_SLICES``
+       read 0. A read sees FENCE_BUSY set when its setup phase falls between the cycle after the
+       fence's acceptance and the cycle before its done pulse.
    * - 0x020 + 4c
      - ``DOMAIN[c]``
      - RW
@@ -749,24 +835,64 @@ gives the same map.
      - RW
      - 0x0
      - [7:0] set, [9:8] way, [13:12] slice of the first error since VALID was cleared. [31] VALID,
-       write 1 to clear.
+       write 1 to clear. The other fields are read-only.
    * - 0x100 + 8k
      - ``COUNTER_LO[k]``
      - RO
      - 0x0
-     - Bits [31:0] of 64-bit counter k.
+     - Bits [31:0] of 64-bit counter k, for k from 0 to 6. Offsets of a larger k are unmapped.
    * - 0x104 + 8k
      - ``COUNTER_HI[k]``
      - RO
      - 0x0
      - Bits [63:32] of counter k.
 
-The counters are, by k: 0 L1 lookups that needed a translation, 1 L1 hits, 2 walks started, 3 PTE
-reads, 4 A/D compares that lost and were retried, 5 fences accepted, 6 sweeps started. The pair
-is not read atomically, so read ``COUNTER_HI``, then ``COUNTER_LO``, then ``COUNTER_HI`` again, and
-read the pair again when the two HI values differ. An event in cycle t is visible to a read whose setup phase is in cycle t+2 or later. A
-``COUNT_EN`` write applies to events from the next cycle on, and a ``COUNT_CLEAR`` drops every event up
-to its own cycle. ``COUNT_CLEAR`` also clears ``PARITY_COUNT``, which ``COUNT_EN`` does not gate. When
+Each counter counts the events of the table below, and each event falls in the cycle the table gives.
+The counters wrap at 2\ :sup:`64`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Event
+     - Cycle of the event
+   * - 0
+     - A request accepted that is not answered locally (section Answers that need no walk)
+     - The cycle after its acceptance
+   * - 1
+     - Such a request that hits in its L1
+     - The cycle after its acceptance, which is the cycle of its response
+   * - 2
+     - A walk started by a walker, including a walk again after a fence
+     - When the walker takes the walk, before its first PTE read
+   * - 3
+     - A PTE read, one for each AR transaction
+     - The cycle before the first cycle in which its AR is presented
+   * - 4
+     - An AtomicCompare that lost
+     - The cycle after the later of its R and B handshakes at the earliest. A slice counts at most
+       one per cycle, lowest ID first.
+   * - 5
+     - A fence accepted
+     - The cycle after its acceptance. Fences accepted in one cycle, or while earlier ones still wait
+       to be counted, count one per cycle in the cycles that follow.
+   * - 6
+     - A sweep started, once in every slice that starts one
+     - While the slice applies the fence, before the fence's drain requests
+
+An event in cycle t is visible to a read whose setup phase is in cycle t+2 or later, and to no earlier
+read. A carry from ``COUNTER_LO`` into ``COUNTER_HI`` lands one cycle after ``COUNTER_LO`` wraps. The
+pair is not read atomically, so read ``COUNTER_HI``, then ``COUNTER_LO``, then ``COUNTER_HI`` again,
+and read the pair again when the two HI values differ. A ``COUNT_EN`` write applies to events from the
+cycle after its access phase on. A ``COUNT_CLEAR`` drops every event up to and including the cycle of
+its access phase, and events from the next cycle on count from zero. ``COUNT_CLEAR`` also clears
+``PARITY_COUNT``, which ``COUNT_EN`` does not gate, and it leaves ``PARITY_LOG`` unchanged.
+
+A parity error becomes visible in ``PARITY_COUNT``, and in ``PARITY_LOG`` when VALID is clear, from the
+same cycle on, and ``COUNT_CLEAR`` drops it under the rule above. A ``PARITY_LOG`` clear whose access
+phase is in cycle t removes only the error that a read with its setup phase in cycle t would see. The
+first error that would be visible to a read with its setup phase in cycle t+1 or later is logged, so
+no error after a clear is missed. While VALID is set, later errors are counted and not logged. When
 several slices report a parity error in one cycle, the lowest slice is logged.
 
 Parity errors
@@ -776,7 +902,7 @@ A parity error in a way of the L2 set-associative array makes that way invalid. 
 the page is walked again, so the error is never seen in a response. The error is counted in
 ``PARITY_COUNT`` and logged in ``PARITY_LOG``. Each failing way counts once, so a lookup that finds
 two ways of its set in error adds two. On a build with ``PARITY_EN=0`` no parity is stored or
-checked and both registers read zero.
+checked.
 
 Build options
 -------------
