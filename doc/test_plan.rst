@@ -125,6 +125,18 @@ every response with the scoreboard and compares the results it expects with the 
        follow back to back from every core. Each space must show its new mapping once its fence is
        done.
      - c1s1, c2s2
+   * - ``top_sweep_filter_install_full``
+     - Eight address spaces of 16 pages each, which reach every slice, are filled from the I and D
+       sides with memory answering in 50 to 70 cycles. In each of three rounds every page is
+       remapped, every port runs a load on its core's space, and every core queues ASID-wide fences
+       at once (two per core at eight cores, eight in all at fewer), so more sweeps reach each slice
+       than its filter holds. Each space must show its new mapping right after its fence and again
+       from both sides after the round, every fence must complete within 300 cycles beyond the
+       slowest drain, counted from the first cycle its core could present it, and the scoreboard
+       checks every response. A probe on each sweep engine counts the sweep installs that meet a
+       full filter, which the slice turns into a flush. The test fails if any slice has none, or if
+       an entry is installed into a full filter.
+     - default, c1s1, c2s2
    * - ``top_merge``
      - Misses of one core's two sides that meet on one page, with faulting primaries.
      - default, c1s1
@@ -141,6 +153,22 @@ every response with the scoreboard and compares the results it expects with the 
    * - ``top_reset``
      - A reset in mid-traffic, then a request in the first cycle after reset.
      - default, c1s1
+   * - ``top_reset_first_cycle``
+     - Six resets in random traffic with fences and PTE edits, each asserted while an
+       AtomicCompare, a fence or PTE reads are outstanding, with random transfers on every input
+       from the second reset cycle on. The memory model is reset with the block, as the interface
+       specification expects, so it answers no transaction from before a reset. In every reset
+       cycle each ready and valid output must be low, and in the first cycle after it every
+       channel must be ready. In that cycle each core presents a context update and a request on
+       each side, which must get the Bare answer at hit latency counted from presentation, and
+       fences and an APB transfer start there. Because the context is Bare after reset, each
+       core presents its translated requests (V=0 on both sides, then V=1) in the next two
+       cycles. Each core translated these pages just before the reset, and they are mapped again
+       under the same ASID and VMID while reset is held, so each request must read its new leaf
+       PTE and return the new page. Every done pulse must follow one drain acknowledge of
+       every core per fence, ``DOMAIN``, ``CTRL`` and ``VERSION`` must read their reset values,
+       and the fence counter must count from zero.
+     - default, c1s1, no_hyp
    * - ``top_fences``
      - SFENCE.VMA by address, by ranges of 12 and 40 pages, by ASID and for all, and with two-stage
        translation HFENCE.VVMA and HFENCE.GVMA by address, by ASID or VMID and for all. Each
@@ -165,6 +193,20 @@ every response with the scoreboard and compares the results it expects with the 
      - default, c1s1
    * - ``top_fence_waits_ad_update``
      - An AtomicCompare is delayed 200 cycles while an HFENCE.GVMA runs, and done must follow it.
+     - default, c1s1
+   * - ``top_fence_meets_done``
+     - Memory answers in 40 cycles and takes a read's data at its address. Core 0 walks a page, the
+       second agent remaps its leaf after the read, and a fence that covers the page is accepted at
+       every offset from 8 cycles before to 8 after the one that puts its step in the cycle the
+       walk's completion is offered to the slice. The fence is a single-page, a 5-page and an
+       ASID-wide SFENCE.VMA in turn, and with four cores or more all three at once from three cores.
+       A probe of each slice's pipeline ports logs the offered completions and the fence steps. A
+       completion that was offered and not taken during a step must be taken marked and without
+       fill, and its request must be answered with the new page by a walk that reads the leaf after
+       the fence. No completion may be taken in a step cycle, no answer after done may be the old
+       page, and both sides of core 0 and the issuing core must see the new page after done. Each
+       fence form must meet a waiting completion at one offset at least. No cover point counts this
+       yet. A walker cover point on a completion offered with ready low in a mark cycle would fit.
      - default, c1s1
 
 Corner cases
@@ -871,6 +913,7 @@ space and core 1 the guest, each port at the stated rate. Each run has 30 fences
 at a time, with the same scoreboard, fence targets and response bound as the eight-core runs. They
 report the L2-hit figures without checking them, because the interface specification states the
 14-cycle target for all sixteen ports, which only the eight-core runs of ``make perf-live`` have.
+``top_live_serial_ad_c2s2`` repeats the single-address run with A/D updates, as described below.
 Each takes well under five minutes of one core.
 
 .. list-table::
@@ -888,6 +931,40 @@ Each takes well under five minutes of one core.
      - HFENCE.GVMA of VMID 5
    * - ``top_live_serial_gvma_c2s2``
      - HFENCE.GVMA of every VMID
+   * - ``top_live_serial_ad_c2s2``
+     - SFENCE.VMA of a host page and HFENCE.VVMA of a guest page, in turn, with ``+live_ad=25``
+
+Without further options the live runs build every leaf with A and D set, so they make no A/D
+update. ``+live_ad=PCT`` turns A/D updates on for ``perf_fence_burst``, ``perf_fence_serial``,
+``perf_fence_b2b`` and ``fence_drain``, and the following changes apply.
+
+- PCT percent of the leaves, drawn one by one, are built with A clear, D clear or both (one of the
+  three at random). This covers the host leaves, the guest's VS-stage leaves and the G-stage leaves
+  of the guest's data pages, of the working sets and the cold pages, and every remap before a
+  fence. The G-stage leaves of the guest's page-table pages keep A and D set.
+- 25% of the D-side requests of the load are stores, so that walks also set D.
+- When each fence is pushed, the second agent is given the fenced page and two random working-set
+  pages of each address space. For each of these pages it clears A, D or both in the host leaf, or
+  in the guest's VS-stage leaf and G-stage leaf. Each clear lands at a random cycle within the next
+  100 cycles and keeps the rest of the PTE as it stands then. The clears therefore race the fence,
+  the refill walks and the re-reads of the remapped page.
+- When an AtomicCompare to one of these leaves is accepted, the agent edits that PTE with a
+  chance of 25% (``+live_ad_race=PCT`` changes it). It sets A and D, or clears both, whichever
+  changes the word, so the compare loses and the walk must check the new PTE again.
+
+The scoreboard checks every AtomicCompare against a walk of an outstanding request, as in every
+test. Every live run prints the AtomicCompares that the memory models executed and those whose
+compare value did not match (lost), over the run and under the measured load, with the count
+checked by the scoreboard and the block's counter of lost and retried compares. With
+``+live_ad`` the run fails when the measured load made no AtomicCompare, when none of them lost
+while ``+live_ad_race`` is above zero, when the scoreboard checked fewer or more AtomicCompares
+than the memory models executed, and when the counter reports more lost compares than the memory
+models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
+in the other runs. ``top_live_serial_ad_c2s2`` runs this in CI with 30 single-address fences, and
+``perf_fence_serial_ad`` in ``dv/tb/perf_live.txt`` runs the same at the default build with 100
+fences. Of these, only ``perf_fence_serial`` on ``c2s2`` has been run with ``+live_ad``. A PTE
+read in flight at a fence's issue is counted from the AR and R channels, leaving out
+the R beat that returns an AtomicCompare's original value.
 
 Each run lists every measured fence with its issue, acceptance and done cycles and the drain time
 it subtracts. ``scripts/fence_figures.py`` reads those logs (by default the logs of ``make
@@ -1489,6 +1566,18 @@ test. Each prints its counts at the end of a run.
 
 The starvation guard's bound on a request that fences keep restarting, nested walks, A/D updates,
 and a bound at the top level are not proven formally.
+
+The invariant that no translation is held twice in one array is checked in simulation only, by
+``a_no_duplicate_fill`` in the checkers of the L1 TLB, the L2 pipeline, the superpage array and
+the walk cache. In every write cycle it compares the written entry with each other entry of its
+array (in the set array, of its set) that stays valid after the write, so the invariant holds by
+induction from the empty array after reset. Two entries count as one translation when one lookup
+of that array can hit both, that is, when the fields the lookup compares are equal, the ASIDs are
+equal or either entry is global, and the pages overlap at the larger size. A walk-cache or nested
+TLB entry is a second copy only with the same tag, level and page, because a lookup picks one entry
+per level. The macros of the set array sit behind the RAM wrapper, so the L2 pipeline checker keeps
+its own copy of the tag half of every word, taken from the macro write port. The multiple-hit
+checks at lookups (``a_single_match``, ``a_one_way_hits``, ``a_one_entry_hits``) stay in place.
 
 Gate-level runs
 ---------------

@@ -5,8 +5,12 @@
 module dz_apb_bfm
   import dz_bfm_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst,
+    input logic            clk,
+    input logic            rst,
+    input logic            rst_next,
+    input longint unsigned cycle,
+
+    // APB
     output logic                      psel,
     output logic                      penable,
     output logic                      pwrite,
@@ -34,6 +38,10 @@ module dz_apb_bfm
   int state = IDLE;
   int wait_states;
 
+  // Cycles of the last transfer's setup and access phases
+  longint unsigned setup_cycle = 0;
+  longint unsigned access_cycle = 0;
+
   task automatic write(input logic [`DZ_APB_ADDR_W-1:0] addr, input logic [`DZ_APB_DATA_W-1:0] data,
                        input logic [3:0] strb, output bit error);
     req_write = 1'b1;
@@ -57,6 +65,35 @@ module dz_apb_bfm
     error = result_error;
   endtask
 
+  // Drive the setup phase of the transfer handed over
+  task automatic start_setup();
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= req_write;
+    paddr <= req_addr;
+    pwdata <= req_data;
+    pstrb <= req_strb;
+    pprot <= 3'b000;
+    wait_states = 0;
+    setup_cycle = cycle + 1;
+    state = SETUP;
+  endtask
+
+  // Present a random write to a writable register, which the block must ignore in reset
+  task automatic present_refused();
+    int pick = $urandom_range(9);
+    logic [`DZ_APB_ADDR_W-1:0] address = 12'h044;
+    if (pick < 8) address = 12'h020 + 12'(4 * pick);
+    if (pick == 8) address = 12'h010;
+    psel <= 1'b1;
+    penable <= $urandom_range(1);
+    pwrite <= 1'b1;
+    paddr <= address;
+    pwdata <= $urandom();
+    pstrb <= 4'hf;
+    pprot <= 3'b000;
+  endtask
+
   always @(posedge clk) begin
     if (rst) begin
       psel <= 1'b0;
@@ -67,20 +104,13 @@ module dz_apb_bfm
       pstrb <= '0;
       pprot <= '0;
       state = IDLE;
+
+      // Start a waiting transfer in the first cycle after reset
+      if (!rst_next && pending) start_setup();
+      else if (rst_next && reset_stimulus) present_refused();
     end else begin
       case (state)
-        IDLE:
-        if (pending) begin
-          psel <= 1'b1;
-          penable <= 1'b0;
-          pwrite <= req_write;
-          paddr <= req_addr;
-          pwdata <= req_data;
-          pstrb <= req_strb;
-          pprot <= 3'b000;
-          wait_states = 0;
-          state = SETUP;
-        end
+        IDLE: if (pending) start_setup();
         SETUP: begin
           penable <= 1'b1;
           state = ACCESS;
@@ -89,6 +119,7 @@ module dz_apb_bfm
           if (pready) begin
             result_data  = prdata;
             result_error = pslverr;
+            access_cycle = cycle;
             psel <= 1'b0;
             penable <= 1'b0;
             pending = 1'b0;

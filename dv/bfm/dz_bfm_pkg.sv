@@ -116,6 +116,10 @@ package dz_bfm_pkg;
   axi_rec_t axi_log[MAX_SLICES][$];
   bit axi_log_on = 1'b0;
 
+  // AtomicCompares executed by each memory model, and those whose compare value did not match
+  int atomic_count[MAX_SLICES];
+  int atomic_lost[MAX_SLICES];
+
   // Per-core queues and tag owners (-1 when free)
   core_op_t core_q[MAX_CORES][$];
   int fence_q[MAX_CORES][$];
@@ -134,6 +138,7 @@ package dz_bfm_pkg;
   bit ctx_with_req[MAX_CORES];
 
   // Settings
+  bit reset_stimulus = 1'b0;
   int drain_delay[MAX_CORES];
   int req_gap_pct[MAX_CORES];
   int req_gap_max[MAX_CORES];

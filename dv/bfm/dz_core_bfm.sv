@@ -249,6 +249,46 @@ module dz_core_bfm
     fence_vmid_all <= fence.vmid_all;
   endtask
 
+  // Present random transfers on every channel; in reset the block must take none of them
+  task automatic present_refused();
+    ireq_valid     <= 1'b1;
+    ireq_va        <= {$urandom(), $urandom()};
+    ireq_access    <= $urandom_range(3);
+    ireq_priv      <= $urandom_range(3);
+    ireq_virt      <= $urandom_range(1);
+    ireq_tag       <= $urandom_range((1 << TAG_W) - 1);
+    dreq_valid     <= 1'b1;
+    dreq_va        <= {$urandom(), $urandom()};
+    dreq_access    <= $urandom_range(3);
+    dreq_priv      <= $urandom_range(3);
+    dreq_virt      <= $urandom_range(1);
+    dreq_tag       <= $urandom_range((1 << TAG_W) - 1);
+
+    // Give a paged context, so that a context taken in reset would show in later answers
+    ctx_valid      <= 1'b1;
+    ctx_satp       <= {4'h9, 28'($urandom()), 32'($urandom())};
+    ctx_vsatp      <= {4'h9, 28'($urandom()), 32'($urandom())};
+    ctx_hgatp      <= {4'h9, 28'($urandom()), 32'($urandom())};
+    ctx_sum        <= $urandom_range(1);
+    ctx_mxr        <= $urandom_range(1);
+    ctx_vsum       <= $urandom_range(1);
+    ctx_vmxr       <= $urandom_range(1);
+    ctx_madue      <= 1'b1;
+    ctx_mpbmte     <= 1'b1;
+    ctx_hadue      <= 1'b1;
+    ctx_hpbmte     <= 1'b1;
+    fence_valid    <= 1'b1;
+    fence_type     <= $urandom_range(2);
+    fence_addr     <= {$urandom(), $urandom()};
+    fence_addr_all <= $urandom_range(1);
+    fence_pages    <= $urandom_range(16'hffff);
+    fence_asid     <= $urandom_range(16'hffff);
+    fence_asid_all <= $urandom_range(1);
+    fence_vmid     <= $urandom_range(14'h3fff);
+    fence_vmid_all <= $urandom_range(1);
+    drain_ack      <= $urandom_range(1);
+  endtask
+
   // Clear every channel
   task automatic clear_all();
     ireq_valid  <= 1'b0;
@@ -276,6 +316,8 @@ module dz_core_bfm
       if (!rst_next) begin
         present_next();
         present_fence();
+      end else if (reset_stimulus) begin
+        present_refused();
       end
     end else begin
 

@@ -37,7 +37,15 @@ module dz_pte_agent
     longint unsigned values[$];
   } candidate_t;
 
+  // Bits cleared in a word's value of the moment, at a cycle
+  typedef struct {
+    longint unsigned when;
+    longint unsigned addr;
+    longint unsigned mask;
+  } clear_t;
+
   edit_t scripted[$];
+  clear_t clears[$];
   armed_t armed[$];
   candidate_t candidates[$];
   int candidate_index[longint unsigned];
@@ -46,6 +54,12 @@ module dz_pte_agent
   int edits_done = 0;
   int armed_fired = 0;
   int race_edits = 0;
+
+  // Leaves whose A and D bits the agent changes under their AtomicCompares
+  bit ad_watched[longint unsigned];
+  int ad_race_pct = 0;
+  int ad_race_edits = 0;
+  int ad_clears_done = 0;
 
   function automatic void edit_at(longint unsigned when, longint unsigned addr,
                                   longint unsigned data);
@@ -63,6 +77,19 @@ module dz_pte_agent
     armed.push_back(edit);
   endfunction
 
+  function automatic void clear_bits_at(longint unsigned when, longint unsigned addr,
+                                        longint unsigned mask);
+    clear_t clear;
+    clear.when = when;
+    clear.addr = addr;
+    clear.mask = mask;
+    clears.push_back(clear);
+  endfunction
+
+  function automatic void watch_ad(longint unsigned addr);
+    ad_watched[addr] = 1'b1;
+  endfunction
+
   function automatic void add_candidate(longint unsigned addr, longint unsigned values[$]);
     candidate_t candidate;
     candidate.addr   = addr;
@@ -73,11 +100,14 @@ module dz_pte_agent
 
   function automatic void clear_all();
     scripted.delete();
+    clears.delete();
+    ad_watched.delete();
     armed.delete();
     candidates.delete();
     candidate_index.delete();
     random_pct = 0;
     race_pct = 0;
+    ad_race_pct = 0;
   endfunction
 
   function automatic void apply(longint unsigned addr, longint unsigned data);
@@ -94,6 +124,16 @@ module dz_pte_agent
         if (scripted[i].when <= cycle) begin
           apply(scripted[i].addr, scripted[i].data);
           scripted.delete(i);
+          i--;
+        end
+      end
+
+      // Clear bits that are due, keeping the rest of the word as it stands
+      for (int i = 0; i < clears.size(); i++) begin
+        if (clears[i].when <= cycle) begin
+          apply(clears[i].addr, mem_read(clears[i].addr) & ~clears[i].mask);
+          ad_clears_done++;
+          clears.delete(i);
           i--;
         end
       end
@@ -117,6 +157,19 @@ module dz_pte_agent
             int value = $urandom_range(candidates[pick].values.size() - 1);
             apply(addr, candidates[pick].values[value]);
             race_edits++;
+          end
+
+          // Set or clear A and D of a watched leaf as its compare is accepted, so it loses
+          if (ad_race_pct > 0 && ad_watched.exists(addr) && $urandom_range(99) < ad_race_pct) begin
+            longint unsigned ad_bits = PTE_A | PTE_D;
+            longint unsigned value = mem_read(addr);
+            longint unsigned set_value = value | ad_bits;
+            longint unsigned clear_value = value & ~ad_bits;
+            bit pick_clear = $urandom_range(1) == 1;
+            longint unsigned edited = pick_clear ? clear_value : set_value;
+            if (edited == value) edited = pick_clear ? set_value : clear_value;
+            apply(addr, edited);
+            ad_race_edits++;
           end
         end
       end

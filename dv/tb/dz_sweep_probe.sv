@@ -10,7 +10,10 @@ module dz_sweep_probe #(
     input logic                rst,
     input logic                m_sweep_valid,
     input logic                m_sweep_ready,
-    input logic [SET_BITS-1:0] m_sweep_set
+    input logic [SET_BITS-1:0] m_sweep_set,
+    input logic                s_install_valid,
+    input logic                s_flush,
+    input logic                filter_full
 );
 
   // Log each accepted sweep read with the time of its clock edge
@@ -21,6 +24,22 @@ module dz_sweep_probe #(
       read.stamp = $time;
       read.set   = int'(m_sweep_set);
       dz_probe_pkg::sweep_reads.push_back(read);
+    end
+  end
+
+  // Count installs and flushes, and those that meet a full filter. The slice turns a sweep that
+  // finds the filter full into a flush, so under sweep fences alone a flush while full is an
+  // install attempted while full.
+  string path;
+  initial path = $sformatf("%m");
+
+  always @(posedge clk) begin
+    if (!rst && dz_probe_pkg::filter_count_on) begin
+      dz_probe_pkg::filter_installs[path] += int'(s_install_valid);
+      dz_probe_pkg::filter_installs_full[path] += int'(s_install_valid && filter_full);
+      dz_probe_pkg::filter_flushes[path] += int'(s_flush);
+      dz_probe_pkg::filter_flushes_full[path] += int'(s_flush && filter_full);
+      dz_probe_pkg::filter_full_cycles[path] += int'(filter_full);
     end
   end
 

@@ -147,6 +147,7 @@ task automatic test_fence_drain();
   // Stop the load; a port loop ends once its last request has a tag
   live_running = 0;
   live_measuring = 1'b0;
+  live_ad_mark(1);
   stop_cycle = cycle;
   while (live_ports > 0 && cycle - stop_cycle < DRAIN_BASE) tick();
   check(live_ports == 0, $sformatf(

@@ -99,16 +99,34 @@ live_read_t live_reads[longint unsigned][$];
 longint unsigned live_read_addr[MAX_SLICES][4];
 longint unsigned live_read_start[MAX_SLICES][4];
 bit live_read_open[MAX_SLICES][4];
+bit live_atomic_open[MAX_SLICES][4];
 int live_reads_out = 0;
 bit live_log_reads = 1'b0;
 
 always @(posedge clk) begin
   if (rst) begin
     live_reads_out <= 0;
-    for (int s = 0; s < MAX_SLICES; s++) for (int i = 0; i < 4; i++) live_read_open[s][i] = 1'b0;
+    for (int s = 0; s < MAX_SLICES; s++)
+    for (int i = 0; i < 4; i++) begin
+      live_read_open[s][i]   = 1'b0;
+      live_atomic_open[s][i] = 1'b0;
+    end
   end else begin
-    live_reads_out <= live_reads_out + $countones(m_axi_arvalid & m_axi_arready)
-        - $countones(m_axi_rvalid & m_axi_rready);
+    // An AtomicCompare returns its original value as an R beat on its AWID, which is no PTE read
+    int returned;
+    returned = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      int rid;
+      int awid;
+      rid  = int'(m_axi_rid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+      awid = int'(m_axi_awid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+      if (m_axi_rvalid[s] && m_axi_rready[s]) begin
+        if (live_atomic_open[s][rid]) live_atomic_open[s][rid] = 1'b0;
+        else returned++;
+      end
+      if (m_axi_awvalid[s] && m_axi_awready[s]) live_atomic_open[s][awid] = 1'b1;
+    end
+    live_reads_out <= live_reads_out + $countones(m_axi_arvalid & m_axi_arready) - returned;
     if (live_log_reads) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         int id;
@@ -187,6 +205,7 @@ endtask
 task automatic live_setup(bit cold_only);
   int cores = live_has_guest() ? NUM_CORES / 2 : NUM_CORES;
   live_cold_only = cold_only;
+  live_ad_setup();
 
   // Size each working set at 96 pages per core that uses it, so it exceeds their L1s
   live_pages = 96 * cores;
@@ -197,29 +216,38 @@ task automatic live_setup(bit cold_only);
   for (int k = 0; k < live_pages; k++) begin
     live_pa[LS_HOST][k] = 64'h0000_0010_0000_0000 + 64'h1000 * k;
     live_leaf[LS_HOST][k] = pt_map(PT_SV48, live_root, live_va(LS_HOST, k), live_pa[LS_HOST][k], 0,
-                                   PTE_LEAF_RWX, cycle);
+                                   live_ad_bits(PTE_LEAF_RWX), cycle);
+    live_ad_watch(live_leaf[LS_HOST][k]);
   end
-  for (int k = 0; k < LIVE_COLD_PAGES; k++)
+  for (int k = 0; k < LIVE_COLD_PAGES; k++) begin
     live_cold_leaf[LS_HOST][k] = pt_map(PT_SV48, live_root, live_cold_va(LS_HOST, k),
-                                        64'h0000_0030_0000_0000 + 64'h1000 * k, 0, PTE_LEAF_RWX,
-                                        cycle);
+                                        64'h0000_0030_0000_0000 + 64'h1000 * k, 0,
+                                        live_ad_bits(PTE_LEAF_RWX), cycle);
+    live_ad_watch(live_cold_leaf[LS_HOST][k]);
+  end
   if (live_has_guest()) begin
     for (int k = 0; k < live_pages; k++) begin
       longint unsigned gpa = live_gpa_base(k);
       longint unsigned leaf_gpa;
       live_gpa[k] = gpa;
       live_pa[LS_GUEST][k] = 64'h0000_0020_0000_0000 + 64'h1000 * k;
-      void'(pt_map(live_guest.gmode, live_guest.groot, live_gpa_other(gpa),
-                   64'h0000_0020_8000_0000 + 64'h1000 * k, 0, PTE_GSTAGE, cycle));
-      leaf_gpa = guest_map(live_guest, live_va(LS_GUEST, k), gpa, 0, PTE_LEAF_URWX,
-                           live_pa[LS_GUEST][k], 0, PTE_GSTAGE);
+      live_ad_watch(pt_map(live_guest.gmode, live_guest.groot, live_gpa_other(gpa),
+                           64'h0000_0020_8000_0000 + 64'h1000 * k, 0, live_ad_bits(PTE_GSTAGE),
+                           cycle));
+      leaf_gpa = guest_map(live_guest, live_va(LS_GUEST, k), gpa, 0, live_ad_bits(PTE_LEAF_URWX),
+                           live_pa[LS_GUEST][k], 0, live_ad_bits(PTE_GSTAGE));
       live_leaf[LS_GUEST][k] = pt_gpa_to_pa(live_guest.gmode, live_guest.groot, leaf_gpa);
+      live_ad_watch(live_leaf[LS_GUEST][k]);
+      live_ad_watch_gpa(gpa);
     end
     for (int k = 0; k < LIVE_COLD_PAGES; k++) begin
+      longint unsigned cold_gpa = 64'h0000_0002_0000_0000 + 64'h1000 * k;
       longint unsigned leaf_gpa = guest_map(
-          live_guest, live_cold_va(LS_GUEST, k), 64'h0000_0002_0000_0000 + 64'h1000 * k, 0,
-          PTE_LEAF_URWX, 64'h0000_0028_0000_0000 + 64'h1000 * k, 0, PTE_GSTAGE);
+          live_guest, live_cold_va(LS_GUEST, k), cold_gpa, 0, live_ad_bits(PTE_LEAF_URWX),
+          64'h0000_0028_0000_0000 + 64'h1000 * k, 0, live_ad_bits(PTE_GSTAGE));
       live_cold_leaf[LS_GUEST][k] = pt_gpa_to_pa(live_guest.gmode, live_guest.groot, leaf_gpa);
+      live_ad_watch(live_cold_leaf[LS_GUEST][k]);
+      live_ad_watch_gpa(cold_gpa);
     end
   end
   live_share_domain();
@@ -292,7 +320,7 @@ task automatic live_issue(int core, int side, int space, int page, bit cold);
   longint unsigned va = cold ? live_cold_va(space, page) : live_va(space, page);
   bit guest = space == LS_GUEST;
   va += 64'h8 * $urandom_range(511);
-  issue(core, side, va, side == SIDE_I ? ACC_FETCH : ACC_LOAD, guest ? PRIV_U : PRIV_S, guest, id);
+  issue(core, side, va, live_ad_access(side), guest ? PRIV_U : PRIV_S, guest, id);
   meta.space = space;
   meta.page = page;
   meta.cold = cold;
@@ -424,6 +452,7 @@ task automatic live_start();
   end
   if (!live_cold_only) live_wait_warm();
   live_measuring = 1'b1;
+  live_ad_mark(0);
   $display("[%0d] fence_live: load running, %0d host and %0d guest pages warm", cycle,
            live_warm_count[LS_HOST], live_warm_count[LS_GUEST]);
 
@@ -440,6 +469,7 @@ task automatic live_stop();
   live_running = 0;
   live_measuring = 1'b0;
   live_stop_cycle = cycle;
+  live_ad_mark(1);
   wait fork;
   wait_idle();
   $display("[%0d] fence_live: load of %0d requests and %0d probes of remapped pages answered",
@@ -451,8 +481,8 @@ function automatic void live_remap_host(int k);
   live_probe_va.push_back(live_va(LS_HOST, k));
   live_probe_guest.push_back(1'b0);
   live_pa[LS_HOST][k] ^= 64'h0000_0001_0000_0000;
-  void'(pt_map(PT_SV48, live_root, live_va(LS_HOST, k), live_pa[LS_HOST][k], 0, PTE_LEAF_RWX,
-               cycle));
+  void'(pt_map(PT_SV48, live_root, live_va(LS_HOST, k), live_pa[LS_HOST][k], 0,
+               live_ad_bits(PTE_LEAF_RWX), cycle));
 endfunction
 
 function automatic void live_remap_vs(int k);
@@ -460,7 +490,7 @@ function automatic void live_remap_vs(int k);
   live_probe_guest.push_back(1'b1);
   live_gpa[k] = live_gpa_other(live_gpa[k]);
   void'(pt_map_guest(live_guest.vsmode, live_guest.vsroot, live_guest.gmode, live_guest.groot,
-                     live_va(LS_GUEST, k), live_gpa[k], 0, PTE_LEAF_URWX, cycle));
+                     live_va(LS_GUEST, k), live_gpa[k], 0, live_ad_bits(PTE_LEAF_URWX), cycle));
 endfunction
 
 function automatic void live_remap_g(int k);
@@ -469,7 +499,7 @@ function automatic void live_remap_g(int k);
   live_probe_va.push_back(live_va(LS_GUEST, k));
   live_probe_guest.push_back(1'b1);
   void'(pt_map(live_guest.gmode, live_guest.groot, gpa, pa ^ 64'h0000_0001_0000_0000, 0,
-               PTE_GSTAGE, cycle));
+               live_ad_bits(PTE_GSTAGE), cycle));
 endfunction
 
 // One fence of a kind, with the remap it publishes; space and page say what it makes cold
@@ -515,7 +545,9 @@ function automatic int live_push(int kind, int core);
   int space;
   int page;
   fence_t fence = live_fence(kind, core, space, page);
-  int id = fence_push(core, fence);
+  int id;
+  live_ad_fence(space, page);
+  id = fence_push(core, fence);
   live_fence_space[id] = space;
   live_fence_page[id]  = page;
   live_fence_pending.push_back(id);
@@ -717,6 +749,7 @@ task automatic live_counters();
   $display("[%0d] fence_live: counters report %0d walks started, %0d fences, %0d sweeps", cycle,
            walks, fence_count, sweeps);
   check(walks > 0 && fence_count > 0, "fence_live: walks and fences counted");
+  live_ad_report();
 endtask
 
 // Kinds of a run: every kind the build has, or the one that +live_kind names

@@ -44,6 +44,8 @@ int reset_count = 0;
 int resets_done = 0;
 int cores_running = 0;
 bit traffic_done = 1'b0;
+bit traffic_stop = 1'b0;
+bit traffic_hold = 1'b0;
 bit apb_hold = 1'b0;
 bit apb_busy = 1'b0;
 int core_space[MAX_CORES];
@@ -670,8 +672,10 @@ task automatic random_core(int core, space_t spaces[$], int requests);
   core_space[core] = current;
   ctx_push(core, spaces[current].ctx);
   last_region = pick_region(spaces[current]);
-  for (int n = 0; n < budget; n++) begin
-    int roll = $urandom_range(99);
+  for (int n = 0; n < budget && !traffic_stop; n++) begin
+    int roll;
+    while (traffic_hold) tick();
+    roll = $urandom_range(99);
 
     // Give the context again after a reset, which returns it to Bare
     if (resets_seen != reset_count) begin

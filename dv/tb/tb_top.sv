@@ -318,6 +318,8 @@ module tb_top
   dz_apb_bfm u_apb (
       .clk(clk),
       .rst(rst),
+      .rst_next(rst_cmd),
+      .cycle(cycle),
       .psel(s_apb_psel),
       .penable(s_apb_penable),
       .pwrite(s_apb_pwrite),
@@ -365,6 +367,7 @@ module tb_top
 
   // Fence and drain trace, with +trace_fence
   bit trace_fence;
+  bit trace_atomic_open[MAX_SLICES][1<<`DZ_AXI_ID_W];
   initial trace_fence = $test$plusargs("trace_fence");
   always @(posedge clk) begin
     if (trace_fence && !rst) begin
@@ -380,6 +383,31 @@ module tb_top
         if (m_drain_req[c]) $display("[%0d] trace: core %0d drain request", cycle, c);
         if (m_drain_ack[c]) $display("[%0d] trace: core %0d drain acknowledge", cycle, c);
       end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        int rid;
+        rid = int'(m_axi_rid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+        if (m_axi_rvalid[s] && m_axi_rready[s] && trace_atomic_open[s][rid]) begin
+          $display("[%0d] trace: slice %0d AtomicCompare read data, ID %0d", cycle, s, rid);
+          trace_atomic_open[s][rid] = 1'b0;
+        end
+        if (m_axi_awvalid[s] && m_axi_awready[s])
+          trace_atomic_open[s][m_axi_awid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]] = 1'b1;
+        if (m_axi_awvalid[s] && m_axi_awready[s])
+          $display(
+              "[%0d] trace: slice %0d AtomicCompare to %h sent, ID %0d",
+              cycle,
+              s,
+              m_axi_awaddr[s*`DZ_PA_W+:`DZ_PA_W],
+              m_axi_awid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]
+          );
+        if (m_axi_bvalid[s] && m_axi_bready[s])
+          $display(
+              "[%0d] trace: slice %0d write response, ID %0d",
+              cycle,
+              s,
+              m_axi_bid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]
+          );
+      end
     end
   end
 
@@ -389,10 +417,12 @@ module tb_top
   `include "dz_tests_fence.svh"
   `include "dz_tests_review.svh"
   `include "dz_tests_random.svh"
+  `include "dz_tests_reset.svh"
   `include "dz_tests_perf.svh"
   `include "dz_tests_fence_live.svh"
   `include "dz_tests_live_report.svh"
   `include "dz_tests_live_breakdown.svh"
+  `include "dz_tests_live_ad.svh"
   `include "dz_tests_fence_drain.svh"
   `include "dz_tests_corner.svh"
   `include "dz_tests_model.svh"
@@ -403,6 +433,7 @@ module tb_top
   `include "dz_tests_sweep.svh"
   `include "dz_tests_exact.svh"
   `include "dz_tests_step.svh"
+  `include "dz_tests_meet.svh"
 
   // Test selection
   string test_name;
@@ -498,6 +529,9 @@ module tb_top
 `endif
 `ifdef DZ_TEST_random
   `DZ_TEST(random)
+`endif
+`ifdef DZ_TEST_reset_first_cycle
+  `DZ_TEST(reset_first_cycle)
 `endif
 `ifdef DZ_TEST_perf_l1
   `DZ_TEST(perf_l1)
@@ -604,6 +638,9 @@ module tb_top
 `ifdef DZ_TEST_sweep_filter_full
   `DZ_TEST(sweep_filter_full)
 `endif
+`ifdef DZ_TEST_sweep_filter_install_full
+  `DZ_TEST(sweep_filter_install_full)
+`endif
 `ifdef DZ_TEST_exact_set_ways
   `DZ_TEST(exact_set_ways)
 `endif
@@ -630,6 +667,9 @@ module tb_top
 `endif
 `ifdef DZ_TEST_model_one_write_cycle
   `DZ_TEST(model_one_write_cycle)
+`endif
+`ifdef DZ_TEST_fence_meets_done
+  `DZ_TEST(fence_meets_done)
 `endif
 
   // Watchdog
