@@ -93,16 +93,17 @@ Each channel meets a reset in mid-transfer as the table gives.
        outstanding, but it would answer the oldest drain request sent after reset.
    * - AXI AR, AW and W
      - Valid drops at once and the transaction is abandoned, including an AtomicCompare whose AW or
-       W beats were only partly accepted. Memory must drop every transaction of the block when it
-       is reset and must never return an R beat or B response for one of them after reset, because
-       the block would take it for a new transaction on the same ID.
+       W beats were only partly accepted. Memory must drop every transaction of the block when the
+       block is reset and must never return an R beat or B response for one of them after reset,
+       because the block would take it for a new transaction on the same ID.
    * - AXI R and B
      - RREADY and BREADY are low, so no beat is taken.
    * - APB
      - ``s_apb_pready`` is low, so a transfer in its access phase does not complete. If you hold it
-       until ``rst`` falls, it completes in the first cycle after reset. A held read then returns
-       zero with ``s_apb_pslverr`` low, whatever its address, because its data was sampled in the
-       setup phase before reset. A held write takes effect. Start a new transfer after reset instead.
+       until ``rst`` falls, it completes in the first cycle after reset with ``s_apb_pslverr`` low,
+       whatever its address. Reset clears the read data and error that the block sampled in the
+       setup phase, and a setup phase during reset is not sampled, so a held read returns zero. A
+       held write to a writable register takes effect. Start a new transfer after reset instead.
 
 Translation requests
 --------------------
@@ -279,8 +280,7 @@ do not see directly.
 - Stale snapshot. A miss whose translation registers (satp at V=0, vsatp and hgatp at V=1) differ from
   its core's current values when the miss is sent to the L2 (or sent again after a fence) is answered
   from a walk of its own snapshot but fills no TLB or walk cache. An ASID recycled after a context
-  switch is therefore never refilled from the
-  old page tables.
+  switch is therefore never refilled from the old page tables.
 
 Any other change to satp, vsatp or hgatp (a new root for the same ASID, a new mode of hgatp) needs the
 fence that RISC-V prescribes before later requests are guaranteed to see it.
@@ -366,7 +366,8 @@ Sv39x4 and Sv48x4, with Svnapot, Svpbmt and Svadu. The table lists the results y
      - Access fault. Nothing is cached.
    * - AtomicCompare whose returned value differs from the compare value
      - The returned PTE is checked again from the start of that level's checks. The update is retried
-       or the fault that the new PTE calls for is returned. Each lost AtomicCompare is counted.
+       or the fault that the new PTE calls for is returned. The lost AtomicCompare is counted
+       unless its R beat or B response carries an error.
 
 Faults are never cached. A leaf that is valid and has A set may be cached even when the requester's
 own permission check failed, so that other requesters can hit it.
@@ -470,9 +471,9 @@ Several fences of different cores can be in flight at once. The block sends the 
 every L1 and slice as one stream, in an order it chooses, and every L1 and slice applies them in that
 order. The order between fences held at the same time is free, so a fence accepted later can be
 applied before one accepted earlier. The order of done pulses of different cores is free, and at most
-one done pulse is given per cycle. A single-address fence completes
-within 32 cycles plus the slowest core's drain time, and an ASID-wide or VMID-wide fence within 300
-cycles plus that drain, under the load that the test plan describes (section Measurements).
+one done pulse is given per cycle. A single-address fence completes within 32 cycles plus the slowest
+core's drain time, and an ASID-wide or VMID-wide fence within 300 cycles plus that drain, under the
+load that the test plan describes (section Measurements).
 
 What a fence of a few pages removes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,15 +541,14 @@ L1 keeps the answer to a miss if that number includes every covering fence that 
 since it sent the miss. Otherwise it discards the answer and sends the miss again, which is a
 restart of the miss. A covering fence that leaves the answer in place, because the slice took it
 after that fence, does not restart the miss and is not counted. If an L1 has restarted one miss
-``STARVE_LIMIT`` times, a fixed eight, the block accepts no new fence from the second cycle after that
-restart until the cycle
-after that miss's response. A fence presented in the cycle right after the restart can still be
-accepted, because the guard reaches the sequencer through the broadcast tree. Fences already
-accepted complete normally. A miss is therefore restarted at most ``STARVE_LIMIT`` times plus once
-for each fence held at that point, at most ``NUM_CORES``. This bounds the time any request waits,
-whatever
-the fence rate. A fence presented while the guard holds fences off waits for that response, so its
-time to completion includes the walk that the restarted miss needs after the last fence.
+``STARVE_LIMIT`` times (eight), the block accepts no new fence from the second cycle after that
+restart until the cycle after that miss's response. A fence presented in the cycle right after the
+restart can still be accepted, because the guard reaches the sequencer through the broadcast tree.
+Fences already accepted complete normally. A miss is therefore restarted at most ``STARVE_LIMIT``
+times plus once for each fence held at that point, at most ``NUM_CORES``. This bounds the time any
+request waits, whatever the fence rate. A fence presented while the guard holds fences off waits for
+that response, so its time to completion includes the walk that the restarted miss needs after the
+last fence.
 
 A slice also restarts a miss when a fence marks the walk the miss depends on, and answers it from a
 walk that starts after that fence. A fence of all addresses marks the walks of the address spaces it
@@ -638,8 +638,8 @@ Where requests meet
    * - Two walks that update one PTE, in one slice or in two
      - Each sends its own AtomicCompare. The first to reach memory wins. The other loses, checks the
        returned PTE again, and retries its update only if a bit it needs is still clear. A PTE read
-       on another ID can return the value before or after an AtomicCompare in flight, because AXI does not
-       order transactions with different IDs. Both outcomes are handled the same way.
+       on another ID can return the value before or after an AtomicCompare in flight, because AXI
+       does not order transactions with different IDs. Both outcomes are handled the same way.
    * - A request and a context update in the same cycle
      - The request uses the old context.
    * - A fence and a walk or fill in flight
@@ -746,8 +746,7 @@ effect at the end of its access phase, so every later transfer sees it. No read 
 Bits that the register table does not name read as zero, and writes to them are ignored. A write to
 ``CTRL`` or ``DOMAIN`` never waits for, and never disturbs, the requests, walks, fences and sweeps in
 flight, and it applies to them as the rules below and section Caching rules that follow from the
-context give. The C header
-``sw/dz_tlb_regs.h`` gives the same map.
+context give. The C header ``sw/dz_tlb_regs.h`` gives the same map.
 
 .. list-table::
    :header-rows: 1
@@ -818,8 +817,8 @@ context give. The C header
      - 0x0
      - [0] FENCE_BUSY: the fence of some core has been accepted and has not had its done pulse. [7:4]
        SWEEP_ACTIVE: bit 4 + s is 1 while slice s runs a sweep. Bits of slices beyond ``NUM_SLICES``
-       read 0. A read sees FENCE_BUSY set when its setup phase falls between the cycle after the
-       fence's acceptance and the cycle before its done pulse.
+       read 0. A read sees FENCE_BUSY set when its setup phase falls from the cycle after the
+       fence's acceptance up to the cycle before its done pulse.
    * - 0x020 + 4c
      - ``DOMAIN[c]``
      - RW
@@ -869,7 +868,7 @@ The counters wrap at 2\ :sup:`64`.
      - A PTE read, one for each AR transaction
      - The cycle before the first cycle in which its AR is presented
    * - 4
-     - An AtomicCompare that lost
+     - An AtomicCompare that lost, unless its R beat or B response carries SLVERR or DECERR
      - The cycle after the later of its R and B handshakes at the earliest. A slice counts at most
        one per cycle, lowest ID first.
    * - 5
@@ -888,8 +887,8 @@ cycle after its access phase on. A ``COUNT_CLEAR`` drops every event up to and i
 its access phase, and events from the next cycle on count from zero. ``COUNT_CLEAR`` also clears
 ``PARITY_COUNT``, which ``COUNT_EN`` does not gate, and it leaves ``PARITY_LOG`` unchanged.
 
-A parity error becomes visible in ``PARITY_COUNT``, and in ``PARITY_LOG`` when VALID is clear, from the
-same cycle on, and ``COUNT_CLEAR`` drops it under the rule above. A ``PARITY_LOG`` clear whose access
+A parity error becomes visible in ``PARITY_COUNT`` and, when VALID is clear, in ``PARITY_LOG`` in
+the same cycle, and ``COUNT_CLEAR`` drops it under the rule above. A ``PARITY_LOG`` clear whose access
 phase is in cycle t removes only the error that a read with its setup phase in cycle t would see. The
 first error that would be visible to a read with its setup phase in cycle t+1 or later is logged, so
 no error after a clear is missed. While VALID is set, later errors are counted and not logged. When
