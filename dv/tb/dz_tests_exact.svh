@@ -309,6 +309,8 @@ int exact_flip_slice = -1;
 int exact_flip_way = -1;
 int exact_flip_set = 0;
 
+// The probe reaches into the way RAM models, so it is compiled only with its test
+`ifdef DZ_TEST_exact_parity
 for (genvar s = 0; s < NUM_SLICES; s++) begin : g_exact_parity
   if (PARITY_EN != 0) begin : g_on
     initial
@@ -334,6 +336,7 @@ for (genvar s = 0; s < NUM_SLICES; s++) begin : g_exact_parity
       end
   end
 end
+`endif
 
 // Flip one parity-covered bit of a way of a set, as the slice unit test does
 task automatic exact_flip(int slice, int way, int set);
