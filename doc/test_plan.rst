@@ -1106,8 +1106,9 @@ is no longer short fails it.
      - the pending-invalidation filter full
      - 1
      - ``dz_sweep``
-   * - ``cg_sweep_filter.install_when_full``
-     - an install while the filter is full
+   * - ``cg_sweep_filter.sweep_meets_full``
+     - a sweep fence that finds the filter full and is turned into a flush, seen as a flush while
+       the filter is full
      - 1
      - ``dz_sweep``
    * - ``cg_sweep_filter.flush``

@@ -10,10 +10,12 @@ module dz_sweep_cov (
     input logic sweep_active
 );
 
-  // Filter full, an install while full, and a flush with sweeps pending
+  // Filter full, a flush that meets a full filter, and a flush with sweeps pending. The slice
+  // turns a sweep fence that finds the filter full into a flush and installs nothing, so under
+  // sweep fences a flush while full is a sweep that met the full filter.
   covergroup cg_sweep_filter @(posedge clk iff !rst);
     full: coverpoint filter_full {bins full = {1};}
-    install_when_full: coverpoint s_install_valid && filter_full {bins held = {1};}
+    sweep_meets_full: coverpoint s_flush && filter_full {bins flushed = {1};}
     flush: coverpoint s_flush && sweep_active {bins flushed_while_sweeping = {1};}
   endgroup
 
