@@ -160,6 +160,12 @@ function automatic bit reset_trigger_met(int trigger);
   endcase
 endfunction
 
+// Check that the coming edge completes no R beat, B response or fence
+function automatic bit reset_edge_quiet();
+  return (m_axi_rvalid & m_axi_rready) == 0 && (m_axi_bvalid & m_axi_bready) == 0 &&
+      s_fence_done == 0;
+endfunction
+
 // Map every probe page again under new roots with the same ASID and VMID, at new physical pages
 function automatic void reset_probes_make(int round);
   pt_mode_e mode = (round % 2 != 0) ? PT_SV39 : PT_SV48;
@@ -326,13 +332,21 @@ task automatic reset_round(int round, int requests, space_t spaces[$], ref int o
            round, refreshed);
   total_refreshed += refreshed;
 
-  // Assert reset while the trigger's transfer is outstanding
-  while (!reset_trigger_met(
+  // Assert reset while the trigger's transfer is outstanding, at an edge that completes no R beat,
+  // B response or fence
+  while (!(reset_trigger_met(
       trigger
-  ) && waited < 4000 && cores_running > 0) begin
+  ) && reset_edge_quiet()) && waited < 4000 && cores_running > 0) begin
     tick();
     waited++;
   end
+  reset_cycles_held += length;
+  reset_stimulus = 1'b1;
+  rst_cmd = 1'b1;
+  tick();
+
+  // Count the work outstanding at the edge where reset rose. A handshake at that edge still
+  // completes, and the next edge discards the rest.
   open_requests = reset_open_requests();
   open_fences = reset_open_fences();
   open_reads = reset_open_reads();
@@ -342,14 +356,18 @@ task automatic reset_round(int round, int requests, space_t spaces[$], ref int o
       cycle, round, length, waited, trigger_name, open_requests, open_fences, open_reads,
       open_updates);
   check(open_requests > 0, $sformatf("reset %0d: requests outstanding at reset", round));
+  check(reset_trigger_met(trigger), $sformatf(
+        "reset %0d: %s outstanding at reset (%0d fences, %0d PTE reads, %0d AtomicCompares)",
+        round,
+        trigger_name,
+        open_fences,
+        open_reads,
+        open_updates
+        ));
   if (open_requests > 0) outstanding_seen[0]++;
   if (open_reads > 0) outstanding_seen[1]++;
   if (open_fences > 0) outstanding_seen[2]++;
   if (open_updates > 0) outstanding_seen[3]++;
-  reset_cycles_held += length;
-  reset_stimulus = 1'b1;
-  rst_cmd = 1'b1;
-  tick();
 
   // Map the probe pages again under new roots, so that a translation kept over reset is seen
   reset_probes_make(round + 1);
