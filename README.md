@@ -281,7 +281,7 @@ seconds.
 | the live fence runs make A/D updates only with `+live_ad`, and the eight-core row `perf_fence_serial_ad` of `make perf-live` has not been run | without the option every leaf is built with A and D set, so the measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At seed 1 it made 69 AtomicCompares under the measured load (183 in the run, 50 lost, each checked by the scoreboard) and passes |
 | with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at two cores and two slices on most seeds | `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The done pulse thus appears to wait for the read data of AtomicCompares (50 to 70 cycles in this memory model), where the interface specification asks only that the updates of covered walks have completed in memory, and the protocol model's settle waits for the write response. The RTL was not read to confirm this. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
+| `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the bin counts an entry installed while the filter is full, which the slice never makes, because a sweep fence that finds the filter full clears the set-associative array and retires every entry instead. The sweep checker asserts this (`a_install_not_full`), so the bin stays at 0. `top_sweep_filter_install_full` sends sweeps into full filters in every slice at each build it runs on, and each of them is a flush |
 | `make pnr` has routed eight of its ten units clean (the L2 pipeline is laid out once per slice) and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those six rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change, and no netlist of this release's RTL has been synthesized |
