@@ -130,10 +130,11 @@ every response with the scoreboard and compares the results it expects with the 
        sides with memory answering in 50 to 70 cycles. In each of three rounds every page is
        remapped, every port runs a load on its core's space, and every core queues ASID-wide fences
        at once (two per core at eight cores, eight in all at fewer), so more sweeps reach each slice
-       than its filter holds. Each space must show its new mapping right after its fence and again
-       from both sides after the round, every fence must complete within 300 cycles beyond the
-       slowest drain, counted from the first cycle its core could present it, and the scoreboard
-       checks every response. A probe on each sweep engine counts the sweep installs that meet a
+       than its filter holds. The space that the issuing core runs must show its new mapping right
+       after the fence (every space at eight cores), and every space must show it again from both
+       sides after the round. Every fence must complete within 300 cycles beyond the slowest drain,
+       counted from the first cycle its core could present it, and the scoreboard checks every
+       response. A probe on each sweep engine counts the sweep installs that meet a
        full filter, which the slice turns into a flush. The test fails if any slice has none, or if
        an entry is installed into a full filter.
      - default, c1s1, c2s2
