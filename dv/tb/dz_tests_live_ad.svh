@@ -43,8 +43,11 @@ function automatic void live_ad_setup();
   end
   if (live_ad_pct == 0) return;
   check(live_ad_pct > 0 && live_ad_pct <= 100 && live_ad_race_pct >= 0 && live_ad_race_pct <= 100,
-        $sformatf("fence_live: +live_ad=%0d and +live_ad_race=%0d are percentages", live_ad_pct,
-                  live_ad_race_pct));
+        $sformatf(
+        "fence_live: +live_ad=%0d and +live_ad_race=%0d are percentages",
+        live_ad_pct,
+        live_ad_race_pct
+        ));
   check(SVADU_EN != 0, "fence_live: +live_ad needs a build with Svadu");
   u_agent.ad_watched.delete();
   u_agent.clears.delete();
@@ -60,7 +63,9 @@ function automatic longint unsigned live_ad_bits(longint unsigned bits);
   live_ad_leaves++;
   if ($urandom_range(99) >= live_ad_pct) return bits;
   live_ad_built_clear++;
-  case ($urandom_range(2))
+  case ($urandom_range(
+      2
+  ))
     0: return bits & ~PTE_A;
     1: return bits & ~PTE_D;
     default: return bits & ~(PTE_A | PTE_D);
@@ -79,7 +84,9 @@ endfunction
 // Have the agent clear A, D or both of a leaf within the next cycles
 function automatic void live_ad_clear_soon(longint unsigned leaf);
   longint unsigned mask;
-  case ($urandom_range(2))
+  case ($urandom_range(
+      2
+  ))
     0: mask = PTE_A;
     1: mask = PTE_D;
     default: mask = PTE_A | PTE_D;
@@ -100,7 +107,7 @@ function automatic void live_ad_fence(int space, int page);
   if (live_ad_pct == 0) return;
   if (page >= 0) live_ad_clear_page(space, page);
   for (int s = 0; s < (live_has_guest() ? 2 : 1); s++)
-    for (int n = 0; n < LIVE_AD_CLEARS; n++) live_ad_clear_page(s, $urandom_range(live_pages - 1));
+  for (int n = 0; n < LIVE_AD_CLEARS; n++) live_ad_clear_page(s, $urandom_range(live_pages - 1));
 endfunction
 
 // Access of one load request: fetch on the I side, a load or now and then a store on the D side
@@ -137,8 +144,12 @@ task automatic live_ad_report();
           "fence_live: AtomicCompares of the measured load lost to the agent (%0d)", lost));
   check(u_scoreboard.updates_checked == live_ad_count(), $sformatf(
         "fence_live: the scoreboard checked every AtomicCompare (%0d of %0d)",
-        u_scoreboard.updates_checked, live_ad_count()));
+        u_scoreboard.updates_checked,
+        live_ad_count()
+        ));
   check(retried <= longint'(live_ad_lost()), $sformatf(
         "fence_live: the counter of lost compares (%0d) is at most the lost AtomicCompares (%0d)",
-        retried, live_ad_lost()));
+        retried,
+        live_ad_lost()
+        ));
 endtask

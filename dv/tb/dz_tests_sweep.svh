@@ -30,8 +30,8 @@ task automatic test_sweep_filter_full();
   for (int s = 0; s < SPACES; s++) begin
     set_ctx(0, ctx_make(pt_atp(PT_SV39, roots[s], asids[s]), 0, 0));
     for (int p = 0; p < PAGES; p++)
-      check_map(0, SIDE_D, va + 64'h1000 * p, ACC_LOAD, PRIV_S, 0, old_pa[s][p], `DZ_SIZE_4K, 0,
-                $sformatf("space %0d page %0d before the fences", s, p));
+    check_map(0, SIDE_D, va + 64'h1000 * p, ACC_LOAD, PRIV_S, 0, old_pa[s][p], `DZ_SIZE_4K, 0,
+              $sformatf("space %0d page %0d before the fences", s, p));
   end
 
   // Remap every page, then fence each space by ASID, the fences spread over the cores
@@ -40,8 +40,8 @@ task automatic test_sweep_filter_full();
       void'(pt_map(PT_SV39, roots[s], va + 64'h1000 * p, new_pa[s][p], 0, PTE_LEAF_RWX, cycle));
   $display("[%0d] sweep_filter_full: %0d ASID-wide fences back to back", cycle, SPACES);
   for (int s = 0; s < SPACES; s++)
-    fence_ids[s] = fence_push(s % NUM_CORES, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, asids[s], 0, 0, 0
-                              ));
+    fence_ids[s] =
+        fence_push(s % NUM_CORES, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, asids[s], 0, 0, 0));
 
   // Read each space as soon as its fence is done, while the later fences still run
   for (int s = 0; s < SPACES; s++) begin
@@ -65,8 +65,9 @@ task automatic test_sweep_filter_full();
   // entries could not all have retired
   first_accept = fences[fence_ids[0]].accept_cycle;
   fifth_accept = fences[fence_ids[4]].accept_cycle;
-  $display("[%0d] sweep_filter_full: fences accepted from cycle %0d, the fifth at %0d, the last at %0d",
-           cycle, first_accept, fifth_accept, fences[fence_ids[SPACES-1]].accept_cycle);
+  $display(
+      "[%0d] sweep_filter_full: fences accepted from cycle %0d, the fifth at %0d, the last at %0d",
+      cycle, first_accept, fifth_accept, fences[fence_ids[SPACES-1]].accept_cycle);
   check(fifth_accept - first_accept < (64'h1 << SET_BITS), $sformatf(
         "fifth fence accepted %0d cycles after the first, within one sweep of %0d sets",
         fifth_accept - first_accept,
@@ -77,8 +78,8 @@ task automatic test_sweep_filter_full();
   for (int s = 0; s < SPACES; s++) begin
     set_ctx(0, ctx_make(pt_atp(PT_SV39, roots[s], asids[s]), 0, 0));
     for (int p = 0; p < PAGES; p++)
-      check_map(0, SIDE_D, va + 64'h1000 * p + 64'h10, ACC_LOAD, PRIV_S, 0, new_pa[s][p],
-                `DZ_SIZE_4K, 0, $sformatf("space %0d page %0d at the end", s, p));
+    check_map(0, SIDE_D, va + 64'h1000 * p + 64'h10, ACC_LOAD, PRIV_S, 0, new_pa[s][p], `DZ_SIZE_4K,
+              0, $sformatf("space %0d page %0d at the end", s, p));
   end
 endtask
 
@@ -134,8 +135,9 @@ task automatic sfi_after_fence(int fence_id, int space, int round);
     wait_req(ids[p]);
     expect_ok(ids[p], sfi_pa[space][p], `DZ_SIZE_4K, 0, $sformatf(
               "round %0d space %0d page %0d right after fence %0d", round, space, p, fence_id));
-    expect_model(ids[p], $sformatf("round %0d space %0d page %0d right after fence %0d (model)",
-                                   round, space, p, fence_id));
+    expect_model(
+        ids[p], $sformatf(
+        "round %0d space %0d page %0d right after fence %0d (model)", round, space, p, fence_id));
   end
 endtask
 
@@ -172,12 +174,13 @@ task automatic test_sweep_filter_install_full();
   end
   for (int p = 0; p < SFI_PAGES; p++) slices_hit[slice_of(sfi_page_va(p))] = 1;
   check(slices_hit.num() == NUM_SLICES, $sformatf(
-        "sweep_filter_install_full: the pages reach %0d of %0d slices", slices_hit.num(),
-        NUM_SLICES));
+        "sweep_filter_install_full: the pages reach %0d of %0d slices", slices_hit.num(), NUM_SLICES
+        ));
 
   // Fill the L2 and the L1s from every space, each from the core that fences it first
-  $display("[%0d] sweep_filter_install_full: filling %0d spaces of %0d pages, %0d fences per core per round",
-           cycle, SFI_SPACES, SFI_PAGES, depth);
+  $display(
+      "[%0d] sweep_filter_install_full: filling %0d spaces of %0d pages, %0d fences per core per round",
+      cycle, SFI_SPACES, SFI_PAGES, depth);
   for (int s = 0; s < SFI_SPACES; s++) begin
     int core = s % NUM_CORES;
     set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[s], sfi_asids[s]), 0, 0));
@@ -185,8 +188,8 @@ task automatic test_sweep_filter_install_full();
     for (int p = 0; p < SFI_PAGES; p++) begin
       check_map(core, SIDE_D, sfi_page_va(p), ACC_LOAD, PRIV_S, 0, sfi_pa[s][p], `DZ_SIZE_4K, 0,
                 $sformatf("space %0d page %0d before the fences", s, p));
-      check_map(core, SIDE_I, sfi_page_va(p), ACC_FETCH, PRIV_S, 0, sfi_pa[s][p], `DZ_SIZE_4K,
-                0, $sformatf("space %0d page %0d fetched before the fences", s, p));
+      check_map(core, SIDE_I, sfi_page_va(p), ACC_FETCH, PRIV_S, 0, sfi_pa[s][p], `DZ_SIZE_4K, 0,
+                $sformatf("space %0d page %0d fetched before the fences", s, p));
     end
   end
   dz_probe_pkg::filter_clear();
@@ -195,10 +198,10 @@ task automatic test_sweep_filter_install_full();
   for (int round = 1; round <= SFI_ROUNDS; round++) begin
     // Remap every page of every space
     for (int s = 0; s < SFI_SPACES; s++)
-      for (int p = 0; p < SFI_PAGES; p++) begin
-        sfi_pa[s][p] = sfi_page_pa(s, p, round);
-        void'(pt_map(PT_SV39, sfi_roots[s], sfi_page_va(p), sfi_pa[s][p], 0, PTE_LEAF_RWX, cycle));
-      end
+    for (int p = 0; p < SFI_PAGES; p++) begin
+      sfi_pa[s][p] = sfi_page_pa(s, p, round);
+      void'(pt_map(PT_SV39, sfi_roots[s], sfi_page_va(p), sfi_pa[s][p], 0, PTE_LEAF_RWX, cycle));
+    end
 
     // Start the load on every port
     sfi_running = 1'b1;
@@ -217,12 +220,12 @@ task automatic test_sweep_filter_install_full();
     $display("[%0d] sweep_filter_install_full: round %0d, %0d ASID-wide fences from %0d cores",
              cycle, round, depth * NUM_CORES, NUM_CORES);
     for (int n = 0; n < depth; n++)
-      for (int c = 0; c < NUM_CORES; c++) begin
-        int space = (n * NUM_CORES + c) % SFI_SPACES;
-        fence_space.push_back(space);
-        fence_ids.push_back(fence_push(c, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, sfi_asids[space], 0,
-                                                     0, 0)));
-      end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int space = (n * NUM_CORES + c) % SFI_SPACES;
+      fence_space.push_back(space);
+      fence_ids.push_back(fence_push(
+                          c, fence_make(`DZ_FENCE_SFENCE, 0, 1, 0, sfi_asids[space], 0, 0, 0)));
+    end
     foreach (fence_ids[i]) begin
       fork
         automatic int id = fence_ids[i];
@@ -252,7 +255,12 @@ task automatic test_sweep_filter_install_full();
         if (figure > figure_max) figure_max = figure;
         check(figure <= SFI_TARGET, $sformatf(
               "round %0d fence %0d of core %0d: %0d cycles beyond the slowest drain, target %0d",
-              round, fence_ids[i], c, figure, SFI_TARGET));
+              round,
+              fence_ids[i],
+              c,
+              figure,
+              SFI_TARGET
+              ));
         previous_done = rec.done_cycle;
       end
     end
@@ -269,15 +277,16 @@ task automatic test_sweep_filter_install_full();
         translate(core, SIDE_I, sfi_page_va(p) + 64'h10, ACC_FETCH, PRIV_S, 0, id);
         expect_ok(id, sfi_pa[s][p], `DZ_SIZE_4K, 0, $sformatf(
                   "round %0d space %0d page %0d fetched after the fences", round, s, p));
-        expect_model(id, $sformatf("round %0d space %0d page %0d fetched after the fences (model)",
-                                   round, s, p));
+        expect_model(id, $sformatf(
+                     "round %0d space %0d page %0d fetched after the fences (model)", round, s, p));
         translate(core, SIDE_D, sfi_page_va(p) + 64'h18, ACC_LOAD, PRIV_S, 0, id);
         expect_ok(id, sfi_pa[s][p], `DZ_SIZE_4K, 0, $sformatf(
                   "round %0d space %0d page %0d loaded after the fences", round, s, p));
       end
     end
-    $display("[%0d] sweep_filter_install_full: round %0d done, %0d load requests so far, longest fence %0d cycles beyond drain",
-             cycle, round, sfi_load_requests, figure_max);
+    $display(
+        "[%0d] sweep_filter_install_full: round %0d done, %0d load requests so far, longest fence %0d cycles beyond drain",
+        cycle, round, sfi_load_requests, figure_max);
   end
 
   // Report the filter events of every slice and require installs attempted while full
@@ -286,20 +295,34 @@ task automatic test_sweep_filter_install_full();
   flushes = dz_probe_pkg::filter_total(dz_probe_pkg::filter_flushes);
   flushes_full = dz_probe_pkg::filter_total(dz_probe_pkg::filter_flushes_full);
   foreach (dz_probe_pkg::filter_full_cycles[path])
-    $display("[%0d] sweep_filter_install_full: %s: %0d installs, %0d flushes, %0d sweeps met a full filter, %0d cycles full",
-             cycle, path, dz_probe_pkg::filter_installs[path], dz_probe_pkg::filter_flushes[path],
-             dz_probe_pkg::filter_flushes_full[path], dz_probe_pkg::filter_full_cycles[path]);
-  $display("[%0d] sweep_filter_install_full: %0d installs, %0d flushes, %0d sweep installs attempted while the filter was full, %0d installed while full",
-           cycle, installs, flushes, flushes_full, installs_full);
+    $display(
+        "[%0d] sweep_filter_install_full: %s: %0d installs, %0d flushes, %0d sweeps met a full filter, %0d cycles full",
+        cycle,
+        path,
+        dz_probe_pkg::filter_installs[path],
+        dz_probe_pkg::filter_flushes[path],
+        dz_probe_pkg::filter_flushes_full[path],
+        dz_probe_pkg::filter_full_cycles[path]
+    );
+  $display(
+      "[%0d] sweep_filter_install_full: %0d installs, %0d flushes, %0d sweep installs attempted while the filter was full, %0d installed while full",
+      cycle, installs, flushes, flushes_full, installs_full);
   check(flushes_full > 0, $sformatf(
         "sweep_filter_install_full: %0d sweep installs attempted while a filter was full, at least 1",
-        flushes_full));
+        flushes_full
+        ));
   check(dz_probe_pkg::filter_engines(dz_probe_pkg::filter_flushes_full) == NUM_SLICES, $sformatf(
         "sweep_filter_install_full: %0d of %0d slices had a sweep meet a full filter",
-        dz_probe_pkg::filter_engines(dz_probe_pkg::filter_flushes_full), NUM_SLICES));
+        dz_probe_pkg::filter_engines(
+            dz_probe_pkg::filter_flushes_full
+        ),
+        NUM_SLICES
+        ));
   check(installs_full == 0, $sformatf(
         "sweep_filter_install_full: %0d entries installed into a full filter, none expected",
-        installs_full));
-  $display("[%0d] sweep_filter_install_full: %0d load requests, longest fence %0d cycles beyond drain",
-           cycle, sfi_load_requests, figure_max);
+        installs_full
+        ));
+  $display(
+      "[%0d] sweep_filter_install_full: %0d load requests, longest fence %0d cycles beyond drain",
+      cycle, sfi_load_requests, figure_max);
 endtask
