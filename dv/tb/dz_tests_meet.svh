@@ -278,9 +278,10 @@ task automatic meet_sweep(int kind, longint unsigned root, int asid, int read_de
             ));
     end
 
-    // No answer after done returns the old page
-    if (reqs[id].rsp_cycle > done_first)
-      expect_ok(id, pa_new, `DZ_SIZE_4K, 0, {at, ": answer after done is the new mapping"});
+    // Check that no answer from the done pulse on returns the old page. The rule of the interface
+    // specification holds in the cycle of the pulse too.
+    if (reqs[id].rsp_cycle >= done_first)
+      expect_ok(id, pa_new, `DZ_SIZE_4K, 0, {at, ": answer from done on is the new mapping"});
     else if (reqs[id].ppn != pa_old >> 12)
       expect_ok(id, pa_new, `DZ_SIZE_4K, 0, {at, ": answer before done is one of the mappings"});
 
