@@ -114,7 +114,7 @@ A test listed with its reason in dv/known_failing.txt is reported as known faili
 fail its stage.
 
 `make pnr` lays out the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because
-that build is 312,803 cells before placement. That build also reduces each L1 TLB to 8 entries and,
+that build is 312,693 cells before placement. That build also reduces each L1 TLB to 8 entries and,
 per slice, the superpage array to 4 entries, the MSHRs to 4, the two non-leaf walk caches to 4
 entries each, the nested TLB to 8 and the filter to 2. The units are the L2 pipeline with its four
 set-array macros, the walker with its walk caches, the request network, the L1 TLB, the MSHR file,
@@ -211,7 +211,7 @@ counted as failing, because wires and buffers are not in that figure.
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 78 minutes at two tests at a time on a shared machine | `make regress` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +646.1 / +809.0 ps, hold +21.4 / +2.8 ps, 312,803 cells and 8 macros, 11 minutes | `make -C syn synth-pnr` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +573.7 / +809.0 ps, hold +21.4 / +2.8 ps, 312,693 cells and 8 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes on commit 98e8c0d | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
 | `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,143 s on eight cores on commit 8db389f, shared with helper simulation builds and a walker layout's sign-off, every stage passing (coverage 1,616 s with 189 of 190 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 745 s with 30 of 30 killed, formal 355 s, lint 343 s, elab 657 s with the reduced layout build added, isa 291 s); earlier, 2,427 s under `taskset -c 0,1` on commit ab73ed6 with a layout on the other six cores, and 977 s on eight idle cores on commit d71015c | `bash .ci/run` |
@@ -245,13 +245,11 @@ and function inputs as arguments, and neither changes the logic, while the later
 commit 135fe48 does. The regression row comes from the same commit. Both were built before the
 builds kept tasks and functions as calls.
 
-The full-block row comes from `make synth` on commit 5f3071e, whose RTL holds the walker change of commit 135fe48, with three ABC processes at a time beside one layout run. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk results (+458.1 ps). On commit d420fc3, before the walker change, the same path had +473.8 ps. The reduced-build row comes from `make -C syn synth-pnr` on the slice
-RTL of commit d420fc3, before the L1's exact-page fence match was added (a change of the L1 fence
-compare only), on a shared machine. With the fence queue head registered, no path from the queue
-reaches the walk marking, and the worst path now runs inside the walker, from a walk context's phase
-register to the next guest-physical address of the walk step (+646.1 ps), followed by the L2
-pipeline's valid-bit read (+663.9 ps). On the release before this one the worst path ran from the
-head of one slice's fence queue through the walk marking into the walk context (+230.1 ps). The
+The full-block row comes from `make synth` on commit 5f3071e, whose RTL holds the walker change of commit 135fe48, with three ABC processes at a time beside one layout run. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk results (+458.1 ps). On commit d420fc3, before the walker change, the same path had +473.8 ps. The reduced-build row comes from `make -C syn synth-pnr` on commit 98e8c0d, whose RTL is that of
+this release. Its worst path runs inside the walker, from a walk context's phase register to the
+next guest-physical address of the walk step (+573.7 ps), followed by the L2 pipeline's valid-bit
+read from the same register (+654.1 ps). Before the walker change of commit 135fe48 the same path
+had +646.1 ps. The
 DTLB pre-placement row comes from the release before this one, before the exact-page fence match; the DTLB layout row and the slice row from earlier
 releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
@@ -285,6 +283,7 @@ seconds.
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | the live fence runs make A/D updates only with `+live_ad`, and the eight-core row `perf_fence_serial_ad` of `make perf-live` has not been run | without the option every leaf is built with A and D set, so the measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At seed 1 it made 69 AtomicCompares under the measured load (183 in the run, 50 lost, each checked by the scoreboard) and passes |
 | with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at two cores and two slices on most seeds | `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The done pulse thus appears to wait for the read data of AtomicCompares (50 to 70 cycles in this memory model), where the interface specification asks only that the updates of covered walks have completed in memory, and the protocol model's settle waits for the write response. The RTL was not read to confirm this. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
+| an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make pnr` has routed eight of its ten units clean (the L2 pipeline is laid out once per slice) and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those six rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
