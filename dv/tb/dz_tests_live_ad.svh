@@ -147,8 +147,8 @@ task automatic live_ad_report();
         u_scoreboard.updates_checked,
         live_ad_count()
         ));
-  check(retried <= longint'(live_ad_lost()), $sformatf(
-        "fence_live: the counter of lost compares (%0d) is at most the lost AtomicCompares (%0d)",
+  check(retried == longint'(live_ad_lost()), $sformatf(
+        "fence_live: the counter of lost compares (%0d) equals the lost AtomicCompares (%0d)",
         retried,
         live_ad_lost()
         ));
