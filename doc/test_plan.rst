@@ -962,7 +962,7 @@ than the memory models executed, and when the counter reports more lost compares
 models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
 in the other runs. ``top_live_serial_ad_c2s2`` runs this in CI with 30 single-address fences, and
 ``perf_fence_serial_ad`` in ``dv/tb/perf_live.txt`` runs the same at the default build with 100
-fences. Of these, only ``perf_fence_serial`` on ``c2s2`` has been run with ``+live_ad``. A PTE
+fences. Both have been run, and the README gives their figures. A PTE
 read in flight at a fence's issue is counted from the AR and R channels, leaving out
 the R beat that returns an AtomicCompare's original value.
 

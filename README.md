@@ -180,10 +180,11 @@ Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 4
 Each row names the make target that measured it. Commit 135fe48 changed the walker's logic: a walk
 completion's mark (`m_done_marked`) now comes from its register alone, so no fence input reaches the
 walker's completion outputs in the same cycle, and the walk step's out-of-range G-stage fault reuses
-its guest fault task. The walker layout row comes from that commit. The other rows come from the
-commits they name, before it, and the rows of `make test`, `make coverage` and `.ci/run` were not
-measured again on it. A pre-placement path with less than 300 ps of setup slack at the slow corner is
-counted as failing, because wires and buffers are not in that figure.
+its guest fault task. The walker layout row comes from that commit, and the rows of `make perf-live`
+and `make regress` from commit 321ab00, after it. The other rows come from the commits they name,
+before it, and the rows of `make test`, `make coverage` and `.ci/run` were not measured again on it.
+A pre-placement path with less than 300 ps of setup slack at the slow corner is counted as failing,
+because wires and buffers are not in that figure.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -198,16 +199,18 @@ counted as failing, because wires and buffers are not in that figure.
 | single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 27 / 27 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
 | single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
 | single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
+| single-address fences of live pages, one at a time, same load with A/D updates (`+live_ad=25`), over 100 | at most 32 cycles | 53 / 20 cycles (missed) | `make perf-live FILTER=top_perf_fence_serial_ad` |
 | single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 21 / 21 cycles | `make perf-live FILTER=top_perf_fence_serial_gpa` |
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide and VMID-wide, 27 / 26 for all-VMID HFENCE.GVMA | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for each | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
 | back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 26 / 26 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from acceptance; not yet measured from presentation | `make perf-live FILTER=top_perf_fence_serial_single` |
-| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 19 cycles from acceptance (missed); not yet measured from presentation | `make perf-live FILTER=top_perf_fence_burst_single` |
-| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | single-page HFENCE.GVMA one at a time 538 cycles (refill 12), eight at once 289 (refill 25); one at a time: ASID-wide 91 (refill 2,533), VMID-wide 161 (8,329), all-VMID HFENCE.GVMA 511 (10,611); eight at once: ASID-wide 205 (4,425), VMID-wide 185 (9,684), all-VMID HFENCE.GVMA 232 (9,970); back-to-back ASID-wide 118 (4,274) | `make perf-live` |
-| starvation guard engagements in the live runs | none under the stated load | none in all 12 runs | `make perf-live` |
-| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences; no request open at the end of any run | `make perf-live` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 33 cycles from presentation (missed), 19 from acceptance | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 17 and 19 cycles from presentation (both missed), 13 and 13 from acceptance | `make perf-live FILTER=top_perf_fence_serial_ad` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it: single-page HFENCE.GVMA one at a time 643 / 538 cycles (refill 12), eight at once 441 / 289 (refill 25); one at a time: ASID-wide 147 / 91 (refill 2,533), VMID-wide 223 / 161 (8,329), all-VMID HFENCE.GVMA 1,062 / 511 (10,611); eight at once: ASID-wide 297 / 205 (4,425), VMID-wide 347 / 185 (9,684), all-VMID HFENCE.GVMA 355 / 232 (9,970); back-to-back ASID-wide 190 / 118 (4,274) | `make perf-live` |
+| starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences and 1,019 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 78 minutes at two tests at a time on a shared machine | `make regress` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
@@ -238,12 +241,14 @@ stopped route (8.4 GB) and simulation builds, and the kernel ended it at 14.9 GB
 so a pipeline must be routed with no other layout beside it.
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-commit d420fc3, on a machine shared with layout and other simulation runs. All 12 runs ended: eleven
-pass, and `top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. The RTL
-changes since that commit move the set-array macros into the L2 pipeline and pass the walker's task
-and function inputs as arguments, and neither changes the logic, while the later walker change of
-commit 135fe48 does. The regression row comes from the same commit. Both were built before the
-builds kept tasks and functions as calls.
+commit 321ab00, two runs at a time beside a layout run. The build took 614 s and the 13 runs
+1,331 s. All 13 runs ended and eleven pass. `top_perf_fence_burst_single` fails only its L2-hit
+figure, and `top_perf_fence_serial_ad` fails its fence maximum and both of its L2-hit figures, which
+are listed below. The L2-hit figures now count latency from presentation, as the specification does,
+and the figure from acceptance is given beside them. In the twelve runs without A/D updates, the
+fence figures, refill times, longest responses and L2-hit figures from acceptance that this table
+gave from commit d420fc3, before the walker change of commit 135fe48, came out the same. The
+regression row comes from commit 321ab00 too.
 
 The full-block row comes from `make synth` on commit 5f3071e, whose RTL holds the walker change of commit 135fe48, with three ABC processes at a time beside one layout run. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk results (+458.1 ps). On commit d420fc3, before the walker change, the same path had +473.8 ps. The reduced-build row comes from `make -C syn synth-pnr` on the slice
 RTL of commit d420fc3, before the L1's exact-page fence match was added (a change of the L1 fence
@@ -271,15 +276,15 @@ seconds.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 19 cycles (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, would remove the 47 waits (16 cycles by these counts); it is not built. This figure counts latency from acceptance, and 34 hits that waited for acceptance would be over 14 cycles counted from presentation, as the testbench now counts it |
-| the live fence runs' L2-hit figures at eight cores were measured from the request's acceptance, and have not been measured since the testbench counts latency from the request's first presentation, as the specification does | at two cores and two slices the shortened run `top_live_serial_single_c2s2` gives an L2-hit 99th percentile after single-address fences of 30 cycles from presentation against 13 from acceptance (no target at two cores), because 13 of its 554 hits waited up to 67 cycles for acceptance behind a holding register whose four miss slots held walks of cold and fenced pages and re-reads of remapped pages. The eight-core figure after single-address fences one at a time (9 cycles from acceptance) may therefore miss its 14 cycles once measured from presentation. The CI latency figures (`top_perf_l1`, `top_perf_l2`, `top_perf_l2_load`) are the same both ways, because none of their requests waited for acceptance |
-| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 91 to 538 cycles (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,533 to 10,611 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 12 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 33 cycles counted from presentation and 19 from acceptance (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles from acceptance before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, would remove the 47 waits (16 cycles by these counts); it is not built. This breakdown counts latency from acceptance and comes from commit d420fc3. On commit 321ab00, 72 of the 2,227 hits waited for acceptance, up to 131 cycles, which raises the figure from 19 to 33 cycles counted from presentation. The breakdown has not been repeated for the wait before acceptance |
+| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 147 to 1,062 cycles counted from presentation and 91 to 538 from acceptance (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,533 to 10,611 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 12 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | `top_perf_fence_serial_c1s1` fails in `make test` and `make coverage` and is listed in dv/known_failing.txt, which lets CI pass with it: the fences meet their targets (20 cycles beyond drain) and every response passes its check, but the run fails its check that most misses of the stated load hit the L2 (646 of 1,438 do) | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice most of the load is measured while the working set refills. The L2-hit 99th percentile is 16 cycles after the single-address fences and 77 after the ASID-wide ones, reported without a target at one core |
 | a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
-| the live fence runs make A/D updates only with `+live_ad`, and the eight-core row `perf_fence_serial_ad` of `make perf-live` has not been run | without the option every leaf is built with A and D set, so the measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At seed 1 it made 69 AtomicCompares under the measured load (183 in the run, 50 lost, each checked by the scoreboard) and passes |
-| with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at two cores and two slices on most seeds | `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The done pulse thus appears to wait for the read data of AtomicCompares (50 to 70 cycles in this memory model), where the interface specification asks only that the updates of covered walks have completed in memory, and the protocol model's settle waits for the write response. The RTL was not read to confirm this. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
+| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only the row `perf_fence_serial_ad` of `make perf-live` uses it, which fails three targets | without the option every leaf is built with A and D set, so the measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At seed 1 it made 69 AtomicCompares under the measured load (183 in the run, 50 lost, each checked by the scoreboard) and passes. At eight cores and seed 1, `top_perf_fence_serial_ad` made 442 AtomicCompares under the measured load, 113 of them lost (663 in the run, 160 lost, each checked by the scoreboard, and the block's counter reports the same 160), and every response passed its check. It fails its fence maximum and its two L2-hit figures, which the next two issues give |
+| with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at eight cores and four slices at seed 1 (53 cycles, `make perf-live FILTER=top_perf_fence_serial_ad`) and at two cores and two slices on most seeds | at eight cores, fence 15 of `top_perf_fence_serial_ad`, from core 7, which runs the guest, was presented and accepted at cycle 15,025 and done at 15,096, 53 cycles beyond its 18-cycle drain, while the other 99 took 19 or 20 cycles (99th percentile 20). That run was not traced. `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The done pulse thus appears to wait for the read data of AtomicCompares (50 to 70 cycles in this memory model), where the interface specification asks only that the updates of covered walks have completed in memory, and the protocol model's settle waits for the write response. The RTL was not read to confirm this. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
+| with A/D updates in the load at eight cores, the L2-hit 99th percentile misses its 14 cycles before the first fence (17 cycles counted from presentation) and after single-address fences one at a time (19 cycles), both at seed 1 (`make perf-live FILTER=top_perf_fence_serial_ad`) | counted from acceptance both figures are 13 cycles, so the misses come from the wait for acceptance. 51 of the 2,964 L2 hits before the first fence waited for acceptance, up to 198 cycles, and 80 of the 6,862 after single-address fences, up to 86 cycles. Without A/D updates the same load gives 8 and 9 cycles. The run has not been repeated with `+hit_probe`, so what held those requests has not been found |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make coverage` cover-point bin `cg_sweep_filter.install_when_full` held is listed in dv/cover/known_short.txt | the filter is installed while full only by back-to-back ASID-wide fences at eight cores and four slices, whose test runs in `make perf-live`. `top_sweep_filter_full` fills the filter at one and at two cores, but its fifth fence is accepted 92 and 46 cycles after the first, and no install happens while the filter is full |
 | `make pnr` has routed eight of its ten units clean (the L2 pipeline is laid out once per slice) and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those six rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
