@@ -287,7 +287,7 @@ seconds.
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | the live fence runs make A/D updates only with `+live_ad`, and at eight cores only the row `perf_fence_serial_ad` of `make perf-live` uses it, which fails three targets | without the option every leaf is built with A and D set, so the measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At seed 1 it made 69 AtomicCompares under the measured load (183 in the run, 50 lost, each checked by the scoreboard) and passes. At eight cores and seed 1, `top_perf_fence_serial_ad` made 442 AtomicCompares under the measured load, 113 of them lost (663 in the run, 160 lost, each checked by the scoreboard, and the block's counter reports the same 160), and every response passed its check. It fails its fence maximum and its two L2-hit figures, which the next two issues give |
-| with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at eight cores and four slices at seed 1 (53 cycles, `make perf-live FILTER=top_perf_fence_serial_ad`) and at two cores and two slices on most seeds | at eight cores, fence 15 of `top_perf_fence_serial_ad`, from core 7, which runs the guest, was presented and accepted at cycle 15,025 and done at 15,096, 53 cycles beyond its 18-cycle drain, while the other 99 took 19 or 20 cycles (99th percentile 20). That run was not traced. `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The walk context's RTL gives the cause: an address SFENCE.VMA or HFENCE.VVMA marks a walk when the walk's stage-1 page meets the fence's aligned 16-page block (the same compare that lets a range of up to 16 pages clear in one step), and a slice reports settle only once every marked walk has left its AtomicCompare phase, which ends when the memory port returns the compare's response. So a one-page fence also waits for the AtomicCompares of walks of the other 15 pages of its block, which it does not cover. No data is wrong: the wait only lengthens. Recording in each walk context whether the fence covers the walk's own page, and letting settle wait only for covered walks, would remove the extra wait; it changes the walker and the L2 pipeline, whose layouts this release reports, so it is not built. The single-page HFENCE.GVMA case (39 cycles) has not been traced. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
+| with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at eight cores and four slices at seed 1 (53 cycles, `make perf-live FILTER=top_perf_fence_serial_ad`) and at two cores and two slices on most seeds | at eight cores, fence 15 of `top_perf_fence_serial_ad`, from core 7, which runs the guest, was presented and accepted at cycle 15,025 and done at 15,096, 53 cycles beyond its 18-cycle drain, while the other 99 took 19 or 20 cycles (99th percentile 20). That run was not traced. `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The walk context's RTL gives the cause: an address SFENCE.VMA or HFENCE.VVMA marks a walk when the walk's stage-1 page meets the fence's aligned 16-page block (the same compare that lets a range of up to 16 pages clear in one step), and a slice reports settle only once every marked walk has left its AtomicCompare phase, which ends when the memory port returns the compare's response, after both its read data and its write response. So a one-page fence also waits for the AtomicCompares of walks of the other 15 pages of its block, which it does not cover. No data is wrong: the wait only lengthens. Recording in each walk context whether the fence covers the walk's own page, and letting settle wait only for covered walks, would remove the extra wait; it changes the walker and the L2 pipeline, whose layouts this release reports, so it is not built. The single-page HFENCE.GVMA case (39 cycles) has not been traced. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
 | with A/D updates in the load at eight cores, the L2-hit 99th percentile misses its 14 cycles before the first fence (17 cycles counted from presentation) and after single-address fences one at a time (19 cycles), both at seed 1 (`make perf-live FILTER=top_perf_fence_serial_ad`) | counted from acceptance both figures are 13 cycles, so the misses come from the wait for acceptance. 51 of the 2,964 L2 hits before the first fence waited for acceptance, up to 198 cycles, and 80 of the 6,862 after single-address fences, up to 86 cycles. Without A/D updates the same load gives 8 and 9 cycles. The run has not been repeated with `+hit_probe`, so what held those requests has not been found |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
