@@ -120,7 +120,10 @@ entries each, the nested TLB to 8 and the filter to 2. The units are the L2 pipe
 set-array macros, the walker with its walk caches, the request network, the L1 TLB, the MSHR file,
 the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at
 its size in that build. All of them use syn/config.mk and syn/constraints.sdc, and
-scripts/flow_check.py checks each one. Three units are laid out at once (`PNR_JOBS`).
+scripts/flow_check.py checks each one. Three units are laid out at once (`PNR_JOBS`), each with one
+OpenROAD thread. Detailed routing of an L2 pipeline takes about 20 GB, so on a machine of 24 GB the
+pipelines are laid out one at a time with nothing else beside them, as `make -C syn
+pnr-unit-dz_l2_pipe_0 INCLUDE_UNITS=1` after `make pnr` has written the unit list.
 
 scripts/flow_check.py checks each synthesis or layout run and prints a table of its figures, which
 `make pnr` keeps in build/syn/pnr_figures.txt. Besides cells and slack, the table counts the paths
@@ -148,7 +151,7 @@ memory BFM with AtomicCompare, a PTE-editing second agent and an APB BFM. Expect
 one transaction-level reference model (dv/model/dz_ref_pkg.sv), and a scoreboard checks every
 response against a walk of the page tables, every AtomicCompare, exactly one response per request
 and the fence contract. Bound checkers in dv/checkers/ carry the concurrent assertions of every unit
-and are bound in every simulation.
+and are bound in every RTL simulation.
 
 CI runs directed tests of normal translation, the registers, every corner case of the
 requirements, the cases of the design review and the counterexamples of the protocol models, the
@@ -161,10 +164,11 @@ lists every test, its knobs and its cover points.
 
 `make formal` proves at small sizes, on the L1 TLB and on one L2 slice, that no response carries a
 translation covered by an acknowledged fence, including one from a walk in flight, that every
-response answers exactly one open request, and that a request is answered within a stated bound.
+response answers exactly one open request, and that a request is answered within a stated bound
+(for the slice, on walks of one read with no merged miss, as the known issues say).
 Every proof is bounded and states its depth, and each has reachability covers and a deliberate bug
 that must make it fail. Two deeper slice proofs on cut harnesses run in `make formal-deep`. The same
-properties run as concurrent SVA in every top-level simulation. The test plan (section Formal
+properties run as concurrent SVA in every top-level RTL simulation. The test plan (section Formal
 properties) gives each proof's engine, depth, assumptions and reach.
 
 `make isa` checks the reference model's results and fault causes against Spike on the same
@@ -217,7 +221,7 @@ because wires and buffers are not in that figure.
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +573.7 / +809.0 ps, hold +21.4 / +2.8 ps, 312,693 cells and 8 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes on commit 98e8c0d | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,143 s on eight cores on commit 8db389f, shared with helper simulation builds and a walker layout's sign-off, every stage passing (coverage 1,616 s with 189 of 190 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 745 s with 30 of 30 killed, formal 355 s, lint 343 s, elab 657 s with the reduced layout build added, isa 291 s); earlier, 2,427 s under `taskset -c 0,1` on commit ab73ed6 with a layout on the other six cores, and 977 s on eight idle cores on commit d71015c | `bash .ci/run` |
+| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,143 s on eight cores on commit 8db389f, shared with other simulation builds and a walker layout's sign-off, every stage passing (coverage 1,616 s with 189 of 190 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 745 s with 30 of 30 killed, formal 355 s, lint 343 s, elab 657 s with the reduced layout build added, isa 291 s); earlier, 2,427 s under `taskset -c 0,1` on commit ab73ed6 with a layout on the other six cores, and 977 s on eight idle cores on commit d71015c | `bash .ci/run` |
 | line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,364 of 2,366) on commit 8db389f | `make coverage` |
 | branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (630 of 632) on commit 8db389f | `make coverage` |
 | cover points of the test plan | every bin at its goal | 14 of 15 cover points complete; 1 bin of the other short, listed in dv/cover/known_short.txt | `make coverage` |
@@ -291,10 +295,10 @@ seconds.
 | with A/D updates in the load at eight cores, the L2-hit 99th percentile misses its 14 cycles before the first fence (17 cycles counted from presentation) and after single-address fences one at a time (19 cycles), both at seed 1 (`make perf-live FILTER=top_perf_fence_serial_ad`) | counted from acceptance both figures are 13 cycles, so the misses come from the wait for acceptance. 51 of the 2,964 L2 hits before the first fence waited for acceptance, up to 198 cycles, and 80 of the 6,862 after single-address fences, up to 86 cycles. Without A/D updates the same load gives 8 and 9 cycles. The run has not been repeated with `+hit_probe`, so what held those requests has not been found |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| `make pnr` has routed eight of its ten units clean (the L2 pipeline is laid out once per slice) and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those six rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
+| `make pnr` has routed eight of its ten units clean (the L2 pipeline is laid out once per slice) and has not finished the two L2 pipelines, so the reduced build has not passed it | the walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those seven rows have no port path figures. The slice-0 pipeline's detailed routing was ended by the kernel's out-of-memory handler at 14.9 GB in its first pass, with a stopped walker route and simulation builds beside it, and the slice-1 pipeline has reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the read data no longer enters it as a port. The flow's port path report (pre-placement on a copy of the slice-0 pipeline after the clock tree) finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+158.1 ps at the slow corner, with placement estimates), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
-| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change, and no netlist of this release's RTL has been synthesized |
+| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change on a netlist of this release's RTL |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | every simulation build keeps tasks and functions as calls, so a test shows the fault only where it changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function now takes what it reads as arguments, found by hand and by a scan of the syntax tree that is not kept in the project |
+| no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | every simulation build keeps tasks and functions as calls, so a test shows the fault only where it changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function takes what it reads as arguments, which was checked by hand, and no check in the project enforces it |
