@@ -297,6 +297,7 @@ seconds.
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make pnr` has routed nine of its ten units clean (the L2 pipeline is laid out once per slice) and has not routed the slice-1 pipeline on this RTL, so the reduced build has not passed it | the slice-0 pipeline was laid out on commit 5ac8045 and passes. The walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those seven rows have no port path figures. The slice-0 pipeline needed 19.8 GB in detailed routing, so the slice-1 pipeline, the same RTL with another slice number, must be laid out alone on this machine; its earlier run reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the RAM read data no longer enters it as a port. Its routed sign-off finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
+| paths run from an input port through logic to an output port in four laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine and 1 in the memory port (`m_axi_arready` to `s_rd_ready`) before placement | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change on a netlist of this release's RTL |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
