@@ -181,14 +181,15 @@ test plan (sections Gate-level runs and Mutants) describes both.
 ## Measured results
 
 Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
-Each row names the make target that measured it. Commit 135fe48 changed the walker's logic: a walk
-completion's mark (`m_done_marked`) now comes from its register alone, so no fence input reaches the
-walker's completion outputs in the same cycle, and the walk step's out-of-range G-stage fault reuses
-its guest fault task. The walker layout row comes from that commit, and the rows of `make perf-live`
-and `make regress` from commit 321ab00, after it. The other rows come from the commits they name,
-before it, and the rows of `make test`, `make coverage` and `.ci/run` were not measured again on it.
-A pre-placement path with less than 300 ps of setup slack at the slow corner is counted as failing,
-because wires and buffers are not in that figure.
+Each row names the make target that measured it and, in the row or in the text below the table, the
+commit it was measured on. No file of rtl/ has changed since commit 98e8c0d, so every row measured
+on that commit or a later one (321ab00, 5ac8045, d7b1021, efdc543) is a figure of this release's
+RTL. The rows of `make test`, `make coverage` and `bash .ci/run` come from one run of `bash .ci/run`
+on commit efdc543, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds; the
+`make test` rows are the figures those tests printed there. Rows measured before commit 98e8c0d
+say which RTL they were measured on and whether it has changed since. A pre-placement path with
+less than 300 ps of setup slack at the slow corner is counted as failing, because wires and buffers
+are not in that figure.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -222,10 +223,10 @@ because wires and buffers are not in that figure.
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +573.7 / +809.0 ps, hold +21.4 / +2.8 ps, 312,693 cells and 8 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes on commit 98e8c0d | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,143 s on eight cores on commit 8db389f, shared with other simulation builds and a walker layout's sign-off, every stage passing (coverage 1,616 s with 189 of 190 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 745 s with 30 of 30 killed, formal 355 s, lint 343 s, elab 657 s with the reduced layout build added, isa 291 s); earlier, 2,427 s under `taskset -c 0,1` on commit ab73ed6 with a layout on the other six cores, and 977 s on eight idle cores on commit d71015c | `bash .ci/run` |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,364 of 2,366) on commit 8db389f | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (630 of 632) on commit 8db389f | `make coverage` |
-| cover points of the test plan | every bin at its goal | 14 of 15 cover points complete; 1 bin of the other short, listed in dv/cover/known_short.txt | `make coverage` |
+| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 1,048 s on eight cores on commit efdc543, beside the synthesis and netlist conversion of a `make gate` run at lower priority, every stage passing (coverage 756 s with 198 of 199 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 391 s with 30 of 30 killed, formal 124 s with 10 of 10 proofs and covers passing, lint 135 s, elab 257 s, isa 90 s with 324 of 324 cases); on two cores, 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | `bash .ci/run` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,364 of 2,366) on commit efdc543 | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (630 of 632) on commit efdc543 | `make coverage` |
+| cover points of the test plan | every bin at its goal | 15 of 15 cover points complete on commit efdc543, none listed short | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 6 minutes, 1.6 GB | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 11 minutes, 2.1 GB | `make pnr` (unit `dz_mem_port`) |
 | L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, 105 minutes, 8.1 GB | `make pnr` (unit `dz_l1_tlb`) |
@@ -265,14 +266,9 @@ DTLB pre-placement row comes from the release before this one, before the exact-
 releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from `bash .ci/run` on eight cores on commit 8db389f, which holds the walker
-change of commit 135fe48 and the tests and checks added since. The coverage cover points stay at 14
-of 15 complete, with the one short bin listed. That bin counted an entry installed into a full sweep
-filter, which the slice never makes, and it has since been replaced by
-`cg_sweep_filter.sweep_meets_full`, which counts a sweep fence that meets a full filter and is turned
-into a flush. `make coverage` has not been run since. On coverage builds the top-level sweep filter
-tests hit the new bin 48 times (36 in `top_sweep_filter_install_full`, 6 and 3 at two cores and one,
-2 and 1 in `top_sweep_filter_full`) and the sweep unit tests 14 times, and `top_basic` never hits it. The gate-level row comes from one run of
+The coverage rows come from the same run of `bash .ci/run` on commit efdc543. The sweep filter's
+cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
+turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of
 `make gate` on an earlier release (before the fence head register and the exact invalidates of this release, and before the refused-miss order, the HFENCE change of the
 build without two-stage translation, the per-way parity count and the walker restyling) with
 `GATE_CPUS=2 GATE_JOBS=1`, which made its netlist with `make -C syn
