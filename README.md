@@ -216,7 +216,7 @@ are not in that figure.
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it: single-page HFENCE.GVMA one at a time 643 / 538 cycles (refill 12), eight at once 441 / 289 (refill 25); one at a time: ASID-wide 147 / 91 (refill 2,533), VMID-wide 223 / 161 (8,329), all-VMID HFENCE.GVMA 1,062 / 511 (10,611); eight at once: ASID-wide 297 / 205 (4,425), VMID-wide 347 / 185 (9,684), all-VMID HFENCE.GVMA 355 / 232 (9,970); back-to-back ASID-wide 190 / 118 (4,274) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences and 1,019 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | `make perf-live` |
-| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 78 minutes at two tests at a time on a shared machine | `make regress` |
+| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 78 minutes at two tests at a time on a shared machine, on commit d420fc3, before the set-array macros moved into the pipeline (commit 7681a97) and the walker changes of commits 6f54c6b and 135fe48; not repeated on this release's RTL | `make regress` |
 | Rumur protocol models | 16 configurations pass and each of 17 deliberate counterexamples is found | 33 passed, 0 failed (`model: 33 passed, 0 failed`), 817 s on commit d7b1021 beside a layout run | `make model` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
@@ -247,7 +247,10 @@ stopped route (8.4 GB) and simulation builds, and the kernel ended it at 14.9 GB
 so a pipeline must be routed with no other layout beside it.
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-commit 321ab00, two runs at a time beside a layout run. The build took 614 s and the 13 runs
+commit 321ab00, whose RTL is this release's, two runs at a time beside a layout run. Commit
+5ac8045 later made the A/D run's check of the lost-compare counter exact (equal, not at most),
+which `top_live_serial_ad_c2s2` passes in CI; the eight-core run has not been repeated with it.
+The build took 614 s and the 13 runs
 1,331 s. All 13 runs ended and eleven pass. `top_perf_fence_burst_single` fails only its L2-hit
 figure, and `top_perf_fence_serial_ad` fails its fence maximum and both of its L2-hit figures, which
 are listed below. The L2-hit figures now count latency from presentation, as the specification does,
