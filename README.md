@@ -253,7 +253,7 @@ which `top_live_serial_ad_c2s2` passes in CI; the eight-core run has not been re
 The build took 614 s and the 13 runs
 1,331 s. All 13 runs ended and eleven pass. `top_perf_fence_burst_single` fails only its L2-hit
 figure, and `top_perf_fence_serial_ad` fails its fence maximum and both of its L2-hit figures, which
-are listed below. The L2-hit figures now count latency from presentation, as the specification does,
+are listed below. The L2-hit figures count latency from presentation, as the interface specification does,
 and the figure from acceptance is given beside them. In the twelve runs without A/D updates, the
 fence figures, refill times, longest responses and L2-hit figures from acceptance that this table
 gave from commit d420fc3, before the walker change of commit 135fe48, came out the same. The
@@ -265,8 +265,8 @@ this release. Its worst path runs inside the walker, from a walk context's phase
 next guest-physical address of the walk step (+573.7 ps), followed by the L2 pipeline's valid-bit
 read from the same register (+654.1 ps). Before the walker change of commit 135fe48 the same path
 had +646.1 ps. The
-DTLB pre-placement row comes from the release before this one, before the exact-page fence match; the DTLB layout row and the slice row from earlier
-releases, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
+DTLB pre-placement row comes from the release before this one, before the L1's exact-page fence match (commit 7af86aa), so it is not a figure of this release's L1 RTL; the DTLB layout row and the slice row come from earlier
+releases, whose L1 and slice RTL this release has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
 The coverage rows come from the same run of `bash .ci/run` on commit efdc543. The sweep filter's
@@ -284,11 +284,11 @@ seconds.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 33 cycles counted from presentation and 19 from acceptance (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles from acceptance before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, would remove the 47 waits (16 cycles by these counts); it is not built. This breakdown counts latency from acceptance and comes from commit d420fc3. On commit 321ab00, 72 of the 2,227 hits waited for acceptance, up to 131 cycles, which raises the figure from 19 to 33 cycles counted from presentation. The breakdown has not been repeated for the wait before acceptance |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 33 cycles counted from presentation and 19 from acceptance (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles from acceptance before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, is expected to remove the 47 waits (16 cycles by these counts), which has not been tried; it is not built. The 74th slow hit was not assigned to a cause. This breakdown counts latency from acceptance and comes from commit d420fc3. On commit 321ab00, 72 of the 2,227 hits waited for acceptance, up to 131 cycles, which raises the figure from 19 to 33 cycles counted from presentation. The breakdown has not been repeated for the wait before acceptance |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 147 to 1,062 cycles counted from presentation and 91 to 538 from acceptance (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,533 to 10,611 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 12 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | `top_perf_fence_serial_c1s1` fails in `make test` and `make coverage` and is listed in dv/known_failing.txt, which lets CI pass with it: the fences meet their targets (20 cycles beyond drain) and every response passes its check, but the run fails its check that most misses of the stated load hit the L2 (646 of 1,438 do) | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice most of the load is measured while the working set refills. The L2-hit 99th percentile is 16 cycles after the single-address fences and 77 after the ASID-wide ones, reported without a target at one core |
 | a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
-| a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the requirements' rule that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
+| a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the rule of the customer's requirements that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | the live fence runs make A/D updates only with `+live_ad`, and at eight cores only the row `perf_fence_serial_ad` of `make perf-live` uses it, which fails three targets | without the option every leaf is built with A and D set, so the measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At seed 1 it made 69 AtomicCompares under the measured load (183 in the run, 50 lost, each checked by the scoreboard) and passes. At eight cores and seed 1, `top_perf_fence_serial_ad` made 442 AtomicCompares under the measured load, 113 of them lost (663 in the run, 160 lost, each checked by the scoreboard, and the block's counter reports the same 160), and every response passed its check. It fails its fence maximum and its two L2-hit figures, which the next two issues give |
 | with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at eight cores and four slices at seed 1 (53 cycles, `make perf-live FILTER=top_perf_fence_serial_ad`) and at two cores and two slices on most seeds | at eight cores, fence 15 of `top_perf_fence_serial_ad`, from core 7, which runs the guest, was presented and accepted at cycle 15,025 and done at 15,096, 53 cycles beyond its 18-cycle drain, while the other 99 took 19 or 20 cycles (99th percentile 20). That run was not traced. `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The walk context's RTL gives the cause: an address SFENCE.VMA or HFENCE.VVMA marks a walk when the walk's stage-1 page meets the fence's aligned 16-page block (the same compare that lets a range of up to 16 pages clear in one step), and a slice reports settle only once every marked walk has left its AtomicCompare phase, which ends when the memory port returns the compare's response, after both its read data and its write response. So a one-page fence also waits for the AtomicCompares of walks of the other 15 pages of its block, which it does not cover. No data is wrong: the wait only lengthens. Recording in each walk context whether the fence covers the walk's own page, and letting settle wait only for covered walks, would remove the extra wait; it changes the walker and the L2 pipeline, whose layouts this release reports, so it is not built. The single-page HFENCE.GVMA case (39 cycles) has not been traced. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
