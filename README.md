@@ -25,6 +25,14 @@ across the cluster in bounded time.
                               +-------------------------------------+
 ```
 
+## Release
+
+This is release 1.0 of Desenzano-TLB. The VERSION register (offset 0x004) reads 0x00010000, major
+version 1 and minor version 0, as rtl/include/dz_defs.vh and the register header sw/dz_tlb_regs.h
+give. No file of rtl/ has changed since commit 98e8c0d. The measured results below name the commit
+of each figure, and the known issues list every figure this release misses, with its best value,
+and every sign-off run it has not finished.
+
 ## Features
 
 | feature | what is built |
