@@ -228,7 +228,7 @@ are not in that figure.
 | Rumur protocol models | 16 configurations pass and each of 17 deliberate counterexamples is found | 33 passed, 0 failed (`model: 33 passed, 0 failed`), 817 s on commit d7b1021 beside a layout run | `make model` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +573.7 / +809.0 ps, hold +21.4 / +2.8 ps, 312,693 cells and 8 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes on commit 98e8c0d | `make -C syn synth-pnr` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +573.7 / +809.0 ps, hold +21.4 / +2.8 ps, 312,693 cells and 8 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes on commit 98e8c0d, and the same figures in 6.5 minutes on commit efdc543 beside CI | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
 | `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 1,048 s on eight cores on commit efdc543, beside the synthesis and netlist conversion of a `make gate` run at lower priority, every stage passing (coverage 756 s with 198 of 199 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 391 s with 30 of 30 killed, formal 124 s with 10 of 10 proofs and covers passing, lint 135 s, elab 257 s, isa 90 s with 324 of 324 cases); on two cores, 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | `bash .ci/run` |
@@ -244,7 +244,7 @@ are not in that figure.
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 86 minutes, 3.6 GB | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 20 minutes, 3.5 GB | `make pnr` (unit `dz_ctrl`) |
 | fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, 7 minutes, 2.0 GB | `make pnr` (unit `dz_fence_tree`) |
-| reduced build's synthesized netlist, gate level | every run passes | `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset; 69 cell types proven equal to their models; SRAM model 531 passed, 0 failed; planted fault caught by the reset run (15 failed); on one core shared with other jobs and one compile job: netlist conversion 301 s, Verilator 4,700 s (verilation 18 min at 3.8 GB, C++ 61 min with no compiler process above 0.84 GB), `basic` 7 s, `random` 316 s | `make gate` |
+| reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit efdc543: `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must; 68 cell types proven equal to their models; SRAM model 531 passed, 0 failed; the planted netlist fault caught by the reset run (15 failed) and by `basic` (199,968 failed checks); Icarus build 86 s, netlist conversion 35 s, Verilator build 273 s, `random` 20 s | `make gate` |
 
 The walker was laid out on commit 135fe48 with three OpenROAD threads up to global routing (41
 minutes of steps). Its first detailed routing was stopped after 27 minutes to free memory, and the
@@ -280,13 +280,9 @@ releases, whose L1 and slice RTL this release has changed, the layout row with a
 The coverage rows come from the same run of `bash .ci/run` on commit efdc543. The sweep filter's
 cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
 turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of
-`make gate` on an earlier release (before the fence head register and the exact invalidates of this release, and before the refused-miss order, the HFENCE change of the
-build without two-stage translation, the per-way parity count and the walker restyling) with
-`GATE_CPUS=2 GATE_JOBS=1`, which made its netlist with `make -C syn
-synth-pnr` at `DZ_SYNTH_JOBS=1` (34 minutes) and
-took 2 h 27 min to reach the planted fault and 2 h 50 min in all, with no process above 3.8 GB
-(the verilation). The figures inside the run are the largest resident sizes sampled every ten
-seconds.
+`make gate` on commit efdc543 with `GATE_JOBS=2`, at lower priority beside the `bash .ci/run` of
+the same commit and then beside the first steps of a layout run. It made its netlist with `make -C
+syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took 1,475 s in all.
 
 ## Known issues
 
@@ -306,7 +302,6 @@ seconds.
 | `make pnr` has routed nine of its ten units clean (the L2 pipeline is laid out once per slice) and has not routed the slice-1 pipeline on this RTL, so the reduced build has not passed it | the slice-0 pipeline was laid out on commit 5ac8045 and passes. The walker was laid out on commit 135fe48 and passes. The L1 TLB, sweep engine and memory port were laid out on commit d420fc3, and the request network, MSHR file, control block and fence tree on the release before it, and the RTL of those seven units is unchanged since. Their run folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass, and those seven rows have no port path figures. The slice-0 pipeline needed 19.8 GB in detailed routing, so the slice-1 pipeline, the same RTL with another slice number, must be laid out alone on this machine; its earlier run reached global routing (+109.4 ps). The pipeline holds its four set-array macros, so the RAM read data no longer enters it as a port. Its routed sign-off finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | paths run from an input port through logic to an output port in four laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine and 1 in the memory port (`m_axi_arready` to `s_rd_ready`) before placement | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
-| `make gate` has no result for its planted fault as a whole: the reset run on the faulty copy fails as it must (65 passed, 15 failed), but `basic` on that copy was stopped at cycle 40,914 without a closing line, so that run of `make gate` ended with 14 passed and `gate_fault` failed | the scoreboard reported a valid high in reset from cycle 0 and then responses with no request outstanding, but the test waits for the default watchdog of 400,000 cycles, which the netlist reaches in about half an hour. The faulty run is now cut to a 50,000-cycle watchdog, and the gate-level testbench now compiles only its nine tests; `make gate` has not been run since either change on a netlist of this release's RTL |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
