@@ -958,9 +958,9 @@ test. Every live run prints the AtomicCompares that the memory models executed a
 compare value did not match (lost), over the run and under the measured load, with the count
 checked by the scoreboard and the block's counter of lost and retried compares. With
 ``+live_ad`` the run fails when the measured load made no AtomicCompare, when none of them lost
-while ``+live_ad_race`` is above zero, when the scoreboard checked fewer or more AtomicCompares
-than the memory models executed, and when the counter reports more lost compares than the memory
-models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
+or the agent made no racing edit while ``+live_ad_race`` is above zero, when the agent cleared no A
+or D bit, when the scoreboard checked fewer or more AtomicCompares than the memory models executed,
+and when the counter reports more lost compares than the memory models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
 in the other runs. ``top_live_serial_ad_c2s2`` runs this in CI with 30 single-address fences, and
 ``perf_fence_serial_ad`` in ``dv/tb/perf_live.txt`` runs the same at the default build with 100
 fences. Both have been run, and the README gives their figures. A PTE

@@ -139,9 +139,18 @@ task automatic live_ad_report();
       cycle, live_ad_built_clear, live_ad_leaves, live_ad_stores, u_agent.ad_clears_done,
       u_agent.ad_race_edits);
   check(made > 0, $sformatf("fence_live: the measured load made AtomicCompares (%0d)", made));
-  if (live_ad_race_pct > 0)
+  if (live_ad_race_pct > 0) begin
     check(lost > 0, $sformatf(
           "fence_live: AtomicCompares of the measured load lost to the agent (%0d)", lost));
+    check(u_agent.ad_race_edits > 0, $sformatf(
+          "fence_live: the agent edited PTEs under their AtomicCompares (%0d racing edits)",
+          u_agent.ad_race_edits
+          ));
+  end
+  check(u_agent.ad_clears_done > 0, $sformatf(
+        "fence_live: the agent cleared A or D bits during the run (%0d clears)",
+        u_agent.ad_clears_done
+        ));
   check(u_scoreboard.updates_checked == live_ad_count(), $sformatf(
         "fence_live: the scoreboard checked every AtomicCompare (%0d of %0d)",
         u_scoreboard.updates_checked,
