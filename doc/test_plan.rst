@@ -954,18 +954,20 @@ update. ``+live_ad=PCT`` turns A/D updates on for ``perf_fence_burst``, ``perf_f
   changes the word, so the compare loses and the walk must check the new PTE again.
 
 The scoreboard checks every AtomicCompare against a walk of an outstanding request, as in every
-test. Every live run prints the AtomicCompares that the memory models executed and those whose
-compare value did not match (lost), over the run and under the measured load, with the count
-checked by the scoreboard and the block's counter of lost and retried compares. With
-``+live_ad`` the run fails when the measured load made no AtomicCompare, when none of them lost
-or the agent made no racing edit while ``+live_ad_race`` is above zero, when the agent cleared no A
-or D bit, when the scoreboard checked fewer or more AtomicCompares than the memory models executed,
-and when the counter reports more lost compares than the memory models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
+test. Every live run prints the AtomicCompares that the memory models executed and those that lost,
+over the run and under the measured load, with the count checked by the scoreboard and the block's
+counter of lost and retried compares. A compare counts as lost when its compare value did not match
+and neither its R beat nor its B response carried SLVERR or DECERR, which is how the block's counter
+counts. With ``+live_ad`` the run fails when the measured load made no AtomicCompare, when none of
+them lost or the agent made no racing edit while ``+live_ad_race`` is above zero, when the agent
+cleared no A or D bit, when the scoreboard checked fewer or more AtomicCompares than the memory
+models executed, and when the counter differs from the number of lost compares that the memory
+models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
 in the other runs. ``top_live_serial_ad_c2s2`` runs this in CI with 30 single-address fences, and
 ``perf_fence_serial_ad`` in ``dv/tb/perf_live.txt`` runs the same at the default build with 100
-fences. Both have been run, and the README gives their figures. A PTE
-read in flight at a fence's issue is counted from the AR and R channels, leaving out
-the R beat that returns an AtomicCompare's original value.
+fences. Both have been run, and the README gives their figures. A PTE read in flight at a fence's
+issue is counted from the AR and R channels, leaving out the R beat that returns an AtomicCompare's
+original value.
 
 Each run lists every measured fence with its issue, acceptance and done cycles and the drain time
 it subtracts. ``scripts/fence_figures.py`` reads those logs (by default the logs of ``make

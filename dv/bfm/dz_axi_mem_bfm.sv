@@ -250,7 +250,10 @@ module dz_axi_mem_bfm
       // Swap only when neither channel reports an error
       if (resp_r == 0 && resp_b == 0 && original == compare) mem_write(p.addr, swap, cycle);
       atomic_count[SLICE]++;
-      if (original != compare) atomic_lost[SLICE]++;
+
+      // Count a lost compare unless either response carries an error
+      if (original != compare && resp_r < MEM_RESP_SLVERR && resp_b < MEM_RESP_SLVERR)
+        atomic_lost[SLICE]++;
       p.data = resp_r == 0 ? original : 64'd0;
       p.resp = resp_r;
       p.due  = cycle + pick_latency(axi_cfg[SLICE].r_latency_min, axi_cfg[SLICE].r_latency_max);

@@ -116,7 +116,7 @@ package dz_bfm_pkg;
   axi_rec_t axi_log[MAX_SLICES][$];
   bit axi_log_on = 1'b0;
 
-  // AtomicCompares executed by each memory model, and those whose compare value did not match
+  // AtomicCompares executed by each memory model, and those that lost without an error response
   int atomic_count[MAX_SLICES];
   int atomic_lost[MAX_SLICES];
 
