@@ -130,13 +130,16 @@ every response with the scoreboard and compares the results it expects with the 
        sides with memory answering in 50 to 70 cycles. In each of three rounds every page is
        remapped, every port runs a load on its core's space, and every core queues ASID-wide fences
        at once (two per core at eight cores, eight in all at fewer), so more sweeps reach each slice
-       than its filter holds. The space that the issuing core runs must show its new mapping right
-       after the fence (every space at eight cores), and every space must show it again from both
-       sides after the round. Every fence must complete within 300 cycles beyond the slowest drain,
-       counted from the first cycle its core could present it, and the scoreboard checks every
-       response. A probe on each sweep engine counts the sweep installs that meet a
-       full filter, which the slice turns into a flush. The test fails if any slice has none, or if
-       an entry is installed into a full filter.
+       than its filter holds. Every fenced space must show its new mapping on the issuing core right
+       after its own fence. Where that core runs another space (only at fewer than eight cores), it
+       holds its load, switches its context to the fenced space for the reads and then back, and the
+       reads of one core take turns. Every space must show its new mapping again from both sides
+       after the round. Every fence must complete within 300 cycles beyond the slowest drain,
+       counted from the first cycle its core could present it, which is the done cycle of the core's
+       previous fence when the fence was queued behind it, and the scoreboard checks every response.
+       A probe on each sweep engine counts the sweep installs that meet a full filter, which the
+       slice turns into a flush. The test fails if any slice has none, or if an entry is installed
+       into a full filter.
      - default, c1s1, c2s2
    * - ``top_merge``
      - Misses of one core's two sides that meet on one page, with faulting primaries.

@@ -97,6 +97,11 @@ longint unsigned sfi_pa[SFI_SPACES][SFI_PAGES];
 int sfi_home[MAX_CORES];
 bit sfi_running = 1'b0;
 int sfi_load_requests = 0;
+int sfi_probes = 0;
+
+// Load held on a core while it probes a space other than its own
+bit sfi_hold[MAX_CORES];
+bit sfi_probing[MAX_CORES];
 
 function automatic longint unsigned sfi_page_va(int page);
   return SFI_VA + 64'h1000 * page;
@@ -112,6 +117,8 @@ task automatic sfi_port(int core, int side);
   tick($urandom_range(7));
   while (sfi_running) begin
     int page = $urandom_range(SFI_PAGES - 1);
+    while (sfi_hold[core] && sfi_running) tick();
+    if (!sfi_running) break;
     issue(core, side, sfi_page_va(page) + 64'h40 * side, side == SIDE_I ? ACC_FETCH : ACC_LOAD,
           PRIV_S, 0, id);
     sfi_load_requests++;
@@ -119,14 +126,29 @@ task automatic sfi_port(int core, int side);
   end
 endtask
 
-// Once a fence is done, read every page of its space from the home core and expect the new
-// mapping
+// Once a fence is done, read every page of its space from the issuing core and expect the new
+// mapping. A core that runs another space switches to the fenced one for the probe, with its load
+// held, and back. Probes of one core take turns, so a probe can start a little after its done.
 task automatic sfi_after_fence(int fence_id, int space, int round);
   int core = space % NUM_CORES;
+  int home = sfi_home[core];
   int ids[$];
   int id;
+  longint unsigned done_cycle;
+  longint unsigned start;
   wait_fence(fence_id);
-  if (sfi_home[core] != space) return;
+  done_cycle = fences[fence_id].done_cycle;
+
+  // Take the core's probe turn
+  while (sfi_probing[core]) tick();
+  sfi_probing[core] = 1'b1;
+  start = cycle;
+  if (space != home) begin
+    sfi_hold[core] = 1'b1;
+    set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[space], sfi_asids[space]), 0, 0));
+  end
+
+  // Read every page of the fenced space
   for (int p = 0; p < SFI_PAGES; p++) begin
     issue(core, SIDE_D, sfi_page_va(p) + 64'h8, ACC_LOAD, PRIV_S, 0, id);
     ids.push_back(id);
@@ -139,6 +161,18 @@ task automatic sfi_after_fence(int fence_id, int space, int round);
         ids[p], $sformatf(
         "round %0d space %0d page %0d right after fence %0d (model)", round, space, p, fence_id));
   end
+
+  // Return the core to its own space and release the load
+  if (space != home) begin
+    set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[home], sfi_asids[home]), 0, 0));
+    sfi_hold[core] = 1'b0;
+  end
+  sfi_probing[core] = 1'b0;
+  sfi_probes++;
+  $display(
+      "[%0d] sweep_filter_install_full: round %0d space %0d read on core %0d after fence %0d, done at %0d, probe from %0d%s",
+      cycle, round, space, core, fence_id, done_cycle, start,
+      space != home ? " with the context switched" : "");
 endtask
 
 task automatic test_sweep_filter_install_full();
@@ -194,6 +228,11 @@ task automatic test_sweep_filter_install_full();
   end
   dz_probe_pkg::filter_clear();
   dz_probe_pkg::filter_count_on = 1'b1;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    sfi_hold[c] = 1'b0;
+    sfi_probing[c] = 1'b0;
+  end
+  sfi_probes = 0;
 
   for (int round = 1; round <= SFI_ROUNDS; round++) begin
     // Remap every page of every space
@@ -242,7 +281,8 @@ task automatic test_sweep_filter_install_full();
     wait fork;
     wait_idle();
 
-    // Each fence counted from the first cycle its core could present it, less the slowest drain
+    // Each fence counted from the first cycle its core could present it, less the slowest drain.
+    // A core that waits for a done pulse can present its next fence in the cycle of the pulse.
     for (int c = 0; c < NUM_CORES; c++) begin
       longint unsigned previous_done = 0;
       foreach (fence_ids[i]) begin
@@ -284,6 +324,12 @@ task automatic test_sweep_filter_install_full();
                   "round %0d space %0d page %0d loaded after the fences", round, s, p));
       end
     end
+    check(sfi_probes == round * fence_ids.size(), $sformatf(
+          "sweep_filter_install_full: round %0d, %0d fenced spaces read right after their fences, expected %0d",
+          round,
+          sfi_probes - (round - 1) * fence_ids.size(),
+          fence_ids.size()
+          ));
     $display(
         "[%0d] sweep_filter_install_full: round %0d done, %0d load requests so far, longest fence %0d cycles beyond drain",
         cycle, round, sfi_load_requests, figure_max);
