@@ -158,20 +158,21 @@ every response with the scoreboard and compares the results it expects with the 
      - A reset in mid-traffic, then a request in the first cycle after reset.
      - default, c1s1
    * - ``top_reset_first_cycle``
-     - Six resets in random traffic with fences and PTE edits, each asserted while an
-       AtomicCompare, a fence or PTE reads are outstanding, with random transfers on every input
-       from the second reset cycle on. The memory model is reset with the block, as the interface
-       specification expects, so it answers no transaction from before a reset. In every reset
-       cycle each ready and valid output must be low, and in the first cycle after it every
-       channel must be ready. In that cycle each core presents a context update and a request on
-       each side, which must get the Bare answer at hit latency counted from presentation, and
-       fences and an APB transfer start there. Because the context is Bare after reset, each
-       core presents its translated requests (V=0 on both sides, then V=1) in the next two
-       cycles. Each core translated these pages just before the reset, and they are mapped again
-       under the same ASID and VMID while reset is held, so each request must read its new leaf
-       PTE and return the new page. Every done pulse must follow one drain acknowledge of
-       every core per fence, ``DOMAIN``, ``CTRL`` and ``VERSION`` must read their reset values,
-       and the fence counter must count from zero.
+     - Six resets in random traffic with fences and PTE edits, each asserted while an AtomicCompare,
+       a fence or PTE reads are outstanding, with random transfers on every input from the second
+       reset cycle on. The memory model is reset with the block, as the interface specification
+       expects, so it answers no transaction from before a reset. In every reset cycle each ready
+       and valid output must be low, and in the first cycle after it every channel must be ready. In
+       that cycle each core presents a context update and a request on each side, which must get the
+       Bare answer at hit latency counted from presentation, and fences and an APB transfer start
+       there. Because the context is Bare after reset, each core presents its translated requests
+       (V=0 on both sides, then V=1) in the next two cycles. Each core translated these pages just
+       before the reset, and they are mapped again under the same ASID and VMID while reset is held,
+       so each request must read its new leaf PTE and return the new page. Every done pulse must
+       follow one drain acknowledge of every core per fence. From each reset on, a core's k-th drain
+       request must come after the k-th fence accepted since that reset, so no core gets more drain
+       requests than fences accepted since reset. ``DOMAIN``, ``CTRL`` and ``VERSION`` must read
+       their reset values, and the fence counter must count from zero.
      - default, c1s1, no_hyp
    * - ``top_fences``
      - SFENCE.VMA by address, by ranges of 12 and 40 pages, by ASID and for all, and with two-stage

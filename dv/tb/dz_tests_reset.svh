@@ -126,6 +126,38 @@ always @(posedge clk) begin
   reset_watch_before = rst;
 end
 
+// Drain requests since the last reset, each checked against the fences accepted before it
+int reset_fences_since = 0;
+int reset_drains_since[MAX_CORES];
+int reset_drains_checked = 0;
+bit reset_drain_armed = 1'b0;
+
+always @(posedge clk) begin
+  if (reset_watch && rst) begin
+    reset_drain_armed  = 1'b1;
+    reset_fences_since = 0;
+    for (int c = 0; c < MAX_CORES; c++) reset_drains_since[c] = 0;
+  end else if (reset_watch && reset_drain_armed) begin
+
+    // Match the k-th drain request of a core with the k-th fence accepted at an earlier edge
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (m_drain_req[c]) begin
+        reset_drains_since[c]++;
+        reset_drains_checked++;
+        check(reset_drains_since[c] <= reset_fences_since, $sformatf(
+              "cycle %0d: drain request %0d to core %0d since reset, after %0d fences accepted since reset",
+              cycle,
+              reset_drains_since[c],
+              c,
+              reset_fences_since
+              ));
+      end
+    end
+    for (int c = 0; c < NUM_CORES; c++)
+    if (s_fence_valid[c] && s_fence_ready[c]) reset_fences_since++;
+  end
+end
+
 function automatic int reset_open_reads();
   int count = 0;
   for (int s = 0; s < NUM_SLICES; s++)
@@ -243,6 +275,10 @@ endfunction
 // Check that each done pulse after a reset follows one drain acknowledge of every core per fence
 task automatic reset_check_drains(longint unsigned release_cycle);
   longint unsigned done_cycles[$];
+  string drains = "";
+  for (int c = 0; c < NUM_CORES; c++) drains = {drains, $sformatf(" %0d", reset_drains_since[c])};
+  $display("[%0d] reset_first_cycle: %0d fences accepted since reset, drain requests by core:%s",
+           cycle, reset_fences_since, drains);
   foreach (fences[i])
     if (fences[i].accepted && fences[i].done && fences[i].accept_cycle > release_cycle)
       done_cycles.push_back(fences[i].done_cycle);
@@ -571,6 +607,8 @@ task automatic test_reset_first_cycle();
   race_pct = 50;
   foreach (outstanding_seen[i]) outstanding_seen[i] = 0;
   foreach (reset_refused[i]) reset_refused[i] = 0;
+  reset_drains_checked = 0;
+  reset_drain_armed = 1'b0;
 
   // Memory with backpressure, random latency and reordering
   for (int s = 0; s < NUM_SLICES; s++) begin
@@ -676,4 +714,8 @@ task automatic test_reset_first_cycle();
   foreach (reset_refused[i])
     check(reset_refused[i] > 0, $sformatf(
           "reset_first_cycle: refused input %0d presented during reset", i));
+  check(reset_drains_checked > 0, $sformatf(
+        "reset_first_cycle: %0d drain requests after resets checked against the fences before them",
+        reset_drains_checked
+        ));
 endtask
