@@ -205,13 +205,14 @@ every response with the scoreboard and compares the results it expects with the 
        every offset from 8 cycles before to 8 after the one that puts its step in the cycle the
        walk's completion is offered to the slice. The fence is a single-page, a 5-page and an
        ASID-wide SFENCE.VMA in turn, and with four cores or more all three at once from three cores.
-       A probe of each slice's pipeline ports logs the offered completions and the fence steps. A
-       completion that was offered and not taken during a step must be taken marked and without
-       fill, and its request must be answered with the new page by a walk that reads the leaf after
-       the fence. No completion may be taken in a step cycle, no answer after done may be the old
-       page, and both sides of core 0 and the issuing core must see the new page after done. Each
-       fence form must meet a waiting completion at one offset at least. No cover point counts this
-       yet. A walker cover point on a completion offered with ready low in a mark cycle would fit.
+       The three fences of such a burst must be accepted in one cycle. A probe of each slice's
+       pipeline ports logs the offered completions and the fence steps. A completion that was
+       offered and not taken during a step must be taken marked and without fill, and its request
+       must be answered with the new page by a walk that reads the leaf after the fence. No
+       completion may be taken in a step cycle, no answer after done may be the old page, and both
+       sides of core 0 and the issuing core must see the new page after done. Each fence form must
+       meet a waiting completion at one offset at least. No cover point counts this yet. A walker
+       cover point on a completion offered with ready low in a mark cycle would fit.
      - default, c1s1
 
 Corner cases

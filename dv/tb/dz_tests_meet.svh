@@ -81,6 +81,24 @@ function automatic void meet_push(int kind, longint unsigned va, int asid, ref i
   endcase
 endfunction
 
+// Check that the fences of a burst were accepted in one cycle
+function automatic void meet_check_burst(int kind, int fids[$], string what);
+  string cycles = "";
+  bit same = 1'b1;
+  if (kind != MEET_BURST) return;
+  foreach (fids[i]) begin
+    cycles = {cycles, $sformatf(" %0d", fences[fids[i]].accept_cycle)};
+    if (!fences[fids[i]].accepted || fences[fids[i]].accept_cycle != fences[fids[0]].accept_cycle)
+      same = 1'b0;
+  end
+  check(fids.size() == 3 && same, $sformatf(
+        "%s: the %0d fences of the burst accepted in one cycle (accepted at%s)",
+        what,
+        fids.size(),
+        cycles
+        ));
+endfunction
+
 // First logged cycle at or after a cycle, or 0
 function automatic longint unsigned meet_first(longint unsigned log[$], longint unsigned from);
   foreach (log[i]) if (log[i] >= from) return log[i];
@@ -99,6 +117,7 @@ task automatic meet_step_delay(int kind, longint unsigned va, int asid, output i
   foreach (fids[i]) wait_fence(fids[i]);
   tick(2);
   meet_log_on = 1'b0;
+  meet_check_burst(kind, fids, $sformatf("fence_meets_done: %s alone", meet_kind_name(kind)));
   foreach (fids[i])
   if (accept == 0 || fences[fids[i]].accept_cycle < accept) accept = fences[fids[i]].accept_cycle;
   step  = meet_first(meet_steps[slice], accept);
@@ -197,6 +216,7 @@ task automatic meet_sweep(int kind, longint unsigned root, int asid, int read_de
     foreach (fids[i]) wait_fence(fids[i]);
     tick(2);
     meet_log_on = 1'b0;
+    meet_check_burst(kind, fids, $sformatf("%s, offset %0d", meet_kind_name(kind), offset));
     foreach (fids[i]) begin
       if (accept == 0 || fences[fids[i]].accept_cycle < accept)
         accept = fences[fids[i]].accept_cycle;
