@@ -526,15 +526,18 @@ that at least one of them is walked again when all five are read back.
      - ``top_exact_fill_offsets``
    * - A way whose parity check fails during a single-page fence is dropped, counted and walked
        again.
-     - Four pages fill one set and one parity-covered bit of one way is flipped in the RAM model,
-       as the slice unit test does, once for each way in a new set. The fenced page is remapped and
-       fenced. ``PARITY_COUNT`` must have risen by one at done and ``PARITY_LOG`` must name the slice,
-       set and way, unless the way held the fenced page. Every page must then return the model's
-       answer, the fenced page and at most one other page must be walked again, the others must hit
-       the L2, and the error must not be counted a second time. Over the four rounds exactly three
-       must drop another page. A first round corrupts every way of a set that holds one page and
-       checks that a lookup walks the page again and counts one error, which shows that the
-       injection reaches the array.
+     - Four pages fill one set and one parity-covered bit of one way is flipped in the RAM model, as
+       the slice unit test does, once for each way in a new set. The fenced page is remapped and
+       fenced. ``PARITY_COUNT`` must have risen by one at done and ``PARITY_LOG`` must name the
+       slice, set and way, unless the way held the fenced page. Every page must then return the
+       model's answer, the fenced page and at most one other page must be walked again, the others
+       must hit the L2, and the error must not be counted a second time. When the way held the
+       fenced page, the error is counted once or not at all, and ``PARITY_LOG`` must hold an entry,
+       naming that way, exactly when it was counted. Over the four rounds exactly three must drop
+       another page. A first round corrupts every way of a set that holds one page and checks that a
+       lookup walks the page again and counts one error, which shows that the injection reaches the
+       array. Over the whole test ``PARITY_COUNT`` must rise by exactly what these checks saw, at
+       most five.
      - ``top_exact_parity``
    * - A single-page fence removes from the L1s only the translations that contain its page, and a
        range of 2 to 16 pages keeps every page outside its two 16-page blocks.

@@ -352,6 +352,9 @@ task automatic test_exact_parity();
   int asid = 1;
   int slice = EXACT_SLICE % NUM_SLICES;
   int rounds_other_walked = 0;
+  int rise_total = 0;
+  logic [31:0] count_start;
+  logic [31:0] count_end;
   logic [31:0] count_before;
   logic [31:0] count_fence;
   logic [31:0] count_after;
@@ -365,6 +368,7 @@ task automatic test_exact_parity();
   end
   set_ctx(0, ctx_make(pt_atp(PT_SV48, root, asid), 0, 0));
   exact_set_shared(root, 119, 64'h0000_0003_5f00_0000, "exact_parity");
+  u_apb.read(`DZ_REG_PARITY_COUNT, count_start, error);
 
   // Check the injection on a lookup: one page in a set whose four ways are all corrupted
   begin
@@ -386,6 +390,7 @@ task automatic test_exact_parity();
           count_before,
           count_after
           ));
+    rise_total += int'(count_after - count_before);
   end
   for (int way = 0; way < 4; way++) begin
     int set = 120 + way;
@@ -456,14 +461,52 @@ task automatic test_exact_parity();
           "%s: the error is counted once (PARITY_COUNT %0d after the lookups)", what, count_after
           ));
     end else begin
+      logic [31:0] log_after;
       check(count_after <= count_before + 1, $sformatf(
             "%s: the fenced page's way is counted at most once (PARITY_COUNT %0d -> %0d)",
             what,
             count_before,
             count_after
             ));
+
+      // The fence may drop the fenced page's way with or without counting it, but a counted
+      // error is logged with it, and nothing is logged without a count
+      u_apb.read(`DZ_REG_PARITY_LOG, log_after, error);
+      check(log_value[31] == (count_fence != count_before), $sformatf(
+            "%s: PARITY_LOG %h at done agrees with PARITY_COUNT %0d -> %0d",
+            what,
+            log_value,
+            count_before,
+            count_fence
+            ));
+      check(log_after[31] == (count_after != count_before), $sformatf(
+            "%s: PARITY_LOG %h after the lookups agrees with PARITY_COUNT %0d -> %0d",
+            what,
+            log_after,
+            count_before,
+            count_after
+            ));
+      if (log_after[31])
+        check(
+            log_after[7:0] == set && log_after[9:8] == way && log_after[13:12] == slice,
+            $sformatf(
+            "%s: PARITY_LOG %h names slice %0d set %0d way %0d", what, log_after, slice, set, way
+            ));
+      $display("[%0d] exact_parity: %s: the fenced page's way, PARITY_LOG %h after the lookups",
+               cycle, what, log_after);
     end
+    rise_total += int'(count_after - count_before);
   end
+
+  // Check that no error was counted outside the checked windows
+  u_apb.read(`DZ_REG_PARITY_COUNT, count_end, error);
+  $display("[%0d] exact_parity: PARITY_COUNT %0d -> %0d over the test, %0d in the checked windows",
+           cycle, count_start, count_end, rise_total);
+  check(count_end - count_start == 32'(rise_total) && rise_total <= 5, $sformatf(
+        "exact_parity: PARITY_COUNT rose by %0d over the test, %0d in the checked windows, at most 5",
+        count_end - count_start,
+        rise_total
+        ));
   check(rounds_other_walked == 3, $sformatf(
         "one of the four ways holds the fenced page, the error dropped another page in %0d rounds",
         rounds_other_walked
