@@ -130,13 +130,16 @@ every response with the scoreboard and compares the results it expects with the 
        sides with memory answering in 50 to 70 cycles. In each of three rounds every page is
        remapped, every port runs a load on its core's space, and every core queues ASID-wide fences
        at once (two per core at eight cores, eight in all at fewer), so more sweeps reach each slice
-       than its filter holds. The space that the issuing core runs must show its new mapping right
-       after the fence (every space at eight cores), and every space must show it again from both
-       sides after the round. Every fence must complete within 300 cycles beyond the slowest drain,
-       counted from the first cycle its core could present it, and the scoreboard checks every
-       response. A probe on each sweep engine counts the sweep installs that meet a
-       full filter, which the slice turns into a flush. The test fails if any slice has none, or if
-       an entry is installed into a full filter.
+       than its filter holds. Every fenced space must show its new mapping on the issuing core right
+       after its own fence. Where that core runs another space (only at fewer than eight cores), it
+       holds its load, switches its context to the fenced space for the reads and then back, and the
+       reads of one core take turns. Every space must show its new mapping again from both sides
+       after the round. Every fence must complete within 300 cycles beyond the slowest drain,
+       counted from the first cycle its core could present it, which is the done cycle of the core's
+       previous fence when the fence was queued behind it, and the scoreboard checks every response.
+       A probe on each sweep engine counts the sweep installs that meet a full filter, which the
+       slice turns into a flush. The test fails if any slice has none, or if an entry is installed
+       into a full filter.
      - default, c1s1, c2s2
    * - ``top_merge``
      - Misses of one core's two sides that meet on one page, with faulting primaries.
@@ -155,20 +158,21 @@ every response with the scoreboard and compares the results it expects with the 
      - A reset in mid-traffic, then a request in the first cycle after reset.
      - default, c1s1
    * - ``top_reset_first_cycle``
-     - Six resets in random traffic with fences and PTE edits, each asserted while an
-       AtomicCompare, a fence or PTE reads are outstanding, with random transfers on every input
-       from the second reset cycle on. The memory model is reset with the block, as the interface
-       specification expects, so it answers no transaction from before a reset. In every reset
-       cycle each ready and valid output must be low, and in the first cycle after it every
-       channel must be ready. In that cycle each core presents a context update and a request on
-       each side, which must get the Bare answer at hit latency counted from presentation, and
-       fences and an APB transfer start there. Because the context is Bare after reset, each
-       core presents its translated requests (V=0 on both sides, then V=1) in the next two
-       cycles. Each core translated these pages just before the reset, and they are mapped again
-       under the same ASID and VMID while reset is held, so each request must read its new leaf
-       PTE and return the new page. Every done pulse must follow one drain acknowledge of
-       every core per fence, ``DOMAIN``, ``CTRL`` and ``VERSION`` must read their reset values,
-       and the fence counter must count from zero.
+     - Six resets in random traffic with fences and PTE edits, each asserted while an AtomicCompare,
+       a fence or PTE reads are outstanding, with random transfers on every input from the second
+       reset cycle on. The memory model is reset with the block, as the interface specification
+       expects, so it answers no transaction from before a reset. In every reset cycle each ready
+       and valid output must be low, and in the first cycle after it every channel must be ready. In
+       that cycle each core presents a context update and a request on each side, which must get the
+       Bare answer at hit latency counted from presentation, and fences and an APB transfer start
+       there. Because the context is Bare after reset, each core presents its translated requests
+       (V=0 on both sides, then V=1) in the next two cycles. Each core translated these pages just
+       before the reset, and they are mapped again under the same ASID and VMID while reset is held,
+       so each request must read its new leaf PTE and return the new page. Every done pulse must
+       follow one drain acknowledge of every core per fence. From each reset on, a core's k-th drain
+       request must come after the k-th fence accepted since that reset, so no core gets more drain
+       requests than fences accepted since reset. ``DOMAIN``, ``CTRL`` and ``VERSION`` must read
+       their reset values, and the fence counter must count from zero.
      - default, c1s1, no_hyp
    * - ``top_fences``
      - SFENCE.VMA by address, by ranges of 12 and 40 pages, by ASID and for all, and with two-stage
@@ -201,13 +205,14 @@ every response with the scoreboard and compares the results it expects with the 
        every offset from 8 cycles before to 8 after the one that puts its step in the cycle the
        walk's completion is offered to the slice. The fence is a single-page, a 5-page and an
        ASID-wide SFENCE.VMA in turn, and with four cores or more all three at once from three cores.
-       A probe of each slice's pipeline ports logs the offered completions and the fence steps. A
-       completion that was offered and not taken during a step must be taken marked and without
-       fill, and its request must be answered with the new page by a walk that reads the leaf after
-       the fence. No completion may be taken in a step cycle, no answer after done may be the old
-       page, and both sides of core 0 and the issuing core must see the new page after done. Each
-       fence form must meet a waiting completion at one offset at least. No cover point counts this
-       yet. A walker cover point on a completion offered with ready low in a mark cycle would fit.
+       The three fences of such a burst must be accepted in one cycle. A probe of each slice's
+       pipeline ports logs the offered completions and the fence steps. A completion that was
+       offered and not taken during a step must be taken marked and without fill, and its request
+       must be answered with the new page by a walk that reads the leaf after the fence. No
+       completion may be taken in a step cycle, no answer after done may be the old page, and both
+       sides of core 0 and the issuing core must see the new page after done. Each fence form must
+       meet a waiting completion at one offset at least. No cover point counts this yet. A walker
+       cover point on a completion offered with ready low in a mark cycle would fit.
      - default, c1s1
 
 Corner cases
@@ -521,15 +526,18 @@ that at least one of them is walked again when all five are read back.
      - ``top_exact_fill_offsets``
    * - A way whose parity check fails during a single-page fence is dropped, counted and walked
        again.
-     - Four pages fill one set and one parity-covered bit of one way is flipped in the RAM model,
-       as the slice unit test does, once for each way in a new set. The fenced page is remapped and
-       fenced. ``PARITY_COUNT`` must have risen by one at done and ``PARITY_LOG`` must name the slice,
-       set and way, unless the way held the fenced page. Every page must then return the model's
-       answer, the fenced page and at most one other page must be walked again, the others must hit
-       the L2, and the error must not be counted a second time. Over the four rounds exactly three
-       must drop another page. A first round corrupts every way of a set that holds one page and
-       checks that a lookup walks the page again and counts one error, which shows that the
-       injection reaches the array.
+     - Four pages fill one set and one parity-covered bit of one way is flipped in the RAM model, as
+       the slice unit test does, once for each way in a new set. The fenced page is remapped and
+       fenced. ``PARITY_COUNT`` must have risen by one at done and ``PARITY_LOG`` must name the
+       slice, set and way, unless the way held the fenced page. Every page must then return the
+       model's answer, the fenced page and at most one other page must be walked again, the others
+       must hit the L2, and the error must not be counted a second time. When the way held the
+       fenced page, the error is counted once or not at all, and ``PARITY_LOG`` must hold an entry,
+       naming that way, exactly when it was counted. Over the four rounds exactly three must drop
+       another page. A first round corrupts every way of a set that holds one page and checks that a
+       lookup walks the page again and counts one error, which shows that the injection reaches the
+       array. Over the whole test ``PARITY_COUNT`` must rise by exactly what these checks saw, at
+       most five.
      - ``top_exact_parity``
    * - A single-page fence removes from the L1s only the translations that contain its page, and a
        range of 2 to 16 pages keeps every page outside its two 16-page blocks.
@@ -954,18 +962,20 @@ update. ``+live_ad=PCT`` turns A/D updates on for ``perf_fence_burst``, ``perf_f
   changes the word, so the compare loses and the walk must check the new PTE again.
 
 The scoreboard checks every AtomicCompare against a walk of an outstanding request, as in every
-test. Every live run prints the AtomicCompares that the memory models executed and those whose
-compare value did not match (lost), over the run and under the measured load, with the count
-checked by the scoreboard and the block's counter of lost and retried compares. With
-``+live_ad`` the run fails when the measured load made no AtomicCompare, when none of them lost
-while ``+live_ad_race`` is above zero, when the scoreboard checked fewer or more AtomicCompares
-than the memory models executed, and when the counter reports more lost compares than the memory
+test. Every live run prints the AtomicCompares that the memory models executed and those that lost,
+over the run and under the measured load, with the count checked by the scoreboard and the block's
+counter of lost and retried compares. A compare counts as lost when its compare value did not match
+and neither its R beat nor its B response carried SLVERR or DECERR, which is how the block's counter
+counts. With ``+live_ad`` the run fails when the measured load made no AtomicCompare, when none of
+them lost or the agent made no racing edit while ``+live_ad_race`` is above zero, when the agent
+cleared no A or D bit, when the scoreboard checked fewer or more AtomicCompares than the memory
+models executed, and when the counter differs from the number of lost compares that the memory
 models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
 in the other runs. ``top_live_serial_ad_c2s2`` runs this in CI with 30 single-address fences, and
 ``perf_fence_serial_ad`` in ``dv/tb/perf_live.txt`` runs the same at the default build with 100
-fences. Both have been run, and the README gives their figures. A PTE
-read in flight at a fence's issue is counted from the AR and R channels, leaving out
-the R beat that returns an AtomicCompare's original value.
+fences. Both have been run, and the README gives their figures. A PTE read in flight at a fence's
+issue is counted from the AR and R channels, leaving out the R beat that returns an AtomicCompare's
+original value.
 
 Each run lists every measured fence with its issue, acceptance and done cycles and the drain time
 it subtracts. ``scripts/fence_figures.py`` reads those logs (by default the logs of ``make
