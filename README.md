@@ -224,7 +224,7 @@ are not in that figure.
 | L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it: single-page HFENCE.GVMA one at a time 643 / 538 cycles (refill 12), eight at once 441 / 289 (refill 25); one at a time: ASID-wide 147 / 91 (refill 2,533), VMID-wide 223 / 161 (8,329), all-VMID HFENCE.GVMA 1,062 / 511 (10,611); eight at once: ASID-wide 297 / 205 (4,425), VMID-wide 347 / 185 (9,684), all-VMID HFENCE.GVMA 355 / 232 (9,970); back-to-back ASID-wide 190 / 118 (4,274) | `make perf-live` |
 | starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences and 1,019 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | `make perf-live` |
-| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 78 minutes at two tests at a time on a shared machine, on commit d420fc3, before the set-array macros moved into the pipeline (commit 7681a97) and the walker changes of commits 6f54c6b and 135fe48; not repeated on this release's RTL | `make regress` |
+| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | `make regress` |
 | Rumur protocol models | 16 configurations pass and each of 17 deliberate counterexamples is found | 33 passed, 0 failed (`model: 33 passed, 0 failed`), 817 s on commit d7b1021 beside a layout run | `make model` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
@@ -265,8 +265,7 @@ are listed below. The L2-hit figures count latency from presentation, as the int
 and the figure from acceptance is given beside them. In the twelve runs without A/D updates, the
 fence figures, refill times, longest responses and L2-hit figures from acceptance that this table
 gave from commit d420fc3, before the walker change of commit 135fe48, came out the same. The
-regression row comes from commit d420fc3: a run of `make regress` on commit 321ab00 was cut off by
-a restart of the machine before it ended, and its partial results were not kept.
+regression row comes from commit d9a9509.
 
 The full-block row comes from `make synth` on commit 5f3071e, whose RTL holds the walker change of commit 135fe48, with three ABC processes at a time beside one layout run. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk results (+458.1 ps). On commit d420fc3, before the walker change, the same path had +473.8 ps. The reduced-build row comes from `make -C syn synth-pnr` on commit 98e8c0d, whose RTL is that of
 this release. Its worst path runs inside the walker, from a walk context's phase register to the
