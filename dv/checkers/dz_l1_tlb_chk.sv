@@ -140,9 +140,6 @@ module dz_l1_tlb_chk #(
   logic                     starve_ok;
   logic   [ `DZ_ASID_W-1:0] miss_asid;
   logic   [ `DZ_VMID_W-1:0] miss_vmid;
-  logic   [    ENTRIES-1:0] entry_fenced;
-  logic   [    ENTRIES-1:0] entry_apart;
-  logic   [    ENTRIES-1:0] valid_after;
   logic   [    ENTRIES-1:0] valid_after_reg;
   logic   [    ENTRIES-1:0] apart_reg;
   logic                     fence_one_page;
@@ -432,22 +429,22 @@ module dz_l1_tlb_chk #(
     return reached;
   endfunction
 
-  // Entries a fence clears, and entries whose page does not hold the fenced page
+  // Match single-page fences
   always_comb begin
     fence_one_page = !fence_addr_all && (fence_range <= 1) &&
         ((fence_type == `DZ_FENCE_SFENCE) || (fence_type == `DZ_FENCE_HVVMA));
-    for (int i = 0; i < ENTRIES; i++) begin
-      entry_fenced[i] = entry_valid[i] && entry_rule(i);
-      entry_apart[i] = entry_valid[i] &&
-          ((longint'(fence_vpn) & ~entry_offset(i)) != (longint'(entry_vpn[i]) & ~entry_offset(i)));
-    end
-    valid_after = entry_valid & ~entry_fenced;
   end
 
   // Hold the expected valid bits for the cycle after the fence
+  // Evaluate the rule at the clock edge, because an always_comb block does not wake on the entry
+  // fields that entry_rule and entry_offset read outside their arguments, and a refilled entry
+  // would otherwise keep the result of the page it held before.
   always @(posedge clk) begin
-    valid_after_reg <= valid_after;
-    apart_reg <= entry_apart;
+    for (int i = 0; i < ENTRIES; i++) begin
+      valid_after_reg[i] <= entry_valid[i] && !entry_rule(i);
+      apart_reg[i] <= entry_valid[i] &&
+          ((longint'(fence_vpn) & ~entry_offset(i)) != (longint'(entry_vpn[i]) & ~entry_offset(i)));
+    end
   end
 
   // Track open tags
