@@ -191,9 +191,9 @@ test plan (sections Gate-level runs and Mutants) describes both.
 Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
 Each row names the make target that measured it and, in the row or in the text below the table, the
 commit it was measured on. No file of rtl/ has changed since commit 98e8c0d, so every row measured
-on that commit or a later one (321ab00, 5ac8045, d7b1021, efdc543) is a figure of this release's
-RTL. The rows of `make test`, `make coverage` and `bash .ci/run` come from one run of `bash .ci/run`
-on commit efdc543, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds; the
+on that commit or a later one (321ab00, 5ac8045, d7b1021, efdc543, d9a9509, c0cbb15) is a figure of
+this release's RTL. The rows of `make test`, `make coverage` and `bash .ci/run` come from one run of
+`bash .ci/run` on commit c0cbb15, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds; the
 `make test` rows are the figures those tests printed there. Rows measured before commit 98e8c0d
 say which RTL they were measured on and whether it has changed since. A pre-placement path with
 less than 300 ps of setup slack at the slow corner is counted as failing, because wires and buffers
@@ -231,17 +231,17 @@ are not in that figure.
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +573.7 / +809.0 ps, hold +21.4 / +2.8 ps, 312,693 cells and 8 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes on commit 98e8c0d, and the same figures in 6.5 minutes on commit efdc543 beside CI | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 1,048 s on eight cores on commit efdc543, beside the synthesis and netlist conversion of a `make gate` run at lower priority, every stage passing (coverage 756 s with 198 of 199 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 391 s with 30 of 30 killed, formal 124 s with 10 of 10 proofs and covers passing, lint 135 s, elab 257 s, isa 90 s with 324 of 324 cases); on two cores, 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | `bash .ci/run` |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,364 of 2,366) on commit efdc543 | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (630 of 632) on commit efdc543 | `make coverage` |
-| cover points of the test plan | every bin at its goal | 15 of 15 cover points complete on commit efdc543, none listed short | `make coverage` |
+| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 1,045 s on eight cores on commit c0cbb15, beside two single-thread layout runs, every stage passing (coverage 726 s with 198 of 199 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 413 s with 30 of 30 killed, formal 117 s with 10 of 10 proofs and covers passing, lint 132 s, elab 235 s, isa 93 s with 324 of 324 cases); 1,048 s on commit efdc543 with the same results; on two cores, 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | `bash .ci/run` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,364 of 2,366) on commit c0cbb15 | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (630 of 632) on commit c0cbb15 | `make coverage` |
+| cover points of the test plan | every bin at its goal | 15 of 15 cover points complete on commit c0cbb15, none listed short | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 172 port-to-port paths (worst +243.8 ps, `check_set` to `check_way_match`) and 1 from reset, 5 minutes, 1.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | `make pnr` (unit `dz_mem_port`) |
 | L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, 105 minutes, 8.1 GB | `make pnr` (unit `dz_l1_tlb`) |
 | walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +42.3 / +498.5 ps, hold +28.5 / +12.6 ps, 44,790 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +125.8 ps) and 7 from reset, 140 minutes, 16.5 GB | `make pnr` (unit `dz_walker`) on commit 135fe48, resumed once from global routing (below) |
 | L2 pipeline of each slice of the reduced build with its four set-array macros, routed | no negative slack, no DRC violation | slice 0: setup +48.7 / +509.8 ps, hold +2.0 / +2.6 ps, 42,131 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +132.6 ps, `check_way_match` to `alloc_valid`) and 13 from reset, 60 minutes, 19.8 GB. Slice 1: setup +102.5 / +530.0 ps, hold +3.2 / +3.0 ps, 41,522 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +177.5 ps, `check_way_match` to `requeue_valid`) and 13 from reset, 61 minutes, 18.3 GB. Both on commit 5ac8045, one after the other, with four OpenROAD threads and no other layout beside them | `make pnr` (units `dz_l2_pipe_0` and `dz_l2_pipe_1`) |
 | request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 61 minutes, 5.9 GB | `make pnr` (unit `dz_req_net`) |
-| MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 86 minutes, 3.6 GB | `make pnr` (unit `dz_mshr`) |
+| MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 2 port-to-port paths (APB `psel` and `penable` to `pslverr`, worst +689.6 ps) and 39 from reset, 26 minutes, 3.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_ctrl`) |
 | fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 12 from reset, 9 minutes, 1.4 GB, on commit 5ac8045 | `make pnr` (unit `dz_fence_tree`) |
 | reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit efdc543: `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must; 68 cell types proven equal to their models; SRAM model 531 passed, 0 failed; the planted netlist fault caught by the reset run (15 failed) and by `basic` (199,968 failed checks); Icarus build 86 s, netlist conversion 35 s, Verilator build 273 s, `random` 20 s | `make gate` |
@@ -276,7 +276,7 @@ DTLB pre-placement row comes from the release before this one, before the L1's e
 releases, whose L1 and slice RTL this release has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from the same run of `bash .ci/run` on commit efdc543. The sweep filter's
+The coverage rows come from the same run of `bash .ci/run` on commit c0cbb15. The sweep filter's
 cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
 turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of
 `make gate` on commit efdc543 with `GATE_JOBS=2`, at lower priority beside the `bash .ci/run` of
@@ -298,8 +298,8 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 | with A/D updates in the load at eight cores, the L2-hit 99th percentile misses its 14 cycles before the first fence (17 cycles counted from presentation) and after single-address fences one at a time (19 cycles), both at seed 1 (`make perf-live FILTER=top_perf_fence_serial_ad`) | counted from acceptance both figures are 13 cycles, so the misses come from the wait for acceptance. 51 of the 2,964 L2 hits before the first fence waited for acceptance, up to 198 cycles, and 80 of the 6,862 after single-address fences, up to 86 cycles. Without A/D updates the same load gives 8 and 9 cycles. The run has not been repeated with `+hit_probe`, so what held those requests has not been found |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but in runs on different commits whose folders were not all kept, so `make -C syn pnr-check` has not passed over all ten at once | both pipelines, the sweep engine, the memory port, the control block and the fence tree were laid out on commit 5ac8045 in one build folder, and each passes `scripts/flow_check.py`. The walker was laid out on commit 135fe48, the L1 TLB on commit d420fc3, and the request network and MSHR file on an earlier release, and the RTL of those four units is unchanged since, but their folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass over all ten, and the rows of the L1 TLB, request network and MSHR file have no port path figures. The walker took 140 minutes and 16.5 GB and the L1 TLB 105 minutes and 8.1 GB, which did not fit beside the pipelines and the release's other runs on this machine. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The pipeline holds its four set-array macros, so the RAM read data no longer enters it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
-| paths run from an input port through logic to an output port in four laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed) and 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
+| `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but in runs on different commits whose folders were not all kept, so `make -C syn pnr-check` has not passed over all ten at once | both pipelines, the sweep engine, the memory port, the control block, the fence tree and the MSHR file were laid out on commit 5ac8045 in one build folder, and each passes `scripts/flow_check.py`. The walker was laid out on commit 135fe48, the L1 TLB on commit d420fc3, and the request network on an earlier release, and the RTL of those three units is unchanged since, but their folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass over all ten, and the rows of the L1 TLB and request network have no port path figures. The walker took 140 minutes and 16.5 GB and the L1 TLB 105 minutes and 8.1 GB, which did not fit beside the pipelines and the release's other runs on this machine. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The pipeline holds its four set-array macros, so the RAM read data no longer enters it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
+| paths run from an input port through logic to an output port in six laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed) and 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
