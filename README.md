@@ -237,10 +237,10 @@ are not in that figure.
 | cover points of the test plan | every bin at its goal | 15 of 15 cover points complete on commit c0cbb15, none listed short | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 172 port-to-port paths (worst +243.8 ps, `check_set` to `check_way_match`) and 1 from reset, 5 minutes, 1.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | `make pnr` (unit `dz_mem_port`) |
-| L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, 105 minutes, 8.1 GB | `make pnr` (unit `dz_l1_tlb`) |
+| L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, 105 minutes, 8.1 GB, on commit d420fc3, whose L1 RTL is this release's | `make pnr` (unit `dz_l1_tlb`) |
 | walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +42.3 / +498.5 ps, hold +28.5 / +12.6 ps, 44,790 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +125.8 ps) and 7 from reset, 140 minutes, 16.5 GB | `make pnr` (unit `dz_walker`) on commit 135fe48, resumed once from global routing (below) |
 | L2 pipeline of each slice of the reduced build with its four set-array macros, routed | no negative slack, no DRC violation | slice 0: setup +48.7 / +509.8 ps, hold +2.0 / +2.6 ps, 42,131 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +132.6 ps, `check_way_match` to `alloc_valid`) and 13 from reset, 60 minutes, 19.8 GB. Slice 1: setup +102.5 / +530.0 ps, hold +3.2 / +3.0 ps, 41,522 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +177.5 ps, `check_way_match` to `requeue_valid`) and 13 from reset, 61 minutes, 18.3 GB. Both on commit 5ac8045, one after the other, with four OpenROAD threads and no other layout beside them | `make pnr` (units `dz_l2_pipe_0` and `dz_l2_pipe_1`) |
-| request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 61 minutes, 5.9 GB | `make pnr` (unit `dz_req_net`) |
+| request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 61 minutes, 5.9 GB, on a commit before d420fc3 whose request network RTL is this release's | `make pnr` (unit `dz_req_net`) |
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 2 port-to-port paths (APB `psel` and `penable` to `pslverr`, worst +689.6 ps) and 39 from reset, 26 minutes, 3.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_ctrl`) |
 | fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 12 from reset, 9 minutes, 1.4 GB, on commit 5ac8045 | `make pnr` (unit `dz_fence_tree`) |
