@@ -191,7 +191,7 @@ test plan (sections Gate-level runs and Mutants) describes both.
 Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
 Each row names the make target that measured it and, in the row or in the text below the table, the
 commit it was measured on. No file of rtl/ has changed since commit 98e8c0d, so every row measured
-on that commit or a later one (321ab00, 5ac8045, d7b1021, efdc543, d9a9509, c0cbb15) is a figure of
+on that commit or a later one (321ab00, 5ac8045, d7b1021, efdc543, d9a9509, c0cbb15, 7fdc633) is a figure of
 this release's RTL. The rows of `make test`, `make coverage` and `bash .ci/run` come from one run of
 `bash .ci/run` on commit c0cbb15, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds; the
 `make test` rows are the figures those tests printed there. Rows measured before commit 98e8c0d
@@ -255,11 +255,10 @@ stopped route (8.4 GB) and simulation builds, and the kernel ended it at 14.9 GB
 so a pipeline must be routed with no other layout beside it.
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-commit 321ab00, whose RTL is this release's, two runs at a time beside a layout run. Commit
-5ac8045 later made the A/D run's check of the lost-compare counter exact (equal, not at most),
-which `top_live_serial_ad_c2s2` passes in CI; the eight-core run has not been repeated with it.
-The build took 614 s and the 13 runs
-1,331 s. All 13 runs ended and eleven pass. `top_perf_fence_burst_single` fails only its L2-hit
+commit 7fdc633, three runs at a time beside two layout runs. The build and set-up took 356 s and
+the 13 runs 915 s. All 13 runs ended and eleven pass. Their fence figures, L2-hit figures, longest
+responses and A/D counts are those of commit 321ab00, the first run on this release's RTL (the
+refill medians were not compared). `top_perf_fence_burst_single` fails only its L2-hit
 figure, and `top_perf_fence_serial_ad` fails its fence maximum and both of its L2-hit figures, which
 are listed below. The L2-hit figures count latency from presentation, as the interface specification does,
 and the figure from acceptance is given beside them. In the twelve runs without A/D updates, the
