@@ -237,10 +237,10 @@ are not in that figure.
 | cover points of the test plan | every bin at its goal | 15 of 15 cover points complete on commit c0cbb15, none listed short | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 172 port-to-port paths (worst +243.8 ps, `check_set` to `check_way_match`) and 1 from reset, 5 minutes, 1.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | `make pnr` (unit `dz_mem_port`) |
-| L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, 105 minutes, 8.1 GB, on commit d420fc3, whose L1 RTL is this release's | `make pnr` (unit `dz_l1_tlb`) |
+| L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 7 from reset, 32 minutes with three OpenROAD threads, 8.2 GB, on commit 5ac8045 | `make pnr` (unit `dz_l1_tlb`) |
 | walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +42.3 / +498.5 ps, hold +28.5 / +12.6 ps, 44,790 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +125.8 ps) and 7 from reset, 140 minutes, 16.5 GB | `make pnr` (unit `dz_walker`) on commit 135fe48, resumed once from global routing (below) |
 | L2 pipeline of each slice of the reduced build with its four set-array macros, routed | no negative slack, no DRC violation | slice 0: setup +48.7 / +509.8 ps, hold +2.0 / +2.6 ps, 42,131 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +132.6 ps, `check_way_match` to `alloc_valid`) and 13 from reset, 60 minutes, 19.8 GB. Slice 1: setup +102.5 / +530.0 ps, hold +3.2 / +3.0 ps, 41,522 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +177.5 ps, `check_way_match` to `requeue_valid`) and 13 from reset, 61 minutes, 18.3 GB. Both on commit 5ac8045, one after the other, with four OpenROAD threads and no other layout beside them | `make pnr` (units `dz_l2_pipe_0` and `dz_l2_pipe_1`) |
-| request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 61 minutes, 5.9 GB, on a commit before d420fc3 whose request network RTL is this release's | `make pnr` (unit `dz_req_net`) |
+| request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +679.4 ps, `s_ret_port` to `m_ret_valid`) and 18 from reset, 56 minutes, 5.4 GB, on commit 5ac8045 | `make pnr` (unit `dz_req_net`) |
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 2 port-to-port paths (APB `psel` and `penable` to `pslverr`, worst +689.6 ps) and 39 from reset, 26 minutes, 3.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_ctrl`) |
 | fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 12 from reset, 9 minutes, 1.4 GB, on commit 5ac8045 | `make pnr` (unit `dz_fence_tree`) |
@@ -297,8 +297,8 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 | with A/D updates in the load at eight cores, the L2-hit 99th percentile misses its 14 cycles before the first fence (17 cycles counted from presentation) and after single-address fences one at a time (19 cycles), both at seed 1 (`make perf-live FILTER=top_perf_fence_serial_ad`) | counted from acceptance both figures are 13 cycles, so the misses come from the wait for acceptance. 51 of the 2,964 L2 hits before the first fence waited for acceptance, up to 198 cycles, and 80 of the 6,862 after single-address fences, up to 86 cycles. Without A/D updates the same load gives 8 and 9 cycles. The run has not been repeated with `+hit_probe`, so what held those requests has not been found |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but in runs on different commits whose folders were not all kept, so `make -C syn pnr-check` has not passed over all ten at once | both pipelines, the sweep engine, the memory port, the control block, the fence tree and the MSHR file were laid out on commit 5ac8045 in one build folder, and each passes `scripts/flow_check.py`. The walker was laid out on commit 135fe48, the L1 TLB on commit d420fc3, and the request network on an earlier release, and the RTL of those three units is unchanged since, but their folders are not kept, so `make -C syn pnr-check` must lay them out again before it can pass over all ten, and the rows of the L1 TLB and request network have no port path figures. The walker took 140 minutes and 16.5 GB and the L1 TLB 105 minutes and 8.1 GB, which did not fit beside the pipelines and the release's other runs on this machine. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The pipeline holds its four set-array macros, so the RAM read data no longer enters it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
-| paths run from an input port through logic to an output port in six laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed) and 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
+| `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but `make -C syn pnr-check` has not passed over all ten in one folder: on commit 5ac8045 it gives 9 passed and 1 failed, the walker, which was not laid out there | every unit except the walker was laid out on commit 5ac8045, and each passes. The walker was laid out on commit 135fe48 and passed, and its RTL is unchanged since, but that folder was not kept. Laying out all ten one after another takes about six hours on this machine of 24 GB, because each pipeline needs 18 to 20 GB and the walker 16.5 GB in detailed routing, so none of the three can run beside another. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The pipeline holds its four set-array macros, so the RAM read data no longer enters it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
+| paths run from an input port through logic to an output port in seven laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed) 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) and 40 in the request network (worst +679.4 ps routed, `s_ret_port` to `m_ret_valid`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
