@@ -111,6 +111,11 @@ function automatic longint unsigned sfi_page_pa(int space, int page, int round);
   return 64'h3_0000_0000 + 64'h1000_0000 * round + 64'h10_0000 * space + 64'h1000 * page;
 endfunction
 
+// Run a core in one of the test's address spaces
+task automatic sfi_set_space(int core, int space);
+  set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[space], sfi_asids[space]), 0, 0));
+endtask
+
 // Load one port with the pages of its core's address space until the test stops it
 task automatic sfi_port(int core, int side);
   int id;
@@ -145,7 +150,7 @@ task automatic sfi_after_fence(int fence_id, int space, int round);
   start = cycle;
   if (space != home) begin
     sfi_hold[core] = 1'b1;
-    set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[space], sfi_asids[space]), 0, 0));
+    sfi_set_space(core, space);
   end
 
   // Read every page of the fenced space
@@ -164,7 +169,7 @@ task automatic sfi_after_fence(int fence_id, int space, int round);
 
   // Return the core to its own space and release the load
   if (space != home) begin
-    set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[home], sfi_asids[home]), 0, 0));
+    sfi_set_space(core, home);
     sfi_hold[core] = 1'b0;
   end
   sfi_probing[core] = 1'b0;
@@ -217,7 +222,7 @@ task automatic test_sweep_filter_install_full();
       cycle, SFI_SPACES, SFI_PAGES, depth);
   for (int s = 0; s < SFI_SPACES; s++) begin
     int core = s % NUM_CORES;
-    set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[s], sfi_asids[s]), 0, 0));
+    sfi_set_space(core, s);
     sfi_home[core] = s;
     for (int p = 0; p < SFI_PAGES; p++) begin
       check_map(core, SIDE_D, sfi_page_va(p), ACC_LOAD, PRIV_S, 0, sfi_pa[s][p], `DZ_SIZE_4K, 0,
@@ -309,7 +314,7 @@ task automatic test_sweep_filter_install_full();
     for (int s = 0; s < SFI_SPACES; s++) begin
       int core = s % NUM_CORES;
       if (sfi_home[core] != s) begin
-        set_ctx(core, ctx_make(pt_atp(PT_SV39, sfi_roots[s], sfi_asids[s]), 0, 0));
+        sfi_set_space(core, s);
         sfi_home[core] = s;
       end
       for (int p = 0; p < SFI_PAGES; p++) begin
