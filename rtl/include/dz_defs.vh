@@ -6,9 +6,10 @@
 // Address widths
 `define DZ_VA_W 64
 `define DZ_PA_W 56
-`define DZ_GPA_W 50
+`define DZ_GPA_W 59
+`define DZ_RSP_GPA_W 64
 `define DZ_PPN_W 44
-`define DZ_VPN_W 38
+`define DZ_VPN_W 47
 `define DZ_OFFSET_W 12
 `define DZ_ASID_W 16
 `define DZ_VMID_W 14
@@ -52,6 +53,7 @@
 `define DZ_SIZE_2M 3'd2
 `define DZ_SIZE_1G 3'd3
 `define DZ_SIZE_512G 3'd4
+`define DZ_SIZE_256T 3'd5
 
 // Svpbmt types
 `define DZ_PBMT_W 2
@@ -73,6 +75,10 @@
 `define DZ_MODE_BARE 4'd0
 `define DZ_MODE_SV39 4'd8
 `define DZ_MODE_SV48 4'd9
+`define DZ_MODE_SV57 4'd10
+
+// Page-table levels: 0 holds 4 KiB leaves, 4 the Sv57 root
+`define DZ_LEVEL_W 3
 
 // PTE fields
 `define DZ_PTE_V 0
