@@ -74,15 +74,54 @@ Units
      - Context registers, drain handshakes, APB registers and counters.
 
 Shared widths, field layouts and encodings are in ``rtl/include/dz_defs.vh``. The L2 ways use
-single-port SRAM macros behind ``dz_ram_sp``, and every other array is in flops. The four way macros
+single-port SRAM macros behind ``dz_ram_sp``, and every other array is in flops. The eight way macros
 of a slice sit in its L2 pipeline (``dz_l2_pipe``), so the path from their read data through the way
 compare stays inside one layout unit.
+
+Address widths and levels
+-------------------------
+
+Every unit holds pages at the width that Sv57 and Sv57x4 need, whatever mode a request uses. Sv57 and
+Sv57x4 cost only tag width, so they are built on every configuration, and a build with ``HYP_EN=0``
+has Sv57 alone. A virtual page is bits [58:12] of the address (``DZ_VPN_W``, 47 bits). A canonical
+Sv57 address has bits 58:57 equal to bit 56, so the same 47 bits hold every canonical virtual page of
+each mode and every guest-physical page of Sv57x4, whose guest-physical addresses are 59 bits with a
+16 KiB root table and an 11-bit root index (GPA[58:48]). Walks carry guest-physical addresses at 59
+bits (``DZ_GPA_W``), and the L1 widens them to the 64 bits of the response port (``DZ_RSP_GPA_W``).
+Only the L1's own answers for an address out of the G-stage range give bits above bit 58, because
+they report the whole virtual address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Width or range
+   * - Page in the L1, network, MSHRs, fence descriptors and walk caches
+     - 47 bits
+   * - Guest-physical address inside the block
+     - 59 bits
+   * - Guest-physical address on the response port
+     - 64 bits
+   * - Page-table level (``DZ_LEVEL_W``)
+     - 3 bits, level 0 holds 4 KiB leaves and level 4 is the Sv57 root
+   * - Leaf sizes
+     - 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB, 256 TiB (size code 5, a level-4 leaf)
+   * - PTE reads of a full nested walk
+     - 35, five VS-stage reads and six G-stage translations of five reads each
+   * - L2 set-array tag
+     - 37 bits at four slices
+   * - L2 set-array word
+     - 133 bits, 134 at two slices and 135 at one, in two macros per way
+
+A 256 TiB leaf is misaligned when PPN[35:0] is not zero. Svnapot stays at level 0. The widened
+compares (the L1 match, the superpage match, the MSHR merge search and the fence match) keep the
+stage counts they had before Sv57.
 
 L1 TLB
 ------
 
-The ITLB has 32 entries and the DTLB 48. An entry holds the VPN, page size, V, ASID, VMID, the global
-bit, the stage-1 Bare bit, the page base PPN, the PBMT type, the stage-1 permissions (R, W, X, U, D),
+The ITLB has 32 entries and the DTLB 48, fully associative over 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB
+and 256 TiB pages. An entry holds the 47-bit VPN, page size, V, ASID, VMID, the global bit, the stage-1 Bare bit, the page base PPN, the PBMT type, the stage-1 permissions (R, W, X, U, D),
 the G-stage permissions (R, W, X, D) and, for V=1, the size of the VS-stage leaf. Every cached entry has
 A set.
 
@@ -189,7 +228,7 @@ against a fault reach every page of the address space. Every slice answer carrie
 the slice's fence count at the point where the translation was taken. A slot whose miss is out does
 not know its answer's size yet, so it records the fence's stream index, the L1's fence count including
 that fence, once per page class: the 16-page block (which holds 4 KiB and 64 KiB pages), 2 MiB, 1 GiB,
-512 GiB and the whole address space. A fence that reaches the page of one class reaches the larger
+512 GiB, 256 TiB and the whole address space. A fence that reaches the page of one class reaches the larger
 page of every class above it, so it records its index in that class and every larger one. When the
 answer arrives, the slot keeps it if its epoch is at or after the index recorded for the answer's
 class, and otherwise returns to waiting and sends the miss again. A slot that already holds its
@@ -225,11 +264,14 @@ straight into that slot. The return path has no backpressure.
 L2 slice
 --------
 
-The set-associative array has 256 sets of four ways, one single-port 256-deep SRAM macro per way, with
-tag, translation and two parity bits in one 128-bit word. Valid bits and a splinter flag per way are
+The set-associative array has 256 sets of four ways. A way is two single-port 256-deep SRAM macros
+side by side, the platform's 256x128 and 256x34 RAMs, written and read together behind one
+``dz_ram_sp`` wrapper, so no write needs a mask. They hold the 37-bit tag, the translation and two
+parity bits in one word of 133 bits (134 at two slices and 135 at one, because fewer slice bits
+leave more VPN bits to the tag). Valid bits and a splinter flag per way are
 flops, so an invalidation never writes the SRAM and a full flush takes one cycle. The splinter flag is
 set for a V=1 entry that is smaller than its VS-stage leaf. The 32-entry superpage array holds 64 KiB,
-2 MiB, 1 GiB and 512 GiB pages in flops and is searched in parallel with the set read.
+2 MiB, 1 GiB, 512 GiB and 256 TiB pages in flops and is searched in parallel with the set read.
 
 Every cached entry is tagged with V, ASID, VMID, the global bit, the stage-1 Bare bit and the ASID
 domain of the requesting core. The domain is compared on every lookup, global entries included, so
@@ -315,9 +357,11 @@ Walker engine and walk caches
 
 Each slice has four walk contexts on one shared datapath, since the slice's AXI read data returns at
 most one beat per cycle. Each context owns one AXI ID. A step takes a PTE, checks it, computes the next
-address, looks up the walk caches and issues the next read. The engine covers Sv39, Sv48, Sv39x4 and
-Sv48x4, the nested walk of up to 24 PTE reads, and the implicit G-stage translation of every VS-stage
-PTE address.
+address, looks up the walk caches and issues the next read. The engine covers Sv39, Sv48, Sv57,
+Sv39x4, Sv48x4 and Sv57x4, the nested walk of up to 35 PTE reads, and the implicit G-stage translation
+of every VS-stage PTE address. A G-stage fault on any of the five VS-stage PTE reads of an Sv57x4
+walk, the four non-leaf reads and the leaf, reports a guest page fault with that PTE's guest-physical
+address.
 
 A/D updates use AtomicCompare of the PTE just read. If the returned value differs, the walker checks
 the returned PTE again and retries, or reports the fault the new PTE calls for. An update of a VS-stage
@@ -326,8 +370,8 @@ which is itself updated first when G-stage updates are enabled.
 
 The stage-1 non-leaf cache (32 entries) maps V, VMID, ASID, domain, level and VPN prefix to the next
 table, which is a guest-physical address at V=1. The G-stage non-leaf cache (32 entries) maps VMID,
-domain, level and GPA prefix to the next G-stage table. The nested TLB (64 entries) maps a
-guest-physical page to its host-physical page with the G-stage permissions and the size of its G-stage
+domain, level and GPA prefix to the next G-stage table. Both hold entries up to level 4. The nested
+TLB (64 entries) maps a 47-bit guest-physical page to its host-physical page with the G-stage permissions and the size of its G-stage
 leaf. All three are in flops. Every key also holds the roots its entry was read under: the stage-1 root
 and the G-stage mode and root for the stage-1 cache, and the G-stage root (with the mode for the nested
 TLB) for the other two. A walk of an old snapshot under a recycled ASID or VMID therefore never hits an

@@ -24,7 +24,7 @@ Parameters
      - L2 slices, each with its own AXI4 master: 1, 2 or 4.
    * - ``HYP_EN``
      - 1
-     - Two-stage translation (Sv39x4, Sv48x4, V=1 requests, HFENCE.VVMA and HFENCE.GVMA).
+     - Two-stage translation (Sv39x4, Sv48x4, Sv57x4, V=1 requests, HFENCE.VVMA and HFENCE.GVMA).
    * - ``SVADU_EN``
      - 1
      - Hardware A/D updates by AtomicCompare.
@@ -180,12 +180,12 @@ Translation responses
      - PPN of the 4 KiB granule that holds the address. Zero on a fault.
    * - ``m_?rsp_size``
      - 3
-     - Page size: 0 4 KiB, 1 64 KiB, 2 2 MiB, 3 1 GiB, 4 512 GiB. 4 KiB on a fault.
+     - Page size: 0 4 KiB, 1 64 KiB, 2 2 MiB, 3 1 GiB, 4 512 GiB, 5 256 TiB. 4 KiB on a fault.
    * - ``m_?rsp_pbmt``
      - 2
      - Svpbmt memory type: 0 PMA, 1 NC, 2 IO. Zero on a fault.
    * - ``m_?rsp_gpa``
-     - 50
+     - 64
      - Guest-physical address for htval on a guest page fault, zero otherwise.
    * - ``m_?rsp_implicit``
      - 1
@@ -195,7 +195,9 @@ The physical address of the access is ``{m_?rsp_ppn, va[11:0]}``. At V=1 the pag
 of the VS-stage and G-stage leaf sizes. The memory type is the leaf's PBMT field, and at V=1 a non-zero
 G-stage PBMT overrides the VS-stage one, as Svpbmt specifies. On a guest page fault on the explicit
 access, ``m_?rsp_gpa`` is the full guest-physical address of the access, offset included. On an
-implicit access it is the guest-physical address of the PTE that was being read or updated.
+implicit access it is the guest-physical address of the PTE that was being read or updated. Every bit
+of the address is given, including bits above the range of the hgatp mode, so htval can be written
+as ``m_?rsp_gpa`` shifted right by two.
 
 Latency
 ~~~~~~~
@@ -249,8 +251,9 @@ core's requests.
 
 An update accepted in cycle t applies to every request accepted from cycle t+1 on, on both sides of
 that core. A request accepted in cycle t or earlier, including every miss already in flight, completes
-under the context it was accepted with. Supported modes are Bare, Sv39 (8) and Sv48 (9) for satp and
-vsatp, and Bare, Sv39x4 (8) and Sv48x4 (9) for hgatp.
+under the context it was accepted with. Supported modes are Bare, Sv39 (8), Sv48 (9) and Sv57 (10)
+for satp and vsatp, and Bare, Sv39x4 (8), Sv48x4 (9) and Sv57x4 (10) for hgatp. Every build supports
+them all, and a build with ``HYP_EN=0`` translates with satp alone. ``BUILD`` lists the modes.
 
 The MXR and SUM rules follow the RISC-V privileged architecture. At V=1 the VS stage uses vsstatus.SUM
 and the OR of vsstatus.MXR and sstatus.MXR, and the G stage uses sstatus.MXR. At V=0 and for the G
@@ -308,23 +311,23 @@ in priority order. A local answer without a fault has page size 4 KiB and memory
        Bare) is not one of the supported modes
      - Access fault.
    * - Stage-1 translation with a non-canonical VA (Sv39: VA[63:39] not all equal to VA[38]; Sv48:
-       VA[63:48] not all equal to VA[47])
+       VA[63:48] not all equal to VA[47]; Sv57: VA[63:57] not all equal to VA[56])
      - Page fault.
-   * - V=1, vsatp Bare, hgatp Sv39x4 and VA[63:41] not zero, or hgatp Sv48x4 and VA[63:50] not zero
-     - Guest page fault, ``gpa`` = VA[49:0], ``implicit`` = 0.
+   * - V=1, vsatp Bare, and VA[63:41] not zero with hgatp Sv39x4, VA[63:50] not zero with hgatp
+       Sv48x4, or VA[63:59] not zero with hgatp Sv57x4
+     - Guest page fault, ``gpa`` = the whole 64-bit VA, ``implicit`` = 0.
 
 V=1 with vsatp Bare and hgatp in a paged mode is a G-stage-only walk. V=1 with vsatp paged and hgatp
 Bare is a VS-stage walk whose guest-physical addresses are host-physical. An hgatp mode that is not
 supported, met at V=1 when vsatp is paged, gives an access fault, unless the VA is non-canonical for
 vsatp, which gives the page fault first.
 
-Guest-physical addresses reported on ``m_?rsp_gpa`` are always bits [49:0] of the address.
-
 Walk results
 ------------
 
 Every other request is translated as the RISC-V privileged architecture specifies for Sv39, Sv48,
-Sv39x4 and Sv48x4, with Svnapot, Svpbmt and Svadu. The table lists the results you can see.
+Sv57, Sv39x4, Sv48x4 and Sv57x4, with Svnapot, Svpbmt and Svadu. The table lists the results you can
+see.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +340,8 @@ Sv39x4 and Sv48x4, with Svnapot, Svpbmt and Svadu. The table lists the results y
      - As above.
    * - Non-leaf PTE at the last level
      - As above.
-   * - Misaligned superpage (PPN bits below the leaf's level not zero)
+   * - Misaligned superpage (PPN bits below the leaf's level not zero, which is PPN[35:0] for a
+       256 TiB leaf at level 4)
      - As above.
    * - N set on a leaf other than a 4 KiB leaf with PPN[3:0] = 1000, or N set on a build without
        Svnapot
@@ -351,7 +355,8 @@ Sv39x4 and Sv48x4, with Svnapot, Svpbmt and Svadu. The table lists the results y
      - The block sets A (and D) by AtomicCompare and returns the translation.
    * - The same, A/D updates disabled for the stage or ``SVADU_EN=0``
      - Page fault (guest page fault at the G stage).
-   * - G-stage fault while translating the address of a VS-stage PTE
+   * - G-stage fault while translating the address of any VS-stage PTE, non-leaf or leaf (five
+       reads in an Sv57 walk)
      - Guest page fault, ``gpa`` = the PTE's guest-physical address, ``implicit`` = 1. The fault
        kind follows the original access type.
    * - VS-stage A/D update to a PTE whose G-stage leaf lacks W, or has D clear with G-stage A/D
@@ -360,8 +365,9 @@ Sv39x4 and Sv48x4, with Svnapot, Svpbmt and Svadu. The table lists the results y
        updates enabled, the G-stage D bit is set first. The update translates the PTE's
        guest-physical address again after the VS-stage leaf read, from the nested TLB or by G-stage
        PTE reads, and that translation decides.
-   * - Guest-physical address beyond the hgatp mode's range (41 bits for Sv39x4, 50 bits for Sv48x4)
-     - Guest page fault with that address.
+   * - Guest-physical address beyond the hgatp mode's range (41 bits for Sv39x4, 50 bits for Sv48x4,
+       59 bits for Sv57x4), including a VS-stage PTE whose PPN points above the range
+     - Guest page fault with that whole address.
    * - AXI SLVERR or DECERR on any PTE read or AtomicCompare
      - Access fault. Nothing is cached.
    * - AtomicCompare whose returned value differs from the compare value
@@ -418,6 +424,11 @@ Each core has one fence channel. It carries SFENCE.VMA, HFENCE.VVMA and HFENCE.G
    * - ``s_fence_done``
      - 1
      - Pulse to the issuer when the fence has completed.
+
+The block takes the fence's first page from bits [58:12] of ``s_fence_addr`` and ignores bits 63:59,
+so a canonical virtual address of any mode and a guest-physical address of up to 59 bits name their
+page exactly. A range is counted modulo 2\ :sup:`47` pages, so a range that passes the top page
+(``s_fence_addr`` 0xFFFF_FFFF_FFFF_F000 for Sv57) goes on at page 0.
 
 The fence covers these translations, in every ASID domain.
 
@@ -481,7 +492,9 @@ What a fence of a few pages removes
 A fence of one page, or of 2 to 16 pages, leaves most of the cached translations in place, and you can
 rely on the rules below to tell which ones stay. They apply to SFENCE.VMA and HFENCE.VVMA. Every
 HFENCE.GVMA removes all combined V=1 translations of its VMID, as stated above, and a fence of more
-than 16 pages may remove every translation of its address space.
+than 16 pages may remove every translation of its address space. The rules hold at every page size,
+from 4 KiB to 256 TiB, and anywhere in the address space, the top page included. A superpage entry
+below is an entry of 64 KiB, 2 MiB, 1 GiB, 512 GiB or 256 TiB.
 
 .. list-table::
    :header-rows: 1
@@ -572,16 +585,16 @@ A fence restarts a request at most once, at its slice when it marks the walk tha
 at its L1 when the answer predates it, because the walk or send that replaces it starts after the
 fence. The guard limits the restarts of one miss to ``STARVE_LIMIT + NUM_CORES`` at the L1, and as
 many at the slice for each send of the miss, so a request is walked at most R + 1 times with
-R = (``STARVE_LIMIT`` + ``NUM_CORES`` + 1)\ :sup:`2` - 1. One walk takes at most W = 28 (L + 4)
-cycles, where L is the largest latency of the memory's read and write responses: up to 24 PTE reads
-and four AtomicCompares, each with at most four cycles of the walker's own. Before its walk starts, a
-miss waits for at most Q = 9 walks of its slice, for an MSHR and then for a walker. The block
+R = (``STARVE_LIMIT`` + ``NUM_CORES`` + 1)\ :sup:`2` - 1. One walk takes at most W = 39 (L + 4)
+cycles, where L is the largest latency of the memory's read and write responses: up to 35 PTE reads
+(an Sv57x4 nested walk) and four AtomicCompares, each with at most four cycles of the walker's own.
+Before its walk starts, a miss waits for at most Q = 9 walks of its slice, for an MSHR and then for a walker. The block
 therefore answers every request within
 
    T = (R + 1) Q W cycles
 
 of its acceptance, provided memory answers within L cycles and no other agent makes an A/D update
-lose. At eight cores and a memory latency of at most 70 cycles, T is 5,389,272 cycles. The bound is
+lose. At eight cores and a memory latency of at most 70 cycles, T is 7,506,486 cycles. The bound is
 far above what the live fence runs measure, which report their longest response and check it against
 T.
 
@@ -799,6 +812,8 @@ context give. The C header ``sw/dz_tlb_regs.h`` gives the same map.
      - RO
      - build
      - [3:0] NUM_CORES, [7:4] NUM_SLICES, [8] HYP_EN, [9] SVADU_EN, [10] SVNAPOT_EN, [11] PARITY_EN.
+       Supported modes: [12] Sv39, [13] Sv48, [14] Sv57, [16] Sv39x4, [17] Sv48x4, [18] Sv57x4.
+       Bits 14:12 read 1 on every build, and bits 18:16 equal ``HYP_EN``.
    * - 0x00C
      - ``SIZES``
      - RO
@@ -915,7 +930,7 @@ Build options
    * - ``HYP_EN``
      - G stage, V=1 translation, VMID tags, G-stage walk caches and nested TLB
      - A V=1 request gets an access fault. HFENCE.VVMA and HFENCE.GVMA complete with their drain and
-       invalidate nothing. ``BUILD[8]`` reads 0.
+       invalidate nothing. ``BUILD[8]`` and ``BUILD[18:16]`` read 0.
    * - ``SVADU_EN``
      - AtomicCompare A/D updates
      - A leaf that needs A or D set gives a page fault (guest page fault at the G stage). The AW and W
