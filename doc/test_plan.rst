@@ -34,8 +34,13 @@ Unit tests
      - Tests
    * - ``dv/unit/l1_tlb``
      - ``dz_l1_tlb``
-     - ``unit_l1_tlb_seed1`` to ``seed3``. Each runs the directed cases (among them ``splinter``)
-       and 20,000 random operations on an ITLB, a DTLB and a reduced instance at once.
+     - ``unit_l1_tlb_seed1`` to ``seed3``. Each runs the directed cases (among them ``splinter``,
+       ``huge_fill``, ``huge_fences`` and ``sv57_local``) and 20,000 random operations on an ITLB, a
+       DTLB and a reduced instance at once. ``huge_fill`` fills one 256 TiB page twice in one cycle
+       and expects one entry that every page of it hits, the top page of the 57-bit space included.
+       ``huge_fences`` applies single-page and range fences to 256 TiB entries, at the top page and
+       across it to page 0, and ``sv57_local`` checks the Sv57 canonical rule and the guest page
+       faults that report the whole virtual address.
    * - ``dv/unit/req_net``
      - ``dz_req_net``
      - ``unit_req_net_seed1`` to ``seed3``
@@ -1134,6 +1139,10 @@ is no longer short fails it.
      - a fence presented while the guard holds fences off
      - 1
      - ``dz_shootdown``
+   * - ``cg_l1_hit.huge_page``
+     - an L1 hit on a 256 TiB page
+     - 1
+     - ``dz_l1_tlb``, at each lookup that hits
 
 Verilator does not return covergroup figures to the simulation, so the check reads them from the
 merged coverage file.

@@ -26,110 +26,110 @@ module dz_top #(
     input wire rst,
 
     // I-side requests
-    input  wire [          NUM_CORES-1:0] s_ireq_valid,
-    output wire [          NUM_CORES-1:0] s_ireq_ready,
-    input  wire [ NUM_CORES*`DZ_VA_W-1:0] s_ireq_va,
-    input  wire [NUM_CORES*`DZ_ACC_W-1:0] s_ireq_access,
+    input  wire [           NUM_CORES-1:0] s_ireq_valid,
+    output wire [           NUM_CORES-1:0] s_ireq_ready,
+    input  wire [  NUM_CORES*`DZ_VA_W-1:0] s_ireq_va,
+    input  wire [ NUM_CORES*`DZ_ACC_W-1:0] s_ireq_access,
     input  wire [NUM_CORES*`DZ_PRIV_W-1:0] s_ireq_priv,
-    input  wire [          NUM_CORES-1:0] s_ireq_virt,
-    input  wire [    NUM_CORES*TAG_W-1:0] s_ireq_tag,
+    input  wire [           NUM_CORES-1:0] s_ireq_virt,
+    input  wire [     NUM_CORES*TAG_W-1:0] s_ireq_tag,
 
     // I-side responses
-    output wire [           NUM_CORES-1:0] m_irsp_valid,
-    output wire [     NUM_CORES*TAG_W-1:0] m_irsp_tag,
-    output wire [NUM_CORES*`DZ_FAULT_W-1:0] m_irsp_fault,
-    output wire [  NUM_CORES*`DZ_PPN_W-1:0] m_irsp_ppn,
-    output wire [ NUM_CORES*`DZ_SIZE_W-1:0] m_irsp_size,
-    output wire [ NUM_CORES*`DZ_PBMT_W-1:0] m_irsp_pbmt,
-    output wire [  NUM_CORES*`DZ_GPA_W-1:0] m_irsp_gpa,
-    output wire [           NUM_CORES-1:0] m_irsp_implicit,
+    output wire [              NUM_CORES-1:0] m_irsp_valid,
+    output wire [        NUM_CORES*TAG_W-1:0] m_irsp_tag,
+    output wire [  NUM_CORES*`DZ_FAULT_W-1:0] m_irsp_fault,
+    output wire [    NUM_CORES*`DZ_PPN_W-1:0] m_irsp_ppn,
+    output wire [   NUM_CORES*`DZ_SIZE_W-1:0] m_irsp_size,
+    output wire [   NUM_CORES*`DZ_PBMT_W-1:0] m_irsp_pbmt,
+    output wire [NUM_CORES*`DZ_RSP_GPA_W-1:0] m_irsp_gpa,
+    output wire [              NUM_CORES-1:0] m_irsp_implicit,
 
     // D-side requests
-    input  wire [          NUM_CORES-1:0] s_dreq_valid,
-    output wire [          NUM_CORES-1:0] s_dreq_ready,
-    input  wire [ NUM_CORES*`DZ_VA_W-1:0] s_dreq_va,
-    input  wire [NUM_CORES*`DZ_ACC_W-1:0] s_dreq_access,
+    input  wire [           NUM_CORES-1:0] s_dreq_valid,
+    output wire [           NUM_CORES-1:0] s_dreq_ready,
+    input  wire [  NUM_CORES*`DZ_VA_W-1:0] s_dreq_va,
+    input  wire [ NUM_CORES*`DZ_ACC_W-1:0] s_dreq_access,
     input  wire [NUM_CORES*`DZ_PRIV_W-1:0] s_dreq_priv,
-    input  wire [          NUM_CORES-1:0] s_dreq_virt,
-    input  wire [    NUM_CORES*TAG_W-1:0] s_dreq_tag,
+    input  wire [           NUM_CORES-1:0] s_dreq_virt,
+    input  wire [     NUM_CORES*TAG_W-1:0] s_dreq_tag,
 
     // D-side responses
-    output wire [           NUM_CORES-1:0] m_drsp_valid,
-    output wire [     NUM_CORES*TAG_W-1:0] m_drsp_tag,
-    output wire [NUM_CORES*`DZ_FAULT_W-1:0] m_drsp_fault,
-    output wire [  NUM_CORES*`DZ_PPN_W-1:0] m_drsp_ppn,
-    output wire [ NUM_CORES*`DZ_SIZE_W-1:0] m_drsp_size,
-    output wire [ NUM_CORES*`DZ_PBMT_W-1:0] m_drsp_pbmt,
-    output wire [  NUM_CORES*`DZ_GPA_W-1:0] m_drsp_gpa,
-    output wire [           NUM_CORES-1:0] m_drsp_implicit,
+    output wire [              NUM_CORES-1:0] m_drsp_valid,
+    output wire [        NUM_CORES*TAG_W-1:0] m_drsp_tag,
+    output wire [  NUM_CORES*`DZ_FAULT_W-1:0] m_drsp_fault,
+    output wire [    NUM_CORES*`DZ_PPN_W-1:0] m_drsp_ppn,
+    output wire [   NUM_CORES*`DZ_SIZE_W-1:0] m_drsp_size,
+    output wire [   NUM_CORES*`DZ_PBMT_W-1:0] m_drsp_pbmt,
+    output wire [NUM_CORES*`DZ_RSP_GPA_W-1:0] m_drsp_gpa,
+    output wire [              NUM_CORES-1:0] m_drsp_implicit,
 
     // Context channels
-    input  wire [          NUM_CORES-1:0] s_ctx_valid,
-    output wire [          NUM_CORES-1:0] s_ctx_ready,
-    input  wire [NUM_CORES*`DZ_XLEN-1:0]  s_ctx_satp,
-    input  wire [NUM_CORES*`DZ_XLEN-1:0]  s_ctx_vsatp,
-    input  wire [NUM_CORES*`DZ_XLEN-1:0]  s_ctx_hgatp,
-    input  wire [          NUM_CORES-1:0] s_ctx_sum,
-    input  wire [          NUM_CORES-1:0] s_ctx_mxr,
-    input  wire [          NUM_CORES-1:0] s_ctx_vsum,
-    input  wire [          NUM_CORES-1:0] s_ctx_vmxr,
-    input  wire [          NUM_CORES-1:0] s_ctx_madue,
-    input  wire [          NUM_CORES-1:0] s_ctx_mpbmte,
-    input  wire [          NUM_CORES-1:0] s_ctx_hadue,
-    input  wire [          NUM_CORES-1:0] s_ctx_hpbmte,
+    input  wire [         NUM_CORES-1:0] s_ctx_valid,
+    output wire [         NUM_CORES-1:0] s_ctx_ready,
+    input  wire [NUM_CORES*`DZ_XLEN-1:0] s_ctx_satp,
+    input  wire [NUM_CORES*`DZ_XLEN-1:0] s_ctx_vsatp,
+    input  wire [NUM_CORES*`DZ_XLEN-1:0] s_ctx_hgatp,
+    input  wire [         NUM_CORES-1:0] s_ctx_sum,
+    input  wire [         NUM_CORES-1:0] s_ctx_mxr,
+    input  wire [         NUM_CORES-1:0] s_ctx_vsum,
+    input  wire [         NUM_CORES-1:0] s_ctx_vmxr,
+    input  wire [         NUM_CORES-1:0] s_ctx_madue,
+    input  wire [         NUM_CORES-1:0] s_ctx_mpbmte,
+    input  wire [         NUM_CORES-1:0] s_ctx_hadue,
+    input  wire [         NUM_CORES-1:0] s_ctx_hpbmte,
 
     // Fence channels
-    input  wire [                 NUM_CORES-1:0] s_fence_valid,
-    output wire [                 NUM_CORES-1:0] s_fence_ready,
-    input  wire [NUM_CORES*`DZ_FENCE_TYPE_W-1:0]  s_fence_type,
-    input  wire [        NUM_CORES*`DZ_VA_W-1:0]  s_fence_addr,
-    input  wire [                 NUM_CORES-1:0] s_fence_addr_all,
+    input  wire [                  NUM_CORES-1:0] s_fence_valid,
+    output wire [                  NUM_CORES-1:0] s_fence_ready,
+    input  wire [ NUM_CORES*`DZ_FENCE_TYPE_W-1:0] s_fence_type,
+    input  wire [         NUM_CORES*`DZ_VA_W-1:0] s_fence_addr,
+    input  wire [                  NUM_CORES-1:0] s_fence_addr_all,
     input  wire [NUM_CORES*`DZ_FENCE_PAGES_W-1:0] s_fence_pages,
-    input  wire [      NUM_CORES*`DZ_ASID_W-1:0]  s_fence_asid,
-    input  wire [                 NUM_CORES-1:0] s_fence_asid_all,
-    input  wire [      NUM_CORES*`DZ_VMID_W-1:0]  s_fence_vmid,
-    input  wire [                 NUM_CORES-1:0] s_fence_vmid_all,
-    output wire [                 NUM_CORES-1:0] s_fence_done,
+    input  wire [       NUM_CORES*`DZ_ASID_W-1:0] s_fence_asid,
+    input  wire [                  NUM_CORES-1:0] s_fence_asid_all,
+    input  wire [       NUM_CORES*`DZ_VMID_W-1:0] s_fence_vmid,
+    input  wire [                  NUM_CORES-1:0] s_fence_vmid_all,
+    output wire [                  NUM_CORES-1:0] s_fence_done,
 
     // Drain handshake
     output wire [NUM_CORES-1:0] m_drain_req,
     input  wire [NUM_CORES-1:0] m_drain_ack,
 
     // AXI4 masters, one per slice
-    output wire [                NUM_SLICES-1:0] m_axi_awvalid,
-    input  wire [                NUM_SLICES-1:0] m_axi_awready,
-    output wire [   NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_awid,
-    output wire [       NUM_SLICES*`DZ_PA_W-1:0] m_axi_awaddr,
-    output wire [              NUM_SLICES*8-1:0] m_axi_awlen,
-    output wire [              NUM_SLICES*3-1:0] m_axi_awsize,
-    output wire [              NUM_SLICES*2-1:0] m_axi_awburst,
-    output wire [              NUM_SLICES*4-1:0] m_axi_awcache,
-    output wire [              NUM_SLICES*3-1:0] m_axi_awprot,
-    output wire [              NUM_SLICES*6-1:0] m_axi_awatop,
-    output wire [                NUM_SLICES-1:0] m_axi_wvalid,
-    input  wire [                NUM_SLICES-1:0] m_axi_wready,
-    output wire [ NUM_SLICES*`DZ_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [                 NUM_SLICES-1:0] m_axi_awvalid,
+    input  wire [                 NUM_SLICES-1:0] m_axi_awready,
+    output wire [    NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_awid,
+    output wire [        NUM_SLICES*`DZ_PA_W-1:0] m_axi_awaddr,
+    output wire [               NUM_SLICES*8-1:0] m_axi_awlen,
+    output wire [               NUM_SLICES*3-1:0] m_axi_awsize,
+    output wire [               NUM_SLICES*2-1:0] m_axi_awburst,
+    output wire [               NUM_SLICES*4-1:0] m_axi_awcache,
+    output wire [               NUM_SLICES*3-1:0] m_axi_awprot,
+    output wire [               NUM_SLICES*6-1:0] m_axi_awatop,
+    output wire [                 NUM_SLICES-1:0] m_axi_wvalid,
+    input  wire [                 NUM_SLICES-1:0] m_axi_wready,
+    output wire [  NUM_SLICES*`DZ_AXI_DATA_W-1:0] m_axi_wdata,
     output wire [NUM_SLICES*`DZ_AXI_DATA_W/8-1:0] m_axi_wstrb,
-    output wire [                NUM_SLICES-1:0] m_axi_wlast,
-    input  wire [                NUM_SLICES-1:0] m_axi_bvalid,
-    output wire [                NUM_SLICES-1:0] m_axi_bready,
-    input  wire [   NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_bid,
-    input  wire [              NUM_SLICES*2-1:0] m_axi_bresp,
-    output wire [                NUM_SLICES-1:0] m_axi_arvalid,
-    input  wire [                NUM_SLICES-1:0] m_axi_arready,
-    output wire [   NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_arid,
-    output wire [       NUM_SLICES*`DZ_PA_W-1:0] m_axi_araddr,
-    output wire [              NUM_SLICES*8-1:0] m_axi_arlen,
-    output wire [              NUM_SLICES*3-1:0] m_axi_arsize,
-    output wire [              NUM_SLICES*2-1:0] m_axi_arburst,
-    output wire [              NUM_SLICES*4-1:0] m_axi_arcache,
-    output wire [              NUM_SLICES*3-1:0] m_axi_arprot,
-    input  wire [                NUM_SLICES-1:0] m_axi_rvalid,
-    output wire [                NUM_SLICES-1:0] m_axi_rready,
-    input  wire [   NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_rid,
-    input  wire [ NUM_SLICES*`DZ_AXI_DATA_W-1:0] m_axi_rdata,
-    input  wire [              NUM_SLICES*2-1:0] m_axi_rresp,
-    input  wire [                NUM_SLICES-1:0] m_axi_rlast,
+    output wire [                 NUM_SLICES-1:0] m_axi_wlast,
+    input  wire [                 NUM_SLICES-1:0] m_axi_bvalid,
+    output wire [                 NUM_SLICES-1:0] m_axi_bready,
+    input  wire [    NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [               NUM_SLICES*2-1:0] m_axi_bresp,
+    output wire [                 NUM_SLICES-1:0] m_axi_arvalid,
+    input  wire [                 NUM_SLICES-1:0] m_axi_arready,
+    output wire [    NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_arid,
+    output wire [        NUM_SLICES*`DZ_PA_W-1:0] m_axi_araddr,
+    output wire [               NUM_SLICES*8-1:0] m_axi_arlen,
+    output wire [               NUM_SLICES*3-1:0] m_axi_arsize,
+    output wire [               NUM_SLICES*2-1:0] m_axi_arburst,
+    output wire [               NUM_SLICES*4-1:0] m_axi_arcache,
+    output wire [               NUM_SLICES*3-1:0] m_axi_arprot,
+    input  wire [                 NUM_SLICES-1:0] m_axi_rvalid,
+    output wire [                 NUM_SLICES-1:0] m_axi_rready,
+    input  wire [    NUM_SLICES*`DZ_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  NUM_SLICES*`DZ_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [               NUM_SLICES*2-1:0] m_axi_rresp,
+    input  wire [                 NUM_SLICES-1:0] m_axi_rlast,
 
     // APB4 configuration slave
     input  wire                      s_apb_psel,
@@ -149,120 +149,120 @@ module dz_top #(
   localparam integer ENTRY_W = `DZ_PORT_W + 1;
 
   // Per-core context
-  wire [NUM_CORES*`DZ_CTX_W-1:0] core_ctx;
+  wire [        NUM_CORES*`DZ_CTX_W-1:0] core_ctx;
 
   // L1 misses to the network
-  wire [              NUM_PORTS-1:0] miss_valid;
-  wire [ NUM_PORTS*`DZ_SLICE_W-1:0]  miss_slice;
-  wire [  NUM_PORTS*`DZ_SLOT_W-1:0]  miss_slot;
-  wire [   NUM_PORTS*`DZ_VPN_W-1:0]  miss_vpn;
-  wire [   NUM_PORTS*`DZ_ACC_W-1:0]  miss_access;
-  wire [  NUM_PORTS*`DZ_PRIV_W-1:0]  miss_priv;
-  wire [              NUM_PORTS-1:0] miss_virt;
-  wire [  NUM_PORTS*`DZ_SNAP_W-1:0]  miss_ctx;
-  wire [              NUM_PORTS-1:0] miss_nofill;
-  wire [NUM_PORTS*`DZ_EPOCH_W-1:0] miss_epoch;
-  wire [           NUM_PORTS*S-1:0]  miss_credit;
+  wire [                  NUM_PORTS-1:0] miss_valid;
+  wire [      NUM_PORTS*`DZ_SLICE_W-1:0] miss_slice;
+  wire [       NUM_PORTS*`DZ_SLOT_W-1:0] miss_slot;
+  wire [        NUM_PORTS*`DZ_VPN_W-1:0] miss_vpn;
+  wire [        NUM_PORTS*`DZ_ACC_W-1:0] miss_access;
+  wire [       NUM_PORTS*`DZ_PRIV_W-1:0] miss_priv;
+  wire [                  NUM_PORTS-1:0] miss_virt;
+  wire [       NUM_PORTS*`DZ_SNAP_W-1:0] miss_ctx;
+  wire [                  NUM_PORTS-1:0] miss_nofill;
+  wire [      NUM_PORTS*`DZ_EPOCH_W-1:0] miss_epoch;
+  wire [                NUM_PORTS*S-1:0] miss_credit;
 
   // Network to slices
-  wire [           S-1:0] req_valid;
-  wire [           S-1:0] req_ready;
-  wire [   S*ENTRY_W-1:0] req_entry;
-  wire [S*`DZ_PORT_W-1:0] req_port;
-  wire [S*`DZ_SLOT_W-1:0] req_slot;
-  wire [ S*`DZ_VPN_W-1:0] req_vpn;
-  wire [ S*`DZ_ACC_W-1:0] req_access;
-  wire [S*`DZ_PRIV_W-1:0] req_priv;
-  wire [           S-1:0] req_virt;
-  wire [S*`DZ_SNAP_W-1:0] req_ctx;
-  wire [           S-1:0] req_nofill;
-  wire [        S*`DZ_EPOCH_W-1:0] req_epoch;
-  wire [           S-1:0] release_valid;
-  wire [   S*ENTRY_W-1:0] release_entry;
-  wire [           S-1:0] retry_valid;
-  wire [   S*ENTRY_W-1:0] retry_entry;
-  wire [           S-1:0] mshr_freed;
+  wire [                          S-1:0] req_valid;
+  wire [                          S-1:0] req_ready;
+  wire [                  S*ENTRY_W-1:0] req_entry;
+  wire [               S*`DZ_PORT_W-1:0] req_port;
+  wire [               S*`DZ_SLOT_W-1:0] req_slot;
+  wire [                S*`DZ_VPN_W-1:0] req_vpn;
+  wire [                S*`DZ_ACC_W-1:0] req_access;
+  wire [               S*`DZ_PRIV_W-1:0] req_priv;
+  wire [                          S-1:0] req_virt;
+  wire [               S*`DZ_SNAP_W-1:0] req_ctx;
+  wire [                          S-1:0] req_nofill;
+  wire [              S*`DZ_EPOCH_W-1:0] req_epoch;
+  wire [                          S-1:0] release_valid;
+  wire [                  S*ENTRY_W-1:0] release_entry;
+  wire [                          S-1:0] retry_valid;
+  wire [                  S*ENTRY_W-1:0] retry_entry;
+  wire [                          S-1:0] mshr_freed;
 
   // Return buses
-  wire [            S-1:0] ret_valid;
-  wire [ S*`DZ_PORT_W-1:0] ret_port;
-  wire [ S*`DZ_SLOT_W-1:0] ret_slot;
-  wire [S*`DZ_EPOCH_W-1:0] ret_epoch;
-  wire [S*`DZ_FAULT_W-1:0] ret_fault;
-  wire [  S*`DZ_PPN_W-1:0] ret_ppn;
-  wire [ S*`DZ_SIZE_W-1:0] ret_size;
-  wire [ S*`DZ_PBMT_W-1:0] ret_pbmt;
-  wire [  S*`DZ_GPA_W-1:0] ret_gpa;
-  wire [            S-1:0] ret_implicit;
-  wire [            S-1:0] ret_fill;
-  wire [            S-1:0] ret_global;
-  wire [ S*`DZ_PERM_W-1:0] ret_perm;
-  wire [S*`DZ_GPERM_W-1:0] ret_gperm;
-  wire [ S*`DZ_SIZE_W-1:0] ret_s1_size;
-  wire [  NUM_PORTS*S-1:0] port_ret_valid;
+  wire [                          S-1:0] ret_valid;
+  wire [               S*`DZ_PORT_W-1:0] ret_port;
+  wire [               S*`DZ_SLOT_W-1:0] ret_slot;
+  wire [              S*`DZ_EPOCH_W-1:0] ret_epoch;
+  wire [              S*`DZ_FAULT_W-1:0] ret_fault;
+  wire [                S*`DZ_PPN_W-1:0] ret_ppn;
+  wire [               S*`DZ_SIZE_W-1:0] ret_size;
+  wire [               S*`DZ_PBMT_W-1:0] ret_pbmt;
+  wire [                S*`DZ_GPA_W-1:0] ret_gpa;
+  wire [                          S-1:0] ret_implicit;
+  wire [                          S-1:0] ret_fill;
+  wire [                          S-1:0] ret_global;
+  wire [               S*`DZ_PERM_W-1:0] ret_perm;
+  wire [              S*`DZ_GPERM_W-1:0] ret_gperm;
+  wire [               S*`DZ_SIZE_W-1:0] ret_s1_size;
+  wire [                NUM_PORTS*S-1:0] port_ret_valid;
 
   // Fence descriptors at the leaves of the broadcast tree
-  wire [                        S-1:0] slice_fence_valid;
-  wire [ S*`DZ_FENCE_TYPE_W-1:0]       slice_fence_type;
-  wire [        S*`DZ_VPN_W-1:0]       slice_fence_vpn;
-  wire [                        S-1:0] slice_fence_addr_all;
-  wire [S*`DZ_FENCE_RANGE_W-1:0]       slice_fence_range;
-  wire [       S*`DZ_ASID_W-1:0]       slice_fence_asid;
-  wire [                        S-1:0] slice_fence_asid_all;
-  wire [       S*`DZ_VMID_W-1:0]       slice_fence_vmid;
-  wire [                        S-1:0] slice_fence_vmid_all;
-  wire [                        S-1:0] slice_fence_ack;
-  wire [                        S-1:0] slice_fence_settle;
-  wire [                        S-1:0] slice_fence_starve;
-  wire [                NUM_PORTS-1:0] l1_fence_valid;
+  wire [                          S-1:0] slice_fence_valid;
+  wire [         S*`DZ_FENCE_TYPE_W-1:0] slice_fence_type;
+  wire [                S*`DZ_VPN_W-1:0] slice_fence_vpn;
+  wire [                          S-1:0] slice_fence_addr_all;
+  wire [        S*`DZ_FENCE_RANGE_W-1:0] slice_fence_range;
+  wire [               S*`DZ_ASID_W-1:0] slice_fence_asid;
+  wire [                          S-1:0] slice_fence_asid_all;
+  wire [               S*`DZ_VMID_W-1:0] slice_fence_vmid;
+  wire [                          S-1:0] slice_fence_vmid_all;
+  wire [                          S-1:0] slice_fence_ack;
+  wire [                          S-1:0] slice_fence_settle;
+  wire [                          S-1:0] slice_fence_starve;
+  wire [                  NUM_PORTS-1:0] l1_fence_valid;
   wire [ NUM_PORTS*`DZ_FENCE_TYPE_W-1:0] l1_fence_type;
   wire [        NUM_PORTS*`DZ_VPN_W-1:0] l1_fence_vpn;
-  wire [                NUM_PORTS-1:0] l1_fence_addr_all;
+  wire [                  NUM_PORTS-1:0] l1_fence_addr_all;
   wire [NUM_PORTS*`DZ_FENCE_RANGE_W-1:0] l1_fence_range;
   wire [       NUM_PORTS*`DZ_ASID_W-1:0] l1_fence_asid;
-  wire [                NUM_PORTS-1:0] l1_fence_asid_all;
+  wire [                  NUM_PORTS-1:0] l1_fence_asid_all;
   wire [       NUM_PORTS*`DZ_VMID_W-1:0] l1_fence_vmid;
-  wire [                NUM_PORTS-1:0] l1_fence_vmid_all;
-  wire [                NUM_PORTS-1:0] l1_fence_ack;
-  wire [                NUM_PORTS-1:0] l1_fence_starve;
-  wire                         drain_start;
-  wire                         drain_done;
-  wire                         fence_busy;
+  wire [                  NUM_PORTS-1:0] l1_fence_vmid_all;
+  wire [                  NUM_PORTS-1:0] l1_fence_ack;
+  wire [                  NUM_PORTS-1:0] l1_fence_starve;
+  wire                                   drain_start;
+  wire                                   drain_done;
+  wire                                   fence_busy;
 
   // Events
-  wire [NUM_PORTS-1:0] event_lookup;
-  wire [NUM_PORTS-1:0] event_hit;
-  wire [        S-1:0] event_walk;
-  wire [        S-1:0] event_pte_read;
-  wire [        S-1:0] event_ad_retry;
-  wire [        S-1:0] event_sweep;
-  wire [        S-1:0] event_parity;
-  wire [      S*3-1:0] event_way_errors;
-  wire [      S*8-1:0] event_parity_set;
-  wire [      S*2-1:0] event_parity_way;
-  wire                 event_fence;
-  wire [        S-1:0] sweep_active;
+  wire [                  NUM_PORTS-1:0] event_lookup;
+  wire [                  NUM_PORTS-1:0] event_hit;
+  wire [                          S-1:0] event_walk;
+  wire [                          S-1:0] event_pte_read;
+  wire [                          S-1:0] event_ad_retry;
+  wire [                          S-1:0] event_sweep;
+  wire [                          S-1:0] event_parity;
+  wire [                        S*3-1:0] event_way_errors;
+  wire [                        S*8-1:0] event_parity_set;
+  wire [                        S*2-1:0] event_parity_way;
+  wire                                   event_fence;
+  wire [                          S-1:0] sweep_active;
 
   // L1 TLBs, port 2c+side of core c, side 0 the ITLB and side 1 the DTLB
   genvar core;
   genvar side;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
-      wire [              1:0] side_req_valid;
-      wire [              1:0] side_req_ready;
-      wire [  2*`DZ_VA_W-1:0]  side_req_va;
-      wire [ 2*`DZ_ACC_W-1:0]  side_req_access;
-      wire [2*`DZ_PRIV_W-1:0]  side_req_priv;
-      wire [              1:0] side_req_virt;
-      wire [      2*TAG_W-1:0] side_req_tag;
-      wire [              1:0] side_rsp_valid;
-      wire [      2*TAG_W-1:0] side_rsp_tag;
-      wire [2*`DZ_FAULT_W-1:0] side_rsp_fault;
-      wire [  2*`DZ_PPN_W-1:0] side_rsp_ppn;
-      wire [ 2*`DZ_SIZE_W-1:0] side_rsp_size;
-      wire [ 2*`DZ_PBMT_W-1:0] side_rsp_pbmt;
-      wire [  2*`DZ_GPA_W-1:0] side_rsp_gpa;
-      wire [              1:0] side_rsp_implicit;
+      wire [                1:0] side_req_valid;
+      wire [                1:0] side_req_ready;
+      wire [     2*`DZ_VA_W-1:0] side_req_va;
+      wire [    2*`DZ_ACC_W-1:0] side_req_access;
+      wire [   2*`DZ_PRIV_W-1:0] side_req_priv;
+      wire [                1:0] side_req_virt;
+      wire [        2*TAG_W-1:0] side_req_tag;
+      wire [                1:0] side_rsp_valid;
+      wire [        2*TAG_W-1:0] side_rsp_tag;
+      wire [  2*`DZ_FAULT_W-1:0] side_rsp_fault;
+      wire [    2*`DZ_PPN_W-1:0] side_rsp_ppn;
+      wire [   2*`DZ_SIZE_W-1:0] side_rsp_size;
+      wire [   2*`DZ_PBMT_W-1:0] side_rsp_pbmt;
+      wire [2*`DZ_RSP_GPA_W-1:0] side_rsp_gpa;
+      wire [                1:0] side_rsp_implicit;
 
       // Gather the I and D requests
       assign side_req_valid = {s_dreq_valid[core], s_ireq_valid[core]};
@@ -291,8 +291,9 @@ module dz_top #(
       assign m_drsp_size[core*`DZ_SIZE_W+:`DZ_SIZE_W] = side_rsp_size[`DZ_SIZE_W+:`DZ_SIZE_W];
       assign m_irsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W] = side_rsp_pbmt[0+:`DZ_PBMT_W];
       assign m_drsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W] = side_rsp_pbmt[`DZ_PBMT_W+:`DZ_PBMT_W];
-      assign m_irsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W] = side_rsp_gpa[0+:`DZ_GPA_W];
-      assign m_drsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W] = side_rsp_gpa[`DZ_GPA_W+:`DZ_GPA_W];
+      assign m_irsp_gpa[core*`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W] = side_rsp_gpa[0+:`DZ_RSP_GPA_W];
+      assign m_drsp_gpa[core*`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W] =
+          side_rsp_gpa[`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W];
       assign m_irsp_implicit[core] = side_rsp_implicit[0];
       assign m_drsp_implicit[core] = side_rsp_implicit[1];
 
@@ -321,7 +322,7 @@ module dz_top #(
             .m_rsp_ppn(side_rsp_ppn[side*`DZ_PPN_W+:`DZ_PPN_W]),
             .m_rsp_size(side_rsp_size[side*`DZ_SIZE_W+:`DZ_SIZE_W]),
             .m_rsp_pbmt(side_rsp_pbmt[side*`DZ_PBMT_W+:`DZ_PBMT_W]),
-            .m_rsp_gpa(side_rsp_gpa[side*`DZ_GPA_W+:`DZ_GPA_W]),
+            .m_rsp_gpa(side_rsp_gpa[side*`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W]),
             .m_rsp_implicit(side_rsp_implicit[side]),
             .ctx(core_ctx[core*`DZ_CTX_W+:`DZ_CTX_W]),
             .m_miss_valid(miss_valid[PORT]),

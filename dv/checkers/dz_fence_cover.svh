@@ -5,11 +5,12 @@ function automatic [`DZ_VPN_W-1:0] dz_cover_offset;
   input [`DZ_SIZE_W-1:0] size;
   begin
     case (size)
-      `DZ_SIZE_64K: dz_cover_offset = 38'h000_0000_000F;
-      `DZ_SIZE_2M: dz_cover_offset = 38'h000_0000_01FF;
-      `DZ_SIZE_1G: dz_cover_offset = 38'h000_0003_FFFF;
-      `DZ_SIZE_512G: dz_cover_offset = 38'h000_07FF_FFFF;
-      default: dz_cover_offset = 38'h0;
+      `DZ_SIZE_64K: dz_cover_offset = {{(`DZ_VPN_W - 36) {1'b0}}, 36'h0_0000_000F};
+      `DZ_SIZE_2M: dz_cover_offset = {{(`DZ_VPN_W - 36) {1'b0}}, 36'h0_0000_01FF};
+      `DZ_SIZE_1G: dz_cover_offset = {{(`DZ_VPN_W - 36) {1'b0}}, 36'h0_0003_FFFF};
+      `DZ_SIZE_512G: dz_cover_offset = {{(`DZ_VPN_W - 36) {1'b0}}, 36'h0_07FF_FFFF};
+      `DZ_SIZE_256T: dz_cover_offset = {{(`DZ_VPN_W - 36) {1'b0}}, 36'hF_FFFF_FFFF};
+      default: dz_cover_offset = {`DZ_VPN_W{1'b0}};
     endcase
   end
 endfunction
@@ -60,7 +61,8 @@ function automatic dz_fence_covers;
     addr_hit = dz_cover_addr(fence_vpn, fence_addr_all, fence_range, vpn, match_size);
     case (fence_type)
       `DZ_FENCE_SFENCE: dz_fence_covers = !virt && asid_hit && addr_hit;
-      `DZ_FENCE_HVVMA: dz_fence_covers = virt && !s1bare && (vmid == fence_vmid) && asid_hit && addr_hit;
+      `DZ_FENCE_HVVMA:
+      dz_fence_covers = virt && !s1bare && (vmid == fence_vmid) && asid_hit && addr_hit;
       `DZ_FENCE_HGVMA:
       dz_fence_covers = virt && (fence_vmid_all || (vmid == fence_vmid)) && (!s1bare || addr_hit);
       default: dz_fence_covers = 1'b0;

@@ -69,8 +69,8 @@ module dz_l1_tlb_chk #(
     input wire [           1:0] slot_state_reg  [4],
     input wire [           1:0] slot_state_next [4],
     input wire [           3:0] slot_covered,
-    input wire [           4:0] slot_fenced     [4],
-    input wire [          24:0] slot_need       [4],
+    input wire [           5:0] slot_fenced     [4],
+    input wire [          29:0] slot_need       [4],
     input wire                  pend_miss_reg,
     input wire                  pend_hold_reg,
     input wire [           1:0] pend_slot_reg,
@@ -96,7 +96,8 @@ module dz_l1_tlb_chk #(
   localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
   localparam integer HALF = EPOCHS / 2;
   localparam integer STREAM_MAX = 8;
-  localparam integer CLASSES = 5;
+  localparam integer CLASSES = 6;
+  localparam longint unsigned PAGE_SPACE = 64'd1 << `DZ_VPN_W;
   localparam integer FENCE_LOG = 64;
 
   // Fence as this L1 applied it, with its index in the stream
@@ -181,12 +182,15 @@ module dz_l1_tlb_chk #(
       `DZ_SIZE_2M: offset = 64'h1FF;
       `DZ_SIZE_1G: offset = 64'h3_FFFF;
       `DZ_SIZE_512G: offset = 64'h7FF_FFFF;
+      `DZ_SIZE_256T: offset = 64'hF_FFFF_FFFF;
       default: return 1'b1;
     endcase
+    // The last page wraps past the top of the page space to page 0
     first = longint'(f.vpn) & ~64'hF;
-    last  = (longint'(f.vpn) + ((f.range == 0) ? 0 : longint'(f.range) - 1)) | 64'hF;
-    base  = longint'(slot_vpn[k]) & ~offset;
-    return (base <= last) && ((base | offset) >= first);
+    last = ((longint'(f.vpn) + ((f.range == 0) ? 0 : longint'(f.range) - 1)) % PAGE_SPACE) & ~64'hF;
+    base = longint'(slot_vpn[k]) & ~offset;
+    return ((first <= (base | offset)) && ((first | 64'hF) >= base)) ||
+        ((last <= (base | offset)) && ((last | 64'hF) >= base));
   endfunction
 
   // A fence applied since the send that reaches the answer's page and postdates its epoch
@@ -370,13 +374,14 @@ module dz_l1_tlb_chk #(
   end
 
   // VPN bits inside a page of the given size
-  function automatic logic [26:0] page_mask(input logic [`DZ_SIZE_W-1:0] size);
+  function automatic logic [35:0] page_mask(input logic [`DZ_SIZE_W-1:0] size);
     case (size)
-      `DZ_SIZE_64K: return (SVNAPOT_EN != 0) ? 27'h000_000F : 27'h0;
-      `DZ_SIZE_2M: return 27'h000_01FF;
-      `DZ_SIZE_1G: return 27'h003_FFFF;
-      `DZ_SIZE_512G: return 27'h7FF_FFFF;
-      default: return 27'h0;
+      `DZ_SIZE_64K: return (SVNAPOT_EN != 0) ? 36'h0_0000_000F : 36'h0;
+      `DZ_SIZE_2M: return 36'h0_0000_01FF;
+      `DZ_SIZE_1G: return 36'h0_0003_FFFF;
+      `DZ_SIZE_512G: return 36'h0_07FF_FFFF;
+      `DZ_SIZE_256T: return 36'hF_FFFF_FFFF;
+      default: return 36'h0;
     endcase
   endfunction
 
@@ -442,8 +447,11 @@ module dz_l1_tlb_chk #(
   always @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
       valid_after_reg[i] <= entry_valid[i] && !entry_rule(i);
-      apart_reg[i] <= entry_valid[i] &&
-          ((longint'(fence_vpn) & ~entry_offset(i)) != (longint'(entry_vpn[i]) & ~entry_offset(i)));
+      apart_reg[i] <= entry_valid[i] && ((longint'(fence_vpn) & ~entry_offset(
+          i
+      )) != (longint'(entry_vpn[i]) & ~entry_offset(
+          i
+      )));
     end
   end
 

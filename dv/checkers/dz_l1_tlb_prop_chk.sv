@@ -163,7 +163,7 @@ module dz_l1_tlb_prop_chk #(
     key.vmid = space.vmid;
     key.base = vpn & ~offset;
     key.size = size;
-    key.ppn = ppn & ~{{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, offset};
+    key.ppn = ppn & ~offset[`DZ_PPN_W-1:0];
     key.pbmt = pbmt;
     return key;
   endfunction

@@ -64,7 +64,7 @@ module dz_l1_array #(
     output wire                 fence_every_page
 );
 
-  localparam integer PAGE_BITS = 27;
+  localparam integer PAGE_BITS = 36;
   localparam integer BLOCK_BITS = 4;
   localparam integer BLOCK_W = `DZ_VPN_W - BLOCK_BITS;
 
@@ -78,11 +78,12 @@ module dz_l1_array #(
     input [`DZ_SIZE_W-1:0] size;
     begin
       case (size)
-        `DZ_SIZE_64K: page_mask = (SVNAPOT_EN != 0) ? 27'h000_000F : 27'h000_0000;
-        `DZ_SIZE_2M: page_mask = 27'h000_01FF;
-        `DZ_SIZE_1G: page_mask = 27'h003_FFFF;
-        `DZ_SIZE_512G: page_mask = 27'h7FF_FFFF;
-        default: page_mask = 27'h000_0000;
+        `DZ_SIZE_64K: page_mask = (SVNAPOT_EN != 0) ? 36'h0_0000_000F : 36'h0_0000_0000;
+        `DZ_SIZE_2M: page_mask = 36'h0_0000_01FF;
+        `DZ_SIZE_1G: page_mask = 36'h0_0003_FFFF;
+        `DZ_SIZE_512G: page_mask = 36'h0_07FF_FFFF;
+        `DZ_SIZE_256T: page_mask = 36'hF_FFFF_FFFF;
+        default: page_mask = 36'h0_0000_0000;
       endcase
     end
   endfunction

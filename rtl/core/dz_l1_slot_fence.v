@@ -58,14 +58,15 @@ module dz_l1_slot_fence #(
   // A fence that overlaps a page of one class overlaps the larger page of every class above it,
   // so each class keeps the index of the last fence that overlapped it. The address-space class
   // takes faults, whose page is not known, and every fence of the slot's address space.
-  localparam integer PAGE_SIZES = 4;
+  localparam integer PAGE_SIZES = 5;
   localparam integer CLASSES = PAGE_SIZES + 1;
   localparam integer CLASS_W = 3;
   localparam [CLASS_W-1:0] CLASS_BLOCK = 3'd0;
   localparam [CLASS_W-1:0] CLASS_2M = 3'd1;
   localparam [CLASS_W-1:0] CLASS_1G = 3'd2;
   localparam [CLASS_W-1:0] CLASS_512G = 3'd3;
-  localparam [CLASS_W-1:0] CLASS_SPACE = 3'd4;
+  localparam [CLASS_W-1:0] CLASS_256T = 3'd4;
+  localparam [CLASS_W-1:0] CLASS_SPACE = 3'd5;
   localparam integer NEEDS_W = CLASSES * `DZ_EPOCH_W;
   localparam integer PAGE_NEED_W = PAGE_SIZES * `DZ_EPOCH_W;
 
@@ -96,6 +97,7 @@ module dz_l1_slot_fence #(
           `DZ_SIZE_2M: class_of = CLASS_2M;
           `DZ_SIZE_1G: class_of = CLASS_1G;
           `DZ_SIZE_512G: class_of = CLASS_512G;
+          `DZ_SIZE_256T: class_of = CLASS_256T;
           default: class_of = CLASS_SPACE;
         endcase
       end
@@ -107,6 +109,7 @@ module dz_l1_slot_fence #(
   localparam [`DZ_VPN_W-1:0] OFFSET_2M = (1 << 9) - 1;
   localparam [`DZ_VPN_W-1:0] OFFSET_1G = (1 << 18) - 1;
   localparam [`DZ_VPN_W-1:0] OFFSET_512G = (1 << 27) - 1;
+  localparam [`DZ_VPN_W-1:0] OFFSET_256T = (1 << 36) - 1;
 
   // VPN bits inside the page of a class, at least a 16-page block, the unit of the fence range
   function automatic [`DZ_VPN_W-1:0] class_offset;
@@ -116,6 +119,7 @@ module dz_l1_slot_fence #(
         CLASS_2M: class_offset = OFFSET_2M;
         CLASS_1G: class_offset = OFFSET_1G;
         CLASS_512G: class_offset = OFFSET_512G;
+        CLASS_256T: class_offset = OFFSET_256T;
         default: class_offset = OFFSET_BLOCK;
       endcase
     end

@@ -120,7 +120,7 @@ module dz_l1_slots #(
   localparam [1:0] SLOT_SENT = 2'd2;
   localparam [1:0] SLOT_RETURNED = 2'd3;
 
-  // Miss request word: {va[49:0], access, priv, virt, tag, snapshot, slice}
+  // Miss request word: {va[58:0], access, priv, virt, tag, snapshot, slice}
   localparam integer REQ_SLICE_LO = 0;
   localparam integer REQ_SNAP_LO = REQ_SLICE_LO + `DZ_SLICE_W;
   localparam integer REQ_TAG_LO = REQ_SNAP_LO + `DZ_SNAP_W;

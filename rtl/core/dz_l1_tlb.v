@@ -23,14 +23,14 @@ module dz_l1_tlb #(
     input  wire [     TAG_W-1:0] s_req_tag,
 
     // Core response
-    output wire                   m_rsp_valid,
-    output wire [      TAG_W-1:0] m_rsp_tag,
-    output wire [`DZ_FAULT_W-1:0] m_rsp_fault,
-    output wire [  `DZ_PPN_W-1:0] m_rsp_ppn,
-    output wire [ `DZ_SIZE_W-1:0] m_rsp_size,
-    output wire [ `DZ_PBMT_W-1:0] m_rsp_pbmt,
-    output wire [  `DZ_GPA_W-1:0] m_rsp_gpa,
-    output wire                   m_rsp_implicit,
+    output wire                     m_rsp_valid,
+    output wire [        TAG_W-1:0] m_rsp_tag,
+    output wire [  `DZ_FAULT_W-1:0] m_rsp_fault,
+    output wire [    `DZ_PPN_W-1:0] m_rsp_ppn,
+    output wire [   `DZ_SIZE_W-1:0] m_rsp_size,
+    output wire [   `DZ_PBMT_W-1:0] m_rsp_pbmt,
+    output wire [`DZ_RSP_GPA_W-1:0] m_rsp_gpa,
+    output wire                     m_rsp_implicit,
 
     // Current context of this core
     input wire [`DZ_CTX_W-1:0] ctx,
@@ -89,97 +89,97 @@ module dz_l1_tlb #(
     input [`DZ_MODE_W-1:0] mode;
     begin
       mode_supported = (mode == `DZ_MODE_BARE) || (mode == `DZ_MODE_SV39) ||
-          (mode == `DZ_MODE_SV48);
+          (mode == `DZ_MODE_SV48) || (mode == `DZ_MODE_SV57);
     end
   endfunction
 
   // Current context fields
-  wire [ `DZ_MODE_W-1:0] satp_mode;
-  wire [ `DZ_MODE_W-1:0] vsatp_mode;
-  wire [ `DZ_MODE_W-1:0] hgatp_mode;
-  wire [ `DZ_ASID_W-1:0] satp_asid;
-  wire [ `DZ_ASID_W-1:0] vsatp_asid;
-  wire [ `DZ_VMID_W-1:0] hgatp_vmid;
-  wire [ `DZ_SNAP_W-1:0] snapshot_v0;
-  wire [ `DZ_SNAP_W-1:0] snapshot_v1;
-  wire                   satp_supported;
-  wire                   vsatp_supported;
-  wire                   hgatp_supported;
+  wire [   `DZ_MODE_W-1:0] satp_mode;
+  wire [   `DZ_MODE_W-1:0] vsatp_mode;
+  wire [   `DZ_MODE_W-1:0] hgatp_mode;
+  wire [   `DZ_ASID_W-1:0] satp_asid;
+  wire [   `DZ_ASID_W-1:0] vsatp_asid;
+  wire [   `DZ_VMID_W-1:0] hgatp_vmid;
+  wire [   `DZ_SNAP_W-1:0] snapshot_v0;
+  wire [   `DZ_SNAP_W-1:0] snapshot_v1;
+  wire                     satp_supported;
+  wire                     vsatp_supported;
+  wire                     hgatp_supported;
 
   // Request decode
-  wire                   req_accept;
-  wire [  `DZ_VPN_W-1:0] req_vpn;
-  wire                   req_machine;
-  wire [ `DZ_MODE_W-1:0] req_s1_mode;
-  wire                   req_first_bad;
-  wire                   req_second_bad;
-  wire                   req_all_bare;
-  wire                   req_noncanonical;
-  wire                   req_gpa_bad;
-  wire                   req_pa_bad;
-  wire [ `DZ_SNAP_W-1:0] req_snapshot;
-  reg                    local_answer;
-  reg  [`DZ_FAULT_W-1:0] local_fault;
-  wire                   req_lookup;
+  wire                     req_accept;
+  wire [    `DZ_VPN_W-1:0] req_vpn;
+  wire                     req_machine;
+  wire [   `DZ_MODE_W-1:0] req_s1_mode;
+  wire                     req_first_bad;
+  wire                     req_second_bad;
+  wire                     req_all_bare;
+  wire                     req_noncanonical;
+  wire                     req_gpa_bad;
+  wire                     req_pa_bad;
+  wire [   `DZ_SNAP_W-1:0] req_snapshot;
+  reg                      local_answer;
+  reg  [  `DZ_FAULT_W-1:0] local_fault;
+  wire                     req_lookup;
 
   // Array lookup
-  wire                   lookup_hit;
-  wire [  `DZ_PPN_W-1:0] lookup_ppn;
-  wire [ `DZ_SIZE_W-1:0] lookup_size;
-  wire [ `DZ_PBMT_W-1:0] lookup_pbmt;
+  wire                     lookup_hit;
+  wire [    `DZ_PPN_W-1:0] lookup_ppn;
+  wire [   `DZ_SIZE_W-1:0] lookup_size;
+  wire [   `DZ_PBMT_W-1:0] lookup_pbmt;
 
   // Match vector, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    ENTRIES-1:0] lookup_match;
+  wire [      ENTRIES-1:0] lookup_match;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Miss slots
-  wire                   hold_full;
-  wire                   any_returned;
-  wire                   answer_valid;
-  wire [      TAG_W-1:0] answer_tag;
-  wire [`DZ_FAULT_W-1:0] answer_fault;
-  wire [  `DZ_PPN_W-1:0] answer_ppn;
-  wire [ `DZ_SIZE_W-1:0] answer_size;
-  wire [ `DZ_PBMT_W-1:0] answer_pbmt;
-  wire [  `DZ_GPA_W-1:0] answer_gpa;
-  wire                   answer_implicit;
+  wire                     hold_full;
+  wire                     any_returned;
+  wire                     answer_valid;
+  wire [        TAG_W-1:0] answer_tag;
+  wire [  `DZ_FAULT_W-1:0] answer_fault;
+  wire [    `DZ_PPN_W-1:0] answer_ppn;
+  wire [   `DZ_SIZE_W-1:0] answer_size;
+  wire [   `DZ_PBMT_W-1:0] answer_pbmt;
+  wire [    `DZ_GPA_W-1:0] answer_gpa;
+  wire                     answer_implicit;
 
   // Fill of the answered miss
-  wire                   fill_valid;
-  wire [  `DZ_VPN_W-1:0] fill_vpn;
-  wire [ `DZ_SIZE_W-1:0] fill_size;
-  wire                   fill_virt;
-  wire [ `DZ_ASID_W-1:0] fill_asid;
-  wire [ `DZ_VMID_W-1:0] fill_vmid;
-  wire                   fill_s1bare;
-  wire                   fill_global;
-  wire [  `DZ_PPN_W-1:0] fill_ppn;
-  wire [ `DZ_PBMT_W-1:0] fill_pbmt;
-  wire [ `DZ_PERM_W-1:0] fill_perm;
-  wire [`DZ_GPERM_W-1:0] fill_gperm;
-  wire [ `DZ_SIZE_W-1:0] fill_s1_size;
+  wire                     fill_valid;
+  wire [    `DZ_VPN_W-1:0] fill_vpn;
+  wire [   `DZ_SIZE_W-1:0] fill_size;
+  wire                     fill_virt;
+  wire [   `DZ_ASID_W-1:0] fill_asid;
+  wire [   `DZ_VMID_W-1:0] fill_vmid;
+  wire                     fill_s1bare;
+  wire                     fill_global;
+  wire [    `DZ_PPN_W-1:0] fill_ppn;
+  wire [   `DZ_PBMT_W-1:0] fill_pbmt;
+  wire [   `DZ_PERM_W-1:0] fill_perm;
+  wire [  `DZ_GPERM_W-1:0] fill_gperm;
+  wire [   `DZ_SIZE_W-1:0] fill_s1_size;
 
   // Fence blocks from the array
-  wire [  `DZ_VPN_W-1:0] fence_first_base;
-  wire                   fence_two_blocks;
-  wire                   fence_every_page;
+  wire [    `DZ_VPN_W-1:0] fence_first_base;
+  wire                     fence_two_blocks;
+  wire                     fence_every_page;
 
   // Response register
-  reg                    rsp_valid_reg;
-  reg                    rsp_valid_next;
-  reg  [      TAG_W-1:0] rsp_tag_reg;
-  reg  [`DZ_FAULT_W-1:0] rsp_fault_reg;
-  reg  [  `DZ_PPN_W-1:0] rsp_ppn_reg;
-  reg  [ `DZ_SIZE_W-1:0] rsp_size_reg;
-  reg  [ `DZ_PBMT_W-1:0] rsp_pbmt_reg;
-  reg  [  `DZ_GPA_W-1:0] rsp_gpa_reg;
-  reg                    rsp_implicit_reg;
+  reg                      rsp_valid_reg;
+  reg                      rsp_valid_next;
+  reg  [        TAG_W-1:0] rsp_tag_reg;
+  reg  [  `DZ_FAULT_W-1:0] rsp_fault_reg;
+  reg  [    `DZ_PPN_W-1:0] rsp_ppn_reg;
+  reg  [   `DZ_SIZE_W-1:0] rsp_size_reg;
+  reg  [   `DZ_PBMT_W-1:0] rsp_pbmt_reg;
+  reg  [`DZ_RSP_GPA_W-1:0] rsp_gpa_reg;
+  reg                      rsp_implicit_reg;
 
   // Status registers
-  reg                    fence_ack_reg;
-  reg                    event_lookup_reg;
-  reg                    event_hit_reg;
+  reg                      fence_ack_reg;
+  reg                      event_lookup_reg;
+  reg                      event_hit_reg;
 
   // Split the current context
   assign satp_mode = ctx[`DZ_CTX_SATP_LO+`DZ_ATP_MODE_HI:`DZ_CTX_SATP_LO+`DZ_ATP_MODE_LO];
@@ -240,10 +240,13 @@ module dz_l1_tlb #(
   assign req_noncanonical = ((req_s1_mode == `DZ_MODE_SV39) &&
       (s_req_va[`DZ_VA_W-1:38] != {(`DZ_VA_W - 38) {s_req_va[38]}})) ||
       ((req_s1_mode == `DZ_MODE_SV48) &&
-      (s_req_va[`DZ_VA_W-1:47] != {(`DZ_VA_W - 47) {s_req_va[47]}}));
+      (s_req_va[`DZ_VA_W-1:47] != {(`DZ_VA_W - 47) {s_req_va[47]}})) ||
+      ((req_s1_mode == `DZ_MODE_SV57) &&
+      (s_req_va[`DZ_VA_W-1:56] != {(`DZ_VA_W - 56) {s_req_va[56]}}));
   assign req_gpa_bad = s_req_virt && (vsatp_mode == `DZ_MODE_BARE) &&
       (((hgatp_mode == `DZ_MODE_SV39) && (s_req_va[`DZ_VA_W-1:41] != {(`DZ_VA_W - 41) {1'b0}})) ||
-      ((hgatp_mode == `DZ_MODE_SV48) &&
+      ((hgatp_mode == `DZ_MODE_SV48) && (s_req_va[`DZ_VA_W-1:50] != {(`DZ_VA_W - 50) {1'b0}})) ||
+      ((hgatp_mode == `DZ_MODE_SV57) &&
       (s_req_va[`DZ_VA_W-1:`DZ_GPA_W] != {(`DZ_VA_W - `DZ_GPA_W) {1'b0}})));
   assign req_pa_bad = s_req_va[`DZ_VA_W-1:`DZ_PA_W] != {(`DZ_VA_W - `DZ_PA_W) {1'b0}};
 
@@ -440,14 +443,13 @@ module dz_l1_tlb #(
             s_req_va[`DZ_PA_W-1:`DZ_OFFSET_W] : {`DZ_PPN_W{1'b0}};
         rsp_size_reg <= `DZ_SIZE_4K;
         rsp_pbmt_reg <= `DZ_PBMT_PMA;
-        rsp_gpa_reg <= (local_fault == `DZ_FAULT_GUEST) ?
-            s_req_va[`DZ_GPA_W-1:0] : {`DZ_GPA_W{1'b0}};
+        rsp_gpa_reg <= (local_fault == `DZ_FAULT_GUEST) ? s_req_va : {`DZ_RSP_GPA_W{1'b0}};
       end else begin
         rsp_fault_reg <= `DZ_FAULT_NONE;
         rsp_ppn_reg   <= lookup_ppn;
         rsp_size_reg  <= lookup_size;
         rsp_pbmt_reg  <= lookup_pbmt;
-        rsp_gpa_reg   <= {`DZ_GPA_W{1'b0}};
+        rsp_gpa_reg   <= {`DZ_RSP_GPA_W{1'b0}};
       end
     end else if (answer_valid) begin
       rsp_tag_reg      <= answer_tag;
@@ -455,7 +457,7 @@ module dz_l1_tlb #(
       rsp_ppn_reg      <= answer_ppn;
       rsp_size_reg     <= answer_size;
       rsp_pbmt_reg     <= answer_pbmt;
-      rsp_gpa_reg      <= answer_gpa;
+      rsp_gpa_reg      <= {{(`DZ_RSP_GPA_W - `DZ_GPA_W) {1'b0}}, answer_gpa};
       rsp_implicit_reg <= answer_implicit;
     end
   end

@@ -61,8 +61,14 @@ module dz_apb_regs #(
   localparam integer LOG_VALID = 31;
 
   // Build and size words
+  // Sv39, Sv48 and Sv57 are built on every configuration, their G-stage modes only with HYP_EN.
+  localparam [2:0] STAGE1_MODES = 3'b111;
+  localparam [2:0] G_STAGE_MODES = (HYP_EN != 0) ? 3'b111 : 3'b000;
   localparam [DATA_W-1:0] BUILD_VALUE = {
-    20'd0,
+    13'd0,
+    G_STAGE_MODES,
+    1'b0,
+    STAGE1_MODES,
     PARITY_EN != 0,
     SVNAPOT_EN != 0,
     SVADU_EN != 0,

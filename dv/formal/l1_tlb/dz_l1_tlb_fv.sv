@@ -56,16 +56,16 @@ module dz_l1_tlb_fv #(
     input wire star_asid_all_choice,
     input wire [`DZ_VMID_W-1:0] star_vmid_choice,
     input wire star_vmid_all_choice,
-    input wire [`DZ_PPN_W-28:0] magic_ppn_choice,
+    input wire [`DZ_PPN_W-37:0] magic_ppn_choice,
     input wire [`DZ_PBMT_W-1:0] magic_pbmt_choice
 );
 
   localparam integer NUM_SLOTS = 1 << `DZ_SLOT_W;
   localparam integer TAGS = 1 << TAG_W;
   localparam integer AGE_W = 8;
-  localparam integer MAGIC_LO = 27;
+  localparam integer MAGIC_LO = 36;
   localparam integer MAGIC_W = `DZ_PPN_W - MAGIC_LO;
-  localparam integer SIZES = 5;
+  localparam integer SIZES = 6;
 
   // Fences a slice may have run beyond this L1 when it answers
   localparam integer AHEAD = 2;
@@ -82,13 +82,13 @@ module dz_l1_tlb_fv #(
 
 
   // Narrow the free data to the bits that decide page, range and address space
-  localparam [`DZ_VA_W-1:0] VA_FREE = 64'h8000_0080_4023_F000;
+  localparam [`DZ_VA_W-1:0] VA_FREE = 64'h8001_0080_4023_F000;
   localparam [`DZ_VPN_W-1:0] VPN_FREE = VA_FREE[`DZ_VPN_W+`DZ_OFFSET_W-1:`DZ_OFFSET_W];
   localparam [`DZ_XLEN-1:0] ATP_FREE = 64'hF000_1000_0000_0001;
   localparam [`DZ_CTX_W-1:0] CTX_FREE = {
     3'b001, 8'hFF, ATP_FREE, ATP_FREE, ATP_FREE
   };
-  localparam [`DZ_PPN_W-1:0] PPN_FREE = 44'h800_0800_0001;
+  localparam [`DZ_PPN_W-1:0] PPN_FREE = 44'h810_0000_0001;
 
   wire [`DZ_VA_W-1:0] s_req_va = s_req_va_in & VA_FREE;
   wire [`DZ_CTX_W-1:0] ctx = ctx_in & CTX_FREE;
@@ -96,7 +96,7 @@ module dz_l1_tlb_fv #(
   wire [`DZ_ASID_W-1:0] fence_asid = {15'h0, fence_asid_in[0]};
   wire [`DZ_VMID_W-1:0] fence_vmid = {13'h0, fence_vmid_in[0]};
   wire [NUM_SLICES*`DZ_PPN_W-1:0] s_ret_ppn = s_ret_ppn_in & {NUM_SLICES{PPN_FREE}};
-  wire [NUM_SLICES*`DZ_GPA_W-1:0] s_ret_gpa = s_ret_gpa_in & {NUM_SLICES{50'h1000}};
+  wire [NUM_SLICES*`DZ_GPA_W-1:0] s_ret_gpa = s_ret_gpa_in & {NUM_SLICES{59'h1000}};
 
   // Outputs
   wire s_req_ready;
@@ -106,7 +106,7 @@ module dz_l1_tlb_fv #(
   wire [`DZ_PPN_W-1:0] m_rsp_ppn;
   wire [`DZ_SIZE_W-1:0] m_rsp_size;
   wire [`DZ_PBMT_W-1:0] m_rsp_pbmt;
-  wire [`DZ_GPA_W-1:0] m_rsp_gpa;
+  wire [`DZ_RSP_GPA_W-1:0] m_rsp_gpa;
   wire m_rsp_implicit;
   wire m_miss_valid;
   wire [`DZ_SLICE_W-1:0] m_miss_slice;
@@ -213,7 +213,7 @@ module dz_l1_tlb_fv #(
     if (rst) star_asid_all <= star_asid_all_choice;
     if (rst) star_vmid <= {13'h0, star_vmid_choice[0]};
     if (rst) star_vmid_all <= star_vmid_all_choice;
-    if (rst) magic_ppn <= {magic_ppn_choice[16], 15'h0, magic_ppn_choice[0]};
+    if (rst) magic_ppn <= {magic_ppn_choice[7], 6'h0, magic_ppn_choice[0]};
     if (rst) magic_pbmt <= magic_pbmt_choice;
   end
 
@@ -446,7 +446,7 @@ module dz_l1_tlb_fv #(
       ret_beside_legal[s] = slot_early[ret_slot] && slot_space[ret_slot] && !ret_covered[s] &&
           ret_before_star[s] && !star_addr_all && (star_type != `DZ_FENCE_HGVMA);
       ret_legal[s] = slot_out[ret_slot] && (slot_slice[ret_slot] == s) && ret_in_window[s] &&
-          (ret_size <= `DZ_SIZE_512G) && (ret_s1_size <= `DZ_SIZE_512G) &&
+          (ret_size <= `DZ_SIZE_256T) && (ret_s1_size <= `DZ_SIZE_256T) &&
           (slot_virt[ret_slot] ? (ret_s1_size >= ret_size) : (ret_s1_size == ret_size)) &&
           (!s_ret_fill[s] || (s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] == `DZ_FAULT_NONE)) &&
           ((s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] != `DZ_FAULT_NONE) ||

@@ -26,61 +26,61 @@ module l1_tlb_bench
   localparam int STREAM_MAX = 8;
 
   // Device under test
-  logic                     rst;
-  logic                     s_req_valid;
-  wire                      s_req_ready;
-  logic [             63:0] s_req_va;
-  logic [              1:0] s_req_access;
-  logic [              1:0] s_req_priv;
-  logic                     s_req_virt;
-  logic [        TAG_W-1:0] s_req_tag;
-  wire                      m_rsp_valid;
-  wire  [        TAG_W-1:0] m_rsp_tag;
-  wire  [  `DZ_FAULT_W-1:0] m_rsp_fault;
-  wire  [    `DZ_PPN_W-1:0] m_rsp_ppn;
-  wire  [   `DZ_SIZE_W-1:0] m_rsp_size;
-  wire  [   `DZ_PBMT_W-1:0] m_rsp_pbmt;
-  wire  [    `DZ_GPA_W-1:0] m_rsp_gpa;
-  wire                      m_rsp_implicit;
-  ctx_t                     ctx;
-  wire                      m_miss_valid;
-  wire  [  `DZ_SLICE_W-1:0] m_miss_slice;
-  wire  [   `DZ_SLOT_W-1:0] m_miss_slot;
-  wire  [    `DZ_VPN_W-1:0] m_miss_vpn;
-  wire  [    `DZ_ACC_W-1:0] m_miss_access;
-  wire  [   `DZ_PRIV_W-1:0] m_miss_priv;
-  wire                      m_miss_virt;
-  wire  [   `DZ_SNAP_W-1:0] m_miss_ctx;
-  wire                      m_miss_nofill;
-  wire  [  `DZ_EPOCH_W-1:0] m_miss_epoch;
-  logic [   NUM_SLICES-1:0] m_miss_credit;
-  logic [   NUM_SLICES-1:0] s_ret_valid;
-  logic [ NUM_SLICES*2-1:0] s_ret_slot;
-  logic [ NUM_SLICES*2-1:0] s_ret_fault;
-  logic [NUM_SLICES*44-1:0] s_ret_ppn;
-  logic [ NUM_SLICES*3-1:0] s_ret_size;
-  logic [ NUM_SLICES*2-1:0] s_ret_pbmt;
-  logic [NUM_SLICES*50-1:0] s_ret_gpa;
-  logic [   NUM_SLICES-1:0] s_ret_implicit;
-  logic [   NUM_SLICES-1:0] s_ret_fill;
-  logic [   NUM_SLICES-1:0] s_ret_global;
-  logic [ NUM_SLICES*5-1:0] s_ret_perm;
-  logic [ NUM_SLICES*4-1:0] s_ret_gperm;
-  logic [ NUM_SLICES*3-1:0] s_ret_s1_size;
-  logic [ NUM_SLICES*5-1:0] s_ret_epoch;
-  logic                     fence_valid;
-  logic [              1:0] fence_type;
-  logic [    `DZ_VPN_W-1:0] fence_vpn;
-  logic                     fence_addr_all;
-  logic [              4:0] fence_range;
-  logic [   `DZ_ASID_W-1:0] fence_asid;
-  logic                     fence_asid_all;
-  logic [   `DZ_VMID_W-1:0] fence_vmid;
-  logic                     fence_vmid_all;
-  wire                      fence_ack;
-  wire                      fence_starve;
-  wire                      event_lookup;
-  wire                      event_hit;
+  logic                            rst;
+  logic                            s_req_valid;
+  wire                             s_req_ready;
+  logic [                    63:0] s_req_va;
+  logic [                     1:0] s_req_access;
+  logic [                     1:0] s_req_priv;
+  logic                            s_req_virt;
+  logic [               TAG_W-1:0] s_req_tag;
+  wire                             m_rsp_valid;
+  wire  [               TAG_W-1:0] m_rsp_tag;
+  wire  [         `DZ_FAULT_W-1:0] m_rsp_fault;
+  wire  [           `DZ_PPN_W-1:0] m_rsp_ppn;
+  wire  [          `DZ_SIZE_W-1:0] m_rsp_size;
+  wire  [          `DZ_PBMT_W-1:0] m_rsp_pbmt;
+  wire  [       `DZ_RSP_GPA_W-1:0] m_rsp_gpa;
+  wire                             m_rsp_implicit;
+  ctx_t                            ctx;
+  wire                             m_miss_valid;
+  wire  [         `DZ_SLICE_W-1:0] m_miss_slice;
+  wire  [          `DZ_SLOT_W-1:0] m_miss_slot;
+  wire  [           `DZ_VPN_W-1:0] m_miss_vpn;
+  wire  [           `DZ_ACC_W-1:0] m_miss_access;
+  wire  [          `DZ_PRIV_W-1:0] m_miss_priv;
+  wire                             m_miss_virt;
+  wire  [          `DZ_SNAP_W-1:0] m_miss_ctx;
+  wire                             m_miss_nofill;
+  wire  [         `DZ_EPOCH_W-1:0] m_miss_epoch;
+  logic [          NUM_SLICES-1:0] m_miss_credit;
+  logic [          NUM_SLICES-1:0] s_ret_valid;
+  logic [        NUM_SLICES*2-1:0] s_ret_slot;
+  logic [        NUM_SLICES*2-1:0] s_ret_fault;
+  logic [       NUM_SLICES*44-1:0] s_ret_ppn;
+  logic [        NUM_SLICES*3-1:0] s_ret_size;
+  logic [        NUM_SLICES*2-1:0] s_ret_pbmt;
+  logic [NUM_SLICES*`DZ_GPA_W-1:0] s_ret_gpa;
+  logic [          NUM_SLICES-1:0] s_ret_implicit;
+  logic [          NUM_SLICES-1:0] s_ret_fill;
+  logic [          NUM_SLICES-1:0] s_ret_global;
+  logic [        NUM_SLICES*5-1:0] s_ret_perm;
+  logic [        NUM_SLICES*4-1:0] s_ret_gperm;
+  logic [        NUM_SLICES*3-1:0] s_ret_s1_size;
+  logic [        NUM_SLICES*5-1:0] s_ret_epoch;
+  logic                            fence_valid;
+  logic [                     1:0] fence_type;
+  logic [           `DZ_VPN_W-1:0] fence_vpn;
+  logic                            fence_addr_all;
+  logic [                     4:0] fence_range;
+  logic [          `DZ_ASID_W-1:0] fence_asid;
+  logic                            fence_asid_all;
+  logic [          `DZ_VMID_W-1:0] fence_vmid;
+  logic                            fence_vmid_all;
+  wire                             fence_ack;
+  wire                             fence_starve;
+  wire                             event_lookup;
+  wire                             event_hit;
 
   dz_l1_tlb #(
       .ENTRIES(ENTRIES),
@@ -212,7 +212,7 @@ module l1_tlb_bench
     bit                 global_page;
     bit                 splinter;
     bit [`DZ_VPN_W-1:0] gpa_base;
-    bit [49:0]          implicit_gpa;
+    bit [`DZ_GPA_W-1:0] implicit_gpa;
     bit [63:0]          hash;
   } leaf_t;
 
@@ -387,11 +387,24 @@ module l1_tlb_bench
 
   function automatic bit [63:0] leaf_key(bit [63:0] space, bit [`DZ_VPN_W-1:0] base,
                                          bit [2:0] size);
-    return mix(space ^ {15'h0, base, size, 8'hC3});
+    return mix(space ^ {6'h0, base, size, 8'hC3});
   endfunction
 
   function automatic bit [63:0] window_key(bit [63:0] space);
     return mix(space ^ 64'hD4);
+  endfunction
+
+  function automatic bit [63:0] huge_key(bit [63:0] space, bit [10:0] window);
+    return mix(space ^ {45'h0, window, 8'hE5});
+  endfunction
+
+  // Stages of a request whose walk can end in a 256 TiB leaf: Sv57, Sv57x4 or Bare behind Sv57
+  function automatic bit level_four(bit virt, ctx_t c);
+    bit [3:0] vm = mode_of(vsatp_of(c));
+    bit [3:0] hm = mode_of(hgatp_of(c));
+    if (!virt) return mode_of(satp_of(c)) == `DZ_MODE_SV57;
+    if (vm == `DZ_MODE_BARE) return hm == `DZ_MODE_SV57;
+    return vm == `DZ_MODE_SV57 && (hm == `DZ_MODE_SV57 || hm == `DZ_MODE_BARE);
   endfunction
 
   // Leaf that maps a VPN in an address space
@@ -399,7 +412,7 @@ module l1_tlb_bench
     leaf_t leaf;
     bit s1bare = first_stage_bare(virt, c);
     bit [3:0] region = vpn[21:18];
-    bit global_region = (vpn[37:22] == 0) && (region == 4'hF) && !s1bare;
+    bit global_region = (vpn[46:22] == 0) && (region == 4'hF) && !s1bare;
     bit [63:0] space = space_key(virt, c, global_region);
     bit [63:0] region_hash;
     bit [63:0] sub_hash = 0;
@@ -407,8 +420,17 @@ module l1_tlb_bench
     bit [63:0] extra;
     int unsigned kind;
     leaf = '{default: 0};
-    if (vpn[37:22] != 0) begin
-      if (vpn[37:27] != 1) return leaf;
+    if (vpn[46:36] != 0) begin
+      // Two 256 TiB windows where the stages reach level 4: the second page and the top one
+      if (!level_four(virt, c) || (vpn[46:36] != 11'h001 && vpn[46:36] != 11'h7FF)) return leaf;
+      region_hash = mix(
+          space ^ {53'h0, vpn[46:36]} ^ 64'h256 ^ (64'(version_of(
+              huge_key(space, vpn[46:36]))) << 32)
+      );
+      if (region_hash[1:0] == 0) return leaf;
+      leaf.size = `DZ_SIZE_256T;
+    end else if (vpn[46:22] != 0) begin
+      if (vpn[46:27] != 1) return leaf;
       region_hash = mix(space ^ 64'h512 ^ (64'(version_of(window_key(space))) << 32));
       if (region_hash[0]) return leaf;
       leaf.size = `DZ_SIZE_512G;
@@ -434,7 +456,7 @@ module l1_tlb_bench
     leaf.mapped = 1;
     leaf.base = vpn & ~offset_mask(leaf.size);
     h = mix(
-        region_hash ^ (sub_hash << 1) ^ {23'h0, leaf.base, leaf.size} ^ (64'(version_of(
+        region_hash ^ (sub_hash << 1) ^ {14'h0, leaf.base, leaf.size} ^ (64'(version_of(
             leaf_key(space, leaf.base, leaf.size))) << 48)
     );
     leaf.hash = h;
@@ -458,9 +480,9 @@ module l1_tlb_bench
     leaf.splinter = virt && !s1bare && leaf.size != `DZ_SIZE_4K && h[21] && h[22];
     leaf.global_page = global_region;
     extra = mix(h);
-    leaf.gpa_base = extra[37:0] & ~offset_mask(leaf.size);
+    leaf.gpa_base = extra[`DZ_VPN_W-1:0] & ~offset_mask(leaf.size);
     extra = mix(h ^ 64'h1);
-    leaf.implicit_gpa = extra[49:0];
+    leaf.implicit_gpa = extra[`DZ_GPA_W-1:0];
     return leaf;
   endfunction
 
@@ -489,10 +511,10 @@ module l1_tlb_bench
     ret.ppn  = junk[43:0];
     ret.size = `DZ_SIZE_4K;
     ret.pbmt = junk[45:44];
-    ret.gpa  = {junk[63:32], junk[17:0]};
+    ret.gpa  = {junk[63:32], junk[26:0]};
     if (!leaf.mapped || leaf.kind == 1) begin
       ret.fault = s1bare ? `DZ_FAULT_GUEST : `DZ_FAULT_PAGE;
-      ret.gpa   = s1bare ? {vpn, junk[11:0]} : 50'h0;
+      ret.gpa   = s1bare ? {vpn, junk[11:0]} : '0;
       return ret;
     end
     if (leaf.kind == 2) begin
@@ -511,7 +533,7 @@ module l1_tlb_bench
     junk = rnd();
     ret.size = leaf.splinter ? `DZ_SIZE_4K : leaf.size;
     ret.s1_size = virt ? leaf.size : ret.size;
-    junk = mix(leaf.hash ^ {26'h0, vpn});
+    junk = mix(leaf.hash ^ {17'h0, vpn});
     ret.ppn = leaf.splinter ? {4'h0, junk[39:0]} : (leaf.ppn | 44'(vpn & offset_mask(leaf.size)));
     ret.pbmt = leaf.pbmt;
     ret.perm = leaf.perm;
@@ -551,7 +573,7 @@ module l1_tlb_bench
 
   // Hit the shadow of the L1 could give
   function automatic bit shadow_explains(request_t request, rsp_t got);
-    bit [`DZ_VPN_W-1:0] vpn = request.va[49:12];
+    bit [`DZ_VPN_W-1:0] vpn = request.va[58:12];
     rsp_t want;
     foreach (shadow[i]) begin
       if (shadow[i].added <= request.accepted && shadow[i].removed >= request.accepted &&
@@ -602,7 +624,9 @@ module l1_tlb_bench
     entry_t e = entry_of(slot);
     foreach (fence_log[i]) begin
       if (fence_log[i].at >= slot.sent && fence_log[i].at <= answered - 1 &&
-          fence_log[i].index > slot.epoch && fence_covers(fence_log[i], e)) begin
+          fence_log[i].index > slot.epoch && fence_covers(
+              fence_log[i], e
+          )) begin
         return 1;
       end
     end
@@ -615,7 +639,9 @@ module l1_tlb_bench
     foreach (fence_log[i]) begin
       if (fence_log[i].at >= slot.sent && fence_log[i].at <= last &&
           fence_log[i].index > slot.epoch &&
-          fence_reaches_answer(fence_log[i], slot.virt, slot.ctx, slot.vpn, slot.ret)) begin
+          fence_reaches_answer(
+              fence_log[i], slot.virt, slot.ctx, slot.vpn, slot.ret
+          )) begin
         return 1;
       end
     end
@@ -623,7 +649,7 @@ module l1_tlb_bench
   endfunction
 
   function automatic bit same_request(slot_t slot, request_t request);
-    return slot.vpn == request.va[49:12] && slot.access == request.access &&
+    return slot.vpn == request.va[58:12] && slot.access == request.access &&
         slot.priv == request.priv && slot.virt == request.virt &&
         snapshot_of(slot.ctx, slot.virt) == snapshot_of(request.ctx, request.virt);
   endfunction
@@ -714,8 +740,11 @@ module l1_tlb_bench
             )) begin
           found = 1;
           if (outdated(slots[k], cyc - 1)) begin
-            fail($sformatf("slot %0d kept epoch %0d past a covering fence with a later index", k,
-                           slots[k].epoch));
+            fail($sformatf(
+                 "slot %0d kept epoch %0d past a covering fence with a later index",
+                 k,
+                 slots[k].epoch
+                 ));
           end
           if (slots[k].ret.fault == `DZ_FAULT_NONE && slots[k].ret.fill && !slots[k].nofill) begin
             fills_expected++;
@@ -753,7 +782,7 @@ module l1_tlb_bench
     request_t probe = '{default: 0};
     return_t item;
     sends++;
-    probe.va = {14'h0, m_miss_vpn, 12'h0};
+    probe.va = {5'h0, m_miss_vpn, 12'h0};
     probe.access = m_miss_access;
     probe.priv = m_miss_priv;
     probe.virt = m_miss_virt;
@@ -794,8 +823,8 @@ module l1_tlb_bench
           fail($sformatf("slot %0d resent with other fields", k));
         end
         if (!outdated(slots[k], cyc - 2)) begin
-          fail($sformatf("slot %0d discarded epoch %0d that no covering fence outdates", k,
-                         slots[k].epoch));
+          fail($sformatf(
+               "slot %0d discarded epoch %0d that no covering fence outdates", k, slots[k].epoch));
         end
       end
       default: begin
@@ -945,8 +974,8 @@ module l1_tlb_bench
         end
         if (slots[k].frozen && (slice_epoch - slots[k].epoch >= STREAM_MAX)) retake = 1;
         if (retake) begin
-          slots[k].ret = translate(slots[k].vpn, slots[k].access, slots[k].priv, slots[k].virt,
-                                   slots[k].ctx);
+          slots[k].ret =
+              translate(slots[k].vpn, slots[k].access, slots[k].priv, slots[k].virt, slots[k].ctx);
           if (slots[k].nofill) slots[k].ret.fill = force_fill_nofill && slots[k].ret.fill;
           slots[k].frozen = 0;
           retakes++;
@@ -1030,7 +1059,7 @@ module l1_tlb_bench
         s_ret_ppn[s*44+:44] = slots[schedule[pick].slot].ret.ppn;
         s_ret_size[s*3+:3] = slots[schedule[pick].slot].ret.size;
         s_ret_pbmt[s*2+:2] = slots[schedule[pick].slot].ret.pbmt;
-        s_ret_gpa[s*50+:50] = slots[schedule[pick].slot].ret.gpa;
+        s_ret_gpa[s*`DZ_GPA_W+:`DZ_GPA_W] = slots[schedule[pick].slot].ret.gpa;
         s_ret_implicit[s] = slots[schedule[pick].slot].ret.implicit;
         s_ret_fill[s] = slots[schedule[pick].slot].ret.fill;
         s_ret_global[s] = slots[schedule[pick].slot].ret.global_page;
@@ -1128,8 +1157,8 @@ module l1_tlb_bench
   // Fence that covers one address of a request's address space
   function automatic fence_t fence_for(bit [63:0] va, bit virt, ctx_t c, bit wide, longint at);
     fence_t f = '{default: 0};
-    bit global_region = va[49:34] == 0 && va[33:30] == 4'hF;
-    f.vpn = va[49:12];
+    bit global_region = va[58:34] == 0 && va[33:30] == 4'hF;
+    f.vpn = va[58:12];
     f.range = 5'(urange(0, 3));
     f.addr_all = wide;
     f.at = at;
@@ -1160,7 +1189,7 @@ module l1_tlb_bench
     ret_t other;
     for (int tries = 0; tries < 20000; tries++) begin
       r   = rnd();
-      vpn = {16'h0, r[21:0]};
+      vpn = {25'h0, r[21:0]};
       ret = translate(vpn, access, priv, virt, c);
       if (ret.fault != `DZ_FAULT_NONE || (size >= 0 && 32'(ret.size) != size) ||
           (size >= 0 && 32'(ret.s1_size) != size))
@@ -1176,7 +1205,7 @@ module l1_tlb_bench
           clash = 1;
         end
       end
-      if (!clash) return {14'h0, vpn, r[43:32]};
+      if (!clash) return {5'h0, vpn, r[43:32]};
     end
     fail("no page found");
     return 0;

@@ -9,12 +9,12 @@ package l1_tlb_ref_pkg;
 
   // Response as the core sees it
   typedef struct packed {
-    bit [`DZ_FAULT_W-1:0] fault;
-    bit [`DZ_PPN_W-1:0]   ppn;
-    bit [`DZ_SIZE_W-1:0]  size;
-    bit [`DZ_PBMT_W-1:0]  pbmt;
-    bit [`DZ_GPA_W-1:0]   gpa;
-    bit                   implicit;
+    bit [`DZ_FAULT_W-1:0]   fault;
+    bit [`DZ_PPN_W-1:0]     ppn;
+    bit [`DZ_SIZE_W-1:0]    size;
+    bit [`DZ_PBMT_W-1:0]    pbmt;
+    bit [`DZ_RSP_GPA_W-1:0] gpa;
+    bit                     implicit;
   } rsp_t;
 
   // Slice answer on a return bus
@@ -66,6 +66,9 @@ package l1_tlb_ref_pkg;
   } fence_t;
 
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Pages of 4 KiB in the page space, which a fence range wraps around
+  localparam longint unsigned PAGE_SPACE = 64'd1 << `DZ_VPN_W;
 
   // Context fields
   function automatic bit [63:0] satp_of(ctx_t ctx);
@@ -161,17 +164,19 @@ package l1_tlb_ref_pkg;
   endfunction
 
   function automatic bit mode_known(bit [3:0] mode);
-    return mode == `DZ_MODE_BARE || mode == `DZ_MODE_SV39 || mode == `DZ_MODE_SV48;
+    return mode == `DZ_MODE_BARE || mode == `DZ_MODE_SV39 || mode == `DZ_MODE_SV48 ||
+        mode == `DZ_MODE_SV57;
   endfunction
 
   // VPN bits inside a page
   function automatic bit [`DZ_VPN_W-1:0] offset_mask(bit [`DZ_SIZE_W-1:0] size);
     case (size)
-      `DZ_SIZE_64K: return 38'hF;
-      `DZ_SIZE_2M: return 38'h1FF;
-      `DZ_SIZE_1G: return 38'h3_FFFF;
-      `DZ_SIZE_512G: return 38'h7FF_FFFF;
-      default: return 38'h0;
+      `DZ_SIZE_64K: return 'hF;
+      `DZ_SIZE_2M: return 'h1FF;
+      `DZ_SIZE_1G: return 'h3_FFFF;
+      `DZ_SIZE_512G: return 'h7FF_FFFF;
+      `DZ_SIZE_256T: return 'hF_FFFF_FFFF;
+      default: return 'h0;
     endcase
   endfunction
 
@@ -208,15 +213,19 @@ package l1_tlb_ref_pkg;
       return 1;
     end
     if ((first_stage == `DZ_MODE_SV39 && va != {{25{va[38]}}, va[38:0]}) ||
-        (first_stage == `DZ_MODE_SV48 && va != {{16{va[47]}}, va[47:0]})) begin
+        (first_stage == `DZ_MODE_SV48 && va != {{16{va[47]}}, va[47:0]}) ||
+        (first_stage == `DZ_MODE_SV57 && va != {{7{va[56]}}, va[56:0]})) begin
       rsp.fault = `DZ_FAULT_PAGE;
       return 1;
     end
+
+    // The whole VA is the guest-physical address reported
     if (virt && vm == `DZ_MODE_BARE &&
         ((hm == `DZ_MODE_SV39 && va >= 64'h200_0000_0000) ||
-         (hm == `DZ_MODE_SV48 && va >= 64'h4_0000_0000_0000))) begin
+         (hm == `DZ_MODE_SV48 && va >= 64'h4_0000_0000_0000) ||
+         (hm == `DZ_MODE_SV57 && va >= 64'h800_0000_0000_0000))) begin
       rsp.fault = `DZ_FAULT_GUEST;
-      rsp.gpa   = va[49:0];
+      rsp.gpa   = va;
       return 1;
     end
     if (virt && !mode_known(hm)) begin
@@ -275,6 +284,7 @@ package l1_tlb_ref_pkg;
   endfunction
 
   // Fence must invalidate the entry (exact range, no over-invalidation)
+  // A range that passes the top page goes on at page 0.
   function automatic bit fence_covers(fence_t f, entry_t e);
     bit asid_hit = f.asid_all || (!e.global_page && e.asid == f.asid);
     bit [`DZ_SIZE_W-1:0] size = (f.kind == `DZ_FENCE_HVVMA) ? e.s1_size : e.size;
@@ -282,7 +292,8 @@ package l1_tlb_ref_pkg;
     longint unsigned last = first + ((f.range == 0) ? 64'd0 : 64'(f.range) - 64'd1);
     longint unsigned base = 64'(e.vpn) & ~64'(offset_mask(size));
     longint unsigned top = base + 64'(offset_mask(size));
-    bit addr_hit = f.addr_all || (base <= last && top >= first);
+    bit addr_hit = f.addr_all || (base <= last && top >= first) ||
+        (last >= PAGE_SPACE && base <= last - PAGE_SPACE);
     case (f.kind)
       `DZ_FENCE_SFENCE: return !e.virt && asid_hit && addr_hit;
       `DZ_FENCE_HVVMA: return e.virt && e.vmid == f.vmid && asid_hit && addr_hit;
@@ -312,6 +323,7 @@ package l1_tlb_ref_pkg;
       `DZ_SIZE_2M: return 512;
       `DZ_SIZE_1G: return 512 * 512;
       `DZ_SIZE_512G: return 512 * 512 * 512;
+      `DZ_SIZE_256T: return 64'd512 * 512 * 512 * 512;
       default: return 0;
     endcase
   endfunction
@@ -325,15 +337,16 @@ package l1_tlb_ref_pkg;
   function automatic bit fence_reaches_answer(fence_t f, bit virt, ctx_t ctx,
                                               bit [`DZ_VPN_W-1:0] vpn, ret_t ret);
     longint unsigned count = (f.range == 0) ? 1 : longint'(f.range);
-    longint unsigned low = (64'(f.vpn) / 16) * 16;
-    longint unsigned high = ((64'(f.vpn) + count - 1) / 16) * 16 + 15;
+    longint unsigned first_block = (64'(f.vpn) / 16) * 16;
+    longint unsigned last_block = (((64'(f.vpn) + count - 1) % PAGE_SPACE) / 16) * 16;
     longint unsigned span = pages_in(virt ? ret.s1_size : ret.size);
     longint unsigned base;
     if (!fence_covers_miss(f, virt, ctx)) return 0;
     if (f.kind == `DZ_FENCE_HGVMA || f.addr_all || f.range > `DZ_FENCE_RANGE_MAX) return 1;
     if (ret.fault != `DZ_FAULT_NONE || span == 0) return 1;
     base = (64'(vpn) / span) * span;
-    return base <= high && base + span - 1 >= low;
+    return (base <= first_block + 15 && base + span - 1 >= first_block) ||
+        (base <= last_block + 15 && base + span - 1 >= last_block);
   endfunction
 
   // Core response for a slice answer
@@ -347,7 +360,7 @@ package l1_tlb_ref_pkg;
       rsp.pbmt = ret.pbmt;
     end else if (ret.fault == `DZ_FAULT_GUEST) begin
       rsp.implicit = ret.implicit;
-      rsp.gpa = ret.implicit ? ret.gpa : {ret.gpa[49:12], va[11:0]};
+      rsp.gpa = ret.implicit ? 64'(ret.gpa) : 64'({ret.gpa[`DZ_GPA_W-1:12], va[11:0]});
     end
     return rsp;
   endfunction

@@ -30,15 +30,18 @@ endtask
 
 // Change the tables behind an address and queue a fence that covers the change
 function automatic void remap_and_fence(bit [63:0] va, bit virt, ctx_t c, longint at);
-  bit [`DZ_VPN_W-1:0] vpn = va[49:12];
+  bit [`DZ_VPN_W-1:0] vpn = va[58:12];
   bit [3:0] region = vpn[21:18];
-  bit global_region = vpn[37:22] == 0 && region == 4'hF && !first_stage_bare(virt, c);
+  bit global_region = vpn[46:22] == 0 && region == 4'hF && !first_stage_bare(virt, c);
   bit [63:0] space = space_key(virt, c, global_region);
   leaf_t leaf = leaf_of(vpn, virt, c);
   bit wide = 1;
   int level = urange(0, 9);
   bit [63:0] fence_va = va;
-  if (vpn[37:22] != 0) begin
+  if (vpn[46:36] != 0) begin
+    bump(huge_key(space, vpn[46:36]));
+    wide = !leaf.mapped;
+  end else if (vpn[46:22] != 0) begin
     bump(window_key(space));
     wide = !leaf.mapped;
   end else if (level < 7 && leaf.mapped) begin
@@ -51,7 +54,7 @@ function automatic void remap_and_fence(bit [63:0] va, bit virt, ctx_t c, longin
   end
 
   // Name any address inside the leaf, as software may
-  if (leaf.mapped) fence_va[49:12] = leaf.base | (38'(rnd()) & offset_mask(leaf.size));
+  if (leaf.mapped) fence_va[58:12] = leaf.base | (47'(rnd()) & offset_mask(leaf.size));
   fence_queue.push_back(fence_for(fence_va, virt, c, wide, at));
 endfunction
 
@@ -59,7 +62,7 @@ endfunction
 function automatic fence_t random_fence(longint at);
   fence_t f = '{default: 0};
   f.kind = 2'(urange(0, 3));
-  f.vpn = working[urange(0, working.size()-1)][49:12];
+  f.vpn = working[urange(0, working.size()-1)][58:12];
   f.addr_all = rnd() % 4 == 0;
   f.range = 5'(urange(0, 16));
   f.asid = 16'(urange(0, 4));
@@ -79,9 +82,12 @@ function automatic void build_pool();
   for (int i = 0; i < 40; i++) begin
     r = rnd();
     case (urange(
-        0, 9
+        0, 12
     ))
       0: working.push_back({14'h0, 11'h1, r[26:0], r[39:28]});
+      10: working.push_back({5'h0, 11'h001, r[47:0]});
+      11: working.push_back({16'hFFFF, r[47:0]});
+      12: working.push_back({52'hF_FFFF_FFFF_FFFF, r[11:0]});
       1: working.push_back({14'h0, r[37:36] | 2'b01, 36'h0, r[11:0]});
       2: working.push_back({25'h1FF_FFFF, r[38:0]});
       3: working.push_back(r);
@@ -107,6 +113,14 @@ function automatic void build_pool();
   pool.push_back(context_v1(`DZ_MODE_BARE, 16'h1, `DZ_MODE_SV39, 14'h2));
   pool_virt.push_back(1);
   pool.push_back(context_v1(`DZ_MODE_SV39, 16'h2, `DZ_MODE_SV48, 14'h1));
+  pool_virt.push_back(1);
+  pool.push_back(context_v0(`DZ_MODE_SV57, 16'h4));
+  pool_virt.push_back(0);
+  pool.push_back(context_v1(`DZ_MODE_SV57, 16'h3, `DZ_MODE_SV57, 14'h3));
+  pool_virt.push_back(1);
+  pool.push_back(context_v1(`DZ_MODE_BARE, 16'h0, `DZ_MODE_SV57, 14'h3));
+  pool_virt.push_back(1);
+  pool.push_back(context_v1(`DZ_MODE_SV48, 16'h1, `DZ_MODE_SV57, 14'h4));
   pool_virt.push_back(1);
   pool_index = 0;
 endfunction
@@ -157,7 +171,7 @@ function automatic void push_random(int count);
       // Prefer an access the tables allow, so that the arrays fill
       if (rnd() % 8 < 5) begin
         for (int tries = 0; tries < 8; tries++) begin
-          if (translate(va[49:12], access, priv, virt, c).fault == `DZ_FAULT_NONE) break;
+          if (translate(va[58:12], access, priv, virt, c).fault == `DZ_FAULT_NONE) break;
           access = 2'(rnd());
           priv   = (rnd() % 2 == 0) ? `DZ_PRIV_U : `DZ_PRIV_S;
         end
@@ -185,21 +199,26 @@ endtask
 
 // Every Bare and non-Bare combination at V=0 and V=1
 task automatic test_bare_combinations();
-  bit [3:0] modes[4] = '{`DZ_MODE_BARE, `DZ_MODE_SV39, `DZ_MODE_SV48, 4'd5};
-  bit [63:0] vas[7] = '{
+  bit [3:0] modes[5] = '{`DZ_MODE_BARE, `DZ_MODE_SV39, `DZ_MODE_SV48, 4'd5, `DZ_MODE_SV57};
+  bit [63:0] vas[12] = '{
       64'h0000_0000_4020_3456,
       64'h0000_0000_0000_0ABC,
       64'hFFFF_FFC0_1234_5678,
       64'h0000_0100_0000_0000,
       64'h0000_8000_0000_0000,
       64'h0003_0000_0000_0123,
-      64'h0100_0000_0000_0000
+      64'h0100_0000_0000_0000,
+      64'h0800_0000_0000_3000,
+      64'h0400_0000_0000_5000,
+      64'hFF00_0000_0000_1000,
+      64'hFE00_0000_0000_1000,
+      64'h00FF_FFFF_FFFF_F000
   };
   ctx_t c;
   longint g_only = 0;
   longint sends_before;
   begin_test("bare_combinations");
-  for (int sm = 0; sm < 4; sm++) begin
+  for (int sm = 0; sm < 5; sm++) begin
     c = context_v0(modes[sm], 16'h9);
     foreach (vas[i]) begin
       push_request(vas[i], 2'(i), `DZ_PRIV_S, 0, c, 0);
@@ -209,8 +228,8 @@ task automatic test_bare_combinations();
     end
   end
   wait_idle(20000);
-  for (int vm = 0; vm < 4; vm++) begin
-    for (int hm = 0; hm < 4; hm++) begin
+  for (int vm = 0; vm < 5; vm++) begin
+    for (int hm = 0; hm < 5; hm++) begin
       c = context_v1(modes[vm], 16'h9, modes[hm], 14'h9);
       foreach (vas[i]) begin
         push_request(vas[i], 2'(i), `DZ_PRIV_S, 1, c, 0);
@@ -246,12 +265,12 @@ task automatic test_hit_under_miss();
   c[`DZ_CTX_SUM] = 1;
   foreach (warm[i]) begin
     warm[i] = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-    avoid.push_back(warm[i][49:12]);
+    avoid.push_back(warm[i][58:12]);
     push_request(warm[i], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
   end
   foreach (cold[i]) begin
     cold[i] = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-    avoid.push_back(cold[i][49:12]);
+    avoid.push_back(cold[i][58:12]);
   end
   wait_idle(5000);
 
@@ -321,11 +340,11 @@ task automatic test_superpage_double_fill();
   c[`DZ_CTX_SUM] = 1;
   for (int round = 0; round < 4; round++) begin
     va1 = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, 32'(`DZ_SIZE_2M), avoid);
-    avoid.push_back(va1[49:12]);
+    avoid.push_back(va1[58:12]);
     va2 = va1;
     for (int j = 1; j < 512; j++) begin
       va2[20:12] = va1[20:12] ^ 9'(j);
-      if (NUM_SLICES == 1 || slice_of(va2[49:12], NUM_SLICES) != slice_of(va1[49:12], NUM_SLICES))
+      if (NUM_SLICES == 1 || slice_of(va2[58:12], NUM_SLICES) != slice_of(va1[58:12], NUM_SLICES))
         break;
     end
     hold_all(1);
@@ -333,8 +352,8 @@ task automatic test_superpage_double_fill();
     push_request(va1, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
     push_request(va2, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
     wait_sends(base_sends + 2, 200);
-    slot1 = slot_of_vpn(va1[49:12]);
-    slot2 = slot_of_vpn(va2[49:12]);
+    slot1 = slot_of_vpn(va1[58:12]);
+    slot2 = slot_of_vpn(va2[58:12]);
     at = cyc + 3;
     set_due(slot1, at);
     set_due(slot2, at);
@@ -371,7 +390,7 @@ task automatic test_splinter();
     found = 0;
     for (int tries = 0; tries < 50000 && found == 0; tries++) begin
       r   = rnd();
-      vpn = {16'h0, r[21:0]};
+      vpn = {25'h0, r[21:0]};
       ret = translate(vpn, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c);
       if (ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_4K && ret.s1_size != `DZ_SIZE_4K &&
           vpn[8:0] != 0) begin
@@ -386,9 +405,9 @@ task automatic test_splinter();
 
     // Fill, hit, then fence by the VS-stage leaf base
     mark = response_log.size();
-    push_request({14'h0, vpn, r[43:32]}, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c, 0);
+    push_request({5'h0, vpn, r[43:32]}, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c, 0);
     wait_idle(500);
-    push_request({14'h0, vpn, r[43:32]}, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c, 0);
+    push_request({5'h0, vpn, r[43:32]}, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c, 0);
     wait_idle(500);
     bump(leaf_key(space_key(1, c, vpn[21:18] == 4'hF), leaf.base, leaf.size));
     f = '{default: 0};
@@ -400,7 +419,7 @@ task automatic test_splinter();
     f.vmid = 14'h3;
     fence_queue.push_back(f);
     wait_idle(100);
-    push_request({14'h0, vpn, r[43:32]}, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c, 0);
+    push_request({5'h0, vpn, r[43:32]}, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c, 0);
     wait_idle(500);
     if (response_log.size() != mark + 3) fail("responses missing");
     else if (!response_log[mark+1].hit) fail("splintered entry not filled");
@@ -423,12 +442,12 @@ task automatic test_fence_range();
   c[`DZ_CTX_SUM] = 1;
   for (int round = 0; round < 6; round++) begin
     va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, 32'(`DZ_SIZE_4K), avoid);
-    avoid.push_back(va[49:12]);
+    avoid.push_back(va[58:12]);
 
     // Find a valid page in the low half of a block that has a block before it
     found = 0;
     for (int index = 16; index < 512 && found == 0; index++) begin
-      page = (va[49:12] & ~38'h1FF) | 38'(index);
+      page = (va[58:12] & ~47'h1FF) | 47'(index);
       if (page[3] == 0 && !translate(
               page, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c
           ).global_page && translate(
@@ -438,13 +457,13 @@ task automatic test_fence_range();
       end
     end
     if (found == 0) continue;
-    first = page - 38'(urange(int'(page[3:0]) + 1, int'(page[3:0]) + 8));
+    first = page - 47'(urange(int'(page[3:0]) + 1, int'(page[3:0]) + 8));
 
     // Fill, hit, fence a range that ends in the page's block, then miss
     mark  = response_log.size();
-    push_request({14'h0, page, 12'h123}, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request({5'h0, page, 12'h123}, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
     wait_idle(500);
-    push_request({14'h0, page, 12'h456}, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request({5'h0, page, 12'h456}, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
     wait_idle(500);
     f = '{default: 0};
     f.kind = `DZ_FENCE_SFENCE;
@@ -453,7 +472,7 @@ task automatic test_fence_range();
     f.asid = 16'h8;
     fence_queue.push_back(f);
     wait_idle(100);
-    push_request({14'h0, page, 12'h789}, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request({5'h0, page, 12'h789}, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
     wait_idle(500);
     if (response_log.size() != mark + 3) fail("responses missing");
     else if (!response_log[mark+1].hit) fail("page not filled");
@@ -479,11 +498,11 @@ task automatic test_fence_marking();
   for (int variant = 0; variant < 4; variant++) begin
     for (int round = 0; round < 3; round++) begin
       va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-      avoid.push_back(va[49:12]);
+      avoid.push_back(va[58:12]);
       base_sends   = sends;
       base_resends = resends;
       if (variant == 3) begin
-        s = slice_of(va[49:12], NUM_SLICES);
+        s = slice_of(va[58:12], NUM_SLICES);
         credit_block[s] = 1;
         push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
         wait_cycles(6);
@@ -498,7 +517,7 @@ task automatic test_fence_marking();
         hold_all(1);
         push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
         wait_sends(base_sends + 1, 200);
-        slot = slot_of_vpn(va[49:12]);
+        slot = slot_of_vpn(va[58:12]);
         at   = cyc + 3;
         case (variant)
           0: begin
@@ -527,7 +546,7 @@ endtask
 
 // Restart one sent miss with a covering fence whose index is after its answer's epoch
 task automatic restart_once(bit [63:0] va, ctx_t c, bit wide, longint base_sends);
-  int slot = slot_of_vpn(va[49:12]);
+  int slot = slot_of_vpn(va[58:12]);
   longint at = cyc + 3;
   fence_queue.push_back(fence_for(va, 0, c, wide, at));
   set_due(slot, at + 1);
@@ -605,14 +624,14 @@ task automatic test_answer_epoch();
       taken_after = variant >= 3;
       retake_percent = taken_after ? 100 : 0;
       va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-      avoid.push_back(va[49:12]);
+      avoid.push_back(va[58:12]);
       base_sends   = sends;
       base_resends = resends;
       base_retakes = retakes;
       hold_all(1);
       push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
       wait_sends(base_sends + 1, 200);
-      slot = slot_of_vpn(va[49:12]);
+      slot = slot_of_vpn(va[58:12]);
 
       // Land the answer after, with or before the fence at the L1
       at   = cyc + 64'(fence_lead) + 3;
@@ -666,7 +685,7 @@ task automatic judge_once(bit [63:0] va, bit virt, ctx_t c, fence_t f, int timin
   hold_all(1);
   push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, virt, c, 0);
   wait_sends(base_sends + 1, 200);
-  slot = slot_of_vpn(va[49:12]);
+  slot = slot_of_vpn(va[58:12]);
   at   = cyc + 64'(fence_lead) + 3;
   case (timing)
     0: due = at + 2;
@@ -709,17 +728,17 @@ function automatic bit [`DZ_VPN_W-1:0] other_block(bit [`DZ_VPN_W-1:0] vpn, bit 
   bit [`DZ_VPN_W-1:0] offset = offset_mask(size);
   bit [`DZ_VPN_W-1:0] moved;
   do begin
-    moved = (vpn & ~offset) | (38'(rnd()) & offset);
-  end while (moved[37:4] == vpn[37:4]);
+    moved = (vpn & ~offset) | (47'(rnd()) & offset);
+  end while (moved[46:4] == vpn[46:4]);
   return moved;
 endfunction
 
 // Page in the middle of the neighbouring page of the given size, or block for a 4 KiB page, so
 // that no block of a short range reaches back
 function automatic bit [`DZ_VPN_W-1:0] other_page(bit [`DZ_VPN_W-1:0] vpn, bit [2:0] size);
-  bit [`DZ_VPN_W-1:0] offset = (size == `DZ_SIZE_4K) ? 38'hF : offset_mask(size);
+  bit [`DZ_VPN_W-1:0] offset = (size == `DZ_SIZE_4K) ? 47'hF : offset_mask(size);
   bit [`DZ_VPN_W-1:0] span = offset + 1;
-  return ((vpn & ~offset) ^ span) | (span >> 1) | 38'h100;
+  return ((vpn & ~offset) ^ span) | (span >> 1) | 47'h100;
 endfunction
 
 // V=0 page of a given size in a fresh address space, not global, so no earlier fill can hit it
@@ -735,7 +754,7 @@ function automatic bit find_fresh(bit [2:0] size, output ctx_t c, output bit [63
     for (int tries = 0; tries < 4000; tries++) begin
       r   = rnd();
       va  = {30'h0, r[21:0], r[43:32]};
-      ret = translate(va[49:12], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
+      ret = translate(va[58:12], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
       if (ret.fault == `DZ_FAULT_NONE && ret.size == size && !ret.global_page) return 1;
     end
   end
@@ -755,17 +774,17 @@ task automatic test_page_judging();
   foreach (sizes[z]) begin
     for (int timing = 0; timing < 3; timing++) begin
       if (!find_fresh(sizes[z], c, va)) break;
-      vpn = va[49:12];
+      vpn = va[58:12];
       if (sizes[z] == `DZ_SIZE_4K) begin
         // A 4 KiB answer is judged by its 16-page block
-        f = fence_at_page(`DZ_FENCE_SFENCE, vpn ^ 38'(urange(1, 15)), 0, c);
+        f = fence_at_page(`DZ_FENCE_SFENCE, vpn ^ 47'(urange(1, 15)), 0, c);
         f.range = 1;
       end else begin
         f = fence_at_page(`DZ_FENCE_SFENCE, other_block(vpn, sizes[z]), 0, c);
       end
       judge_once(va, 0, c, f, timing, 1, $sformatf("size %0d inside", sizes[z]));
       if (!find_fresh(sizes[z], c, va)) break;
-      vpn = va[49:12];
+      vpn = va[58:12];
       f   = fence_at_page(`DZ_FENCE_SFENCE, other_page(vpn, sizes[z]), 0, c);
       judge_once(va, 0, c, f, timing, 0, $sformatf("size %0d outside", sizes[z]));
     end
@@ -785,10 +804,10 @@ task automatic test_range_crossing();
   foreach (sizes[z]) begin
     for (int runs_in = 0; runs_in < 2; runs_in++) begin
       if (!find_fresh(sizes[z], c, va)) break;
-      base = va[49:12] & ~((sizes[z] == `DZ_SIZE_4K) ? 38'hF : offset_mask(sizes[z]));
-      f = fence_at_page(`DZ_FENCE_SFENCE, base - 38'(urange(1, 3)), 0, c);
+      base = va[58:12] & ~((sizes[z] == `DZ_SIZE_4K) ? 47'hF : offset_mask(sizes[z]));
+      f = fence_at_page(`DZ_FENCE_SFENCE, base - 47'(urange(1, 3)), 0, c);
       f.range = runs_in ? 5'(urange(4, 16)) : 5'(base - f.vpn);
-      if (runs_in == 0) f.vpn = f.vpn - 38'(urange(0, 8));
+      if (runs_in == 0) f.vpn = f.vpn - 47'(urange(0, 8));
       judge_once(va, 0, c, f, urange(0, 2), runs_in == 1, $sformatf(
                  "size %0d range %0d from %h, page at %h", sizes[z], f.range, f.vpn, base));
     end
@@ -812,7 +831,7 @@ task automatic test_leaf_judging();
     found = 0;
     for (int tries = 0; tries < 50000 && found == 0; tries++) begin
       r   = rnd();
-      vpn = {16'h0, r[21:0]};
+      vpn = {25'h0, r[21:0]};
       ret = translate(vpn, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c);
       if (ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_4K && ret.s1_size == `DZ_SIZE_2M)
         found = 1;
@@ -826,7 +845,7 @@ task automatic test_leaf_judging();
     if (round % 2 == 0) f = fence_at_page(`DZ_FENCE_HVVMA, other_block(vpn, `DZ_SIZE_2M), 1, c);
     else f = fence_at_page(`DZ_FENCE_HVVMA, other_page(vpn, `DZ_SIZE_2M), 1, c);
     f.asid_all = ret.global_page;
-    judge_once({14'h0, vpn, r[43:32]}, 1, c, f, round / 2, round % 2 == 0,
+    judge_once({5'h0, vpn, r[43:32]}, 1, c, f, round / 2, round % 2 == 0,
                round % 2 == 0 ? "VS leaf inside" : "VS leaf outside");
   end
   end_test("leaf_judging");
@@ -843,8 +862,8 @@ task automatic test_gvma_judging();
   for (int timing = 0; timing < 3; timing++) begin
     for (int same = 0; same < 2; same++) begin
       va = find_page(1, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-      avoid.push_back(va[49:12]);
-      f = fence_at_page(`DZ_FENCE_HGVMA, other_page(va[49:12], `DZ_SIZE_1G), 1, c);
+      avoid.push_back(va[58:12]);
+      f = fence_at_page(`DZ_FENCE_HGVMA, other_page(va[58:12], `DZ_SIZE_1G), 1, c);
       if (same == 0) f.vmid = f.vmid ^ 14'h1;
       judge_once(va, 1, c, f, timing, same == 1, same == 1 ? "GVMA same VMID" : "GVMA other VMID");
     end
@@ -870,7 +889,7 @@ task automatic test_guard_by_page();
   c[`DZ_CTX_SUM] = 1;
   latency_min = 6;
   va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, 32'(`DZ_SIZE_2M), avoid);
-  vpn = va[49:12];
+  vpn = va[58:12];
   hold_all(1);
   base_sends   = sends;
   base_resends = resends;
@@ -934,7 +953,7 @@ task automatic test_epoch();
   while ((fences_seen < 2 * (1 << `DZ_EPOCH_W) + 3 || epoch_same_cycle < base_same + 4) &&
          round < 400) begin
     va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-    avoid.push_back(va[49:12]);
+    avoid.push_back(va[58:12]);
     base_sends = sends;
     push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
 
@@ -1016,8 +1035,8 @@ task automatic test_stale_context();
   c1[`DZ_CTX_SUM] = 1;
   for (int round = 0; round < 4; round++) begin
     va = find_page(0, c1, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-    avoid.push_back(va[49:12]);
-    s = slice_of(va[49:12], NUM_SLICES);
+    avoid.push_back(va[58:12]);
+    s = slice_of(va[58:12], NUM_SLICES);
     credit_block[s] = 1;
     force_fill_nofill = 1;
     base_nofill = nofill_sends;
@@ -1091,7 +1110,7 @@ endtask
 
 // Held translation of a request, as the L1 may hold it
 function automatic entry_t held_entry(bit [63:0] va, bit virt, ctx_t c);
-  ret_t   ret = translate(va[49:12], `DZ_ACC_LOAD, `DZ_PRIV_S, virt, c);
+  ret_t   ret = translate(va[58:12], `DZ_ACC_LOAD, `DZ_PRIV_S, virt, c);
   entry_t e = '{default: 0};
   e.virt = virt;
   e.asid = virt ? asid_of(vsatp_of(c)) : asid_of(satp_of(c));
@@ -1100,7 +1119,7 @@ function automatic entry_t held_entry(bit [63:0] va, bit virt, ctx_t c);
   e.global_page = ret.global_page;
   e.size = ret.size;
   e.s1_size = ret.s1_size;
-  e.vpn = va[49:12] & ~offset_mask(ret.size);
+  e.vpn = va[58:12] & ~offset_mask(ret.size);
   return e;
 endfunction
 
@@ -1108,13 +1127,14 @@ endfunction
 // A single-page SFENCE.VMA or HFENCE.VVMA clears an entry whose page, at its size (the VS-stage
 // leaf size for HFENCE.VVMA), holds the fenced page. A range of 2 to 16 pages clears an entry that
 // overlaps the aligned 16-page blocks from the one holding its first page to the one holding its
-// last. HFENCE.GVMA, a fence of all addresses and a longer range clear the whole address space.
+// last, the block after the top page being block 0. HFENCE.GVMA, a fence of all addresses and a
+// longer range clear the whole address space.
 function automatic bit rule_clears(fence_t f, entry_t e);
   longint unsigned span = pages_in((f.kind == `DZ_FENCE_HVVMA) ? e.s1_size : e.size);
   longint unsigned base = (64'(e.vpn) / span) * span;
   longint unsigned first = 64'(f.vpn);
   longint unsigned low = (first / 16) * 16;
-  longint unsigned high = ((first + 64'(f.range) - 1) / 16) * 16 + 15;
+  longint unsigned high = (((first + 64'(f.range) - 1) % PAGE_SPACE) / 16) * 16;
   bit asid_hit = f.asid_all || (!e.global_page && e.asid == f.asid);
   case (f.kind)
     `DZ_FENCE_SFENCE: if (e.virt || !asid_hit) return 0;
@@ -1124,7 +1144,7 @@ function automatic bit rule_clears(fence_t f, entry_t e);
   endcase
   if (f.addr_all || f.range > `DZ_FENCE_RANGE_MAX) return 1;
   if (f.range <= 1) return first >= base && first < base + span;
-  return base <= high && base + span - 1 >= low;
+  return (base <= low + 15 && base + span - 1 >= low) || (base <= high + 15 && base + span - 1 >= high);
 endfunction
 
 // Send one load and report whether the L1 answered it from its array
@@ -1198,9 +1218,9 @@ task automatic test_exact_page();
     found = 0;
     for (int tries = 0; tries < 20000 && found == 0; tries++) begin
       r = rnd();
-      block = {16'h0, r[21:4], 4'h0};
+      block = {25'h0, r[21:4], 4'h0};
       found = 1;
-      for (int p = 0; p < 16; p++) if (!plain_page(block | 38'(p), c)) found = 0;
+      for (int p = 0; p < 16; p++) if (!plain_page(block | 47'(p), c)) found = 0;
     end
     if (found == 0) begin
       fail("no block of 16 valid 4 KiB pages found");
@@ -1210,11 +1230,11 @@ task automatic test_exact_page();
     virts.delete();
     ctxs.delete();
     for (int p = 0; p < 16; p++) begin
-      vas.push_back({14'h0, block | 38'(p), 12'(rnd())});
+      vas.push_back({5'h0, block | 47'(p), 12'(rnd())});
       virts.push_back(0);
       ctxs.push_back(c);
     end
-    f = fence_at_page(`DZ_FENCE_SFENCE, block | 38'(urange(0, 15)), 0, c);
+    f = fence_at_page(`DZ_FENCE_SFENCE, block | 47'(urange(0, 15)), 0, c);
     fence_pages(vas, virts, ctxs, f, 1, $sformatf("exact page %h", f.vpn));
   end
   end_test("exact_page");
@@ -1235,8 +1255,8 @@ task automatic test_exact_superpage();
     if (sizes[z] == `DZ_SIZE_64K && SVNAPOT_EN == 0) continue;
     for (int round = 0; round < 2; round++) begin
       if (!find_fresh(sizes[z], c, va)) break;
-      vpn = va[49:12];
-      if (sizes[z] == `DZ_SIZE_64K) vpn = vpn ^ 38'(urange(1, 15));
+      vpn = va[58:12];
+      if (sizes[z] == `DZ_SIZE_64K) vpn = vpn ^ 47'(urange(1, 15));
       else vpn = other_block(vpn, sizes[z]);
       f = fence_at_page(`DZ_FENCE_SFENCE, vpn, 0, c);
       vas = '{va};
@@ -1256,13 +1276,13 @@ function automatic bit find_splinter(ctx_t c, bit [`DZ_VPN_W-1:0] avoid[$], outp
   bit clash;
   for (int tries = 0; tries < 50000; tries++) begin
     r = rnd();
-    vpn = {16'h0, r[21:0]};
+    vpn = {25'h0, r[21:0]};
     ret = translate(vpn, `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c);
     clash = 0;
     foreach (avoid[i]) if (page_holds(avoid[i], `DZ_SIZE_2M, vpn)) clash = 1;
     if (!clash && ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_4K &&
         ret.s1_size == `DZ_SIZE_2M && !ret.global_page) begin
-      va = {14'h0, vpn, r[43:32]};
+      va = {5'h0, vpn, r[43:32]};
       return 1;
     end
   end
@@ -1285,10 +1305,10 @@ task automatic test_exact_leaf();
   c[`DZ_CTX_VSUM] = 1;
   for (int round = 0; round < 4; round++) begin
     if (!find_splinter(c, avoid, within_leaf)) break;
-    avoid.push_back(within_leaf[49:12]);
+    avoid.push_back(within_leaf[58:12]);
     if (!find_splinter(c, avoid, other_leaf)) break;
-    avoid.push_back(other_leaf[49:12]);
-    f = fence_at_page(`DZ_FENCE_HVVMA, other_block(within_leaf[49:12], `DZ_SIZE_2M), 1, c);
+    avoid.push_back(other_leaf[58:12]);
+    f = fence_at_page(`DZ_FENCE_HVVMA, other_block(within_leaf[58:12], `DZ_SIZE_2M), 1, c);
     vas = '{within_leaf, other_leaf};
     virts = '{1, 1};
     ctxs = '{c, c};
@@ -1325,7 +1345,7 @@ task automatic test_exact_gvma();
     for (int k = 0; k < 4; k++) begin
       for (int n = 0; n < 2; n++) begin
         va = find_page(space_virt[k], spaces[k], `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
-        avoid.push_back(va[49:12]);
+        avoid.push_back(va[58:12]);
         vas.push_back(va);
         virts.push_back(space_virt[k]);
         ctxs.push_back(spaces[k]);
@@ -1334,11 +1354,11 @@ task automatic test_exact_gvma();
     end
 
     // Name the guest-physical page behind the first page, moved off every guest virtual page
-    leaf = leaf_of(vas[0][49:12], 1, spaces[0]);
+    leaf = leaf_of(vas[0][58:12], 1, spaces[0]);
     f = '{default: 0};
     f.kind = `DZ_FENCE_HGVMA;
-    f.vpn = leaf.gpa_base | (vas[0][49:12] & offset_mask(leaf.size));
-    foreach (vas[i]) if (f.vpn == vas[i][49:12]) f.vpn = f.vpn ^ 38'h8_0000;
+    f.vpn = leaf.gpa_base | (vas[0][58:12] & offset_mask(leaf.size));
+    foreach (vas[i]) if (f.vpn == vas[i][58:12]) f.vpn = f.vpn ^ 47'h8_0000;
     f.range = 5'(urange(0, 1));
     f.vmid  = 14'h23;
     fence_pages(vas, virts, ctxs, f, want, $sformatf("guest-physical page %h", f.vpn));
@@ -1366,8 +1386,8 @@ task automatic test_range_blocks();
     found = 0;
     for (int tries = 0; tries < 20000 && found == 0; tries++) begin
       r = rnd();
-      region = {16'h0, r[21:9], 9'h0};
-      block = region | {29'h0, 5'(urange(1, 29)), 4'h0};
+      region = {25'h0, r[21:9], 9'h0};
+      block = region | {38'h0, 5'(urange(1, 29)), 4'h0};
       vas.delete();
       virts.delete();
       ctxs.delete();
@@ -1377,9 +1397,9 @@ task automatic test_range_blocks();
       for (int b = -1; b <= 2 && found == 1; b++) begin
         picked = 0;
         for (int p = 0; p < 16 && picked < 2; p++) begin
-          page = block + 38'(16 * b) + 38'((p * 7 + int'(r[35:32])) % 16);
+          page = block + 47'(16 * b) + 47'((p * 7 + int'(r[35:32])) % 16);
           if (plain_page(page, c)) begin
-            vas.push_back({14'h0, page, 12'(rnd())});
+            vas.push_back({5'h0, page, 12'(rnd())});
             virts.push_back(0);
             ctxs.push_back(c);
             picked++;
@@ -1392,11 +1412,282 @@ task automatic test_range_blocks();
       fail("no four blocks of valid 4 KiB pages found");
       break;
     end
-    f = fence_at_page(`DZ_FENCE_SFENCE, block | 38'(urange(14, 15)), 0, c);
+    f = fence_at_page(`DZ_FENCE_SFENCE, block | 47'(urange(14, 15)), 0, c);
     f.range = 3;
     fence_pages(vas, virts, ctxs, f, 4, $sformatf("range from %h", f.vpn));
   end
   end_test("range_blocks");
+endtask
+
+// Sv57 page in a 256 TiB leaf, for a V=0 load in a fresh address space, not global
+// Window 0 is the second 256 TiB page and window 1 the top one of the 57-bit space.
+function automatic bit find_fresh_huge(int window, output ctx_t c, output bit [63:0] va);
+  bit [63:0] r;
+  bit [10:0] top = (window == 0) ? 11'h001 : 11'h7FF;
+  ret_t ret;
+  for (int space = 0; space < 64; space++) begin
+    c = context_v0(`DZ_MODE_SV57, 16'(fresh_asid));
+    c[`DZ_CTX_SUM] = 1;
+    c[`DZ_CTX_MXR] = 1;
+    fresh_asid++;
+    r   = rnd();
+    va  = {{5{top[10]}}, top, r[47:0]};
+    ret = translate(va[58:12], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
+    if (ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_256T && !ret.global_page) return 1;
+  end
+  fail($sformatf("no 256 TiB page found in window %0d", window));
+  return 0;
+endfunction
+
+// V=1 page in a 256 TiB VS-stage and G-stage leaf, not global
+function automatic bit find_guest_huge(bit [13:0] vmid, output ctx_t c, output bit [63:0] va);
+  bit [63:0] r;
+  ret_t ret;
+  for (int space = 0; space < 64; space++) begin
+    c = context_v1(`DZ_MODE_SV57, 16'(fresh_asid), `DZ_MODE_SV57, vmid);
+    c[`DZ_CTX_VSUM] = 1;
+    c[`DZ_CTX_VMXR] = 1;
+    c[`DZ_CTX_MXR] = 1;
+    fresh_asid++;
+    r   = rnd();
+    va  = {5'h0, 11'h001, r[47:0]};
+    ret = translate(va[58:12], `DZ_ACC_LOAD, `DZ_PRIV_S, 1, c);
+    if (ret.fault == `DZ_FAULT_NONE && ret.size == `DZ_SIZE_256T &&
+        ret.s1_size == `DZ_SIZE_256T && !ret.global_page) begin
+      return 1;
+    end
+  end
+  fail("no 256 TiB guest page found");
+  return 0;
+endfunction
+
+// Valid L1 entries of one page size
+function automatic int entries_of_size(bit [2:0] size);
+  int count = 0;
+  for (int i = 0; i < ENTRIES; i++) begin
+    if (dut.array.valid_reg[i] && dut.array.size_reg[i] == size) count++;
+  end
+  return count;
+endfunction
+
+// Two granules of one fresh 256 TiB page returned in one cycle fill one entry, and every page of
+// it then hits, the top page of the 57-bit space included
+task automatic test_huge_fill();
+  ctx_t c;
+  bit [63:0] va1;
+  bit [63:0] va2;
+  bit [63:0] more[2];
+  int slot1;
+  int slot2;
+  int mark;
+  longint at;
+  longint base_sends;
+  begin_test("huge_fill");
+  for (int round = 0; round < 4; round++) begin
+    reset_dut(2);
+    if (!find_fresh_huge(round % 2, c, va1)) break;
+    va2 = va1;
+    for (int j = 0; j < 64; j++) begin
+      va2[47:12] = 36'(rnd());
+      if (NUM_SLICES == 1 || slice_of(va2[58:12], NUM_SLICES) != slice_of(va1[58:12], NUM_SLICES))
+        break;
+    end
+    hold_all(1);
+    base_sends = sends;
+    push_request(va1, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request(va2, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    wait_sends(base_sends + 2, 200);
+    slot1 = slot_of_vpn(va1[58:12]);
+    slot2 = slot_of_vpn(va2[58:12]);
+    at = cyc + 3;
+    set_due(slot1, at);
+    set_due(slot2, at);
+    hold_all(0);
+    wait_idle(500);
+    if (entries_of_size(`DZ_SIZE_256T) != 1) begin
+      fail($sformatf(
+           "%0d entries of 256 TiB after two fills of one page", entries_of_size(`DZ_SIZE_256T)));
+    end
+
+    // Both granules, the lowest and the highest page of the 256 TiB page must now hit
+    more[0] = va1;
+    more[0][47:0] = 48'h0000_0000_0ABC;
+    more[1] = va1;
+    more[1][47:0] = 48'hFFFF_FFFF_FDEF;
+    mark = response_log.size();
+    push_request(va1, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request(va2, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request(more[0], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request(more[1], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    wait_idle(500);
+    if (response_log.size() != mark + 4) fail("responses missing");
+    for (int i = mark; i < response_log.size(); i++) begin
+      if (!response_log[i].hit) fail("page of a filled 256 TiB entry missed");
+    end
+  end
+  end_test("huge_fill");
+endtask
+
+// Single-page and range fences at 256 TiB entries, and at the top of the 57-bit space
+task automatic test_huge_fences();
+  ctx_t c;
+  ctx_t low_ctx;
+  bit [63:0] va;
+  bit [63:0] low_va;
+  bit [`DZ_VPN_W-1:0] vpn;
+  bit [`DZ_VPN_W-1:0] base;
+  bit [63:0] vas[$];
+  bit virts[$];
+  ctx_t ctxs[$];
+  fence_t f;
+  ret_t ret;
+  int want;
+  begin_test("huge_fences");
+  for (int round = 0; round < 2; round++) begin
+    // One page inside the entry, away from the request's own block, clears it
+    reset_dut(2);
+    if (!find_fresh_huge(round, c, va)) break;
+    f = fence_at_page(`DZ_FENCE_SFENCE, other_block(va[58:12], `DZ_SIZE_256T), 0, c);
+    fence_pages('{va}, '{0}, '{c}, f, 1, $sformatf("256 TiB inside at %h", f.vpn));
+
+    // One page of the neighbouring 256 TiB page keeps it
+    reset_dut(2);
+    if (!find_fresh_huge(round, c, va)) break;
+    f = fence_at_page(`DZ_FENCE_SFENCE, other_page(va[58:12], `DZ_SIZE_256T), 0, c);
+    fence_pages('{va}, '{0}, '{c}, f, 0, $sformatf("256 TiB outside at %h", f.vpn));
+
+    // A range from the page below runs into the entry and clears it
+    reset_dut(2);
+    if (!find_fresh_huge(round, c, va)) break;
+    base = va[58:12] & ~offset_mask(`DZ_SIZE_256T);
+    f = fence_at_page(`DZ_FENCE_SFENCE, base - 47'(urange(1, 3)), 0, c);
+    f.range = 5'(urange(4, 16));
+    fence_pages('{va}, '{0}, '{c}, f, 1, $sformatf("range into 256 TiB from %h", f.vpn));
+
+    // A range that stops in the blocks below it keeps it
+    reset_dut(2);
+    if (!find_fresh_huge(round, c, va)) break;
+    base = va[58:12] & ~offset_mask(`DZ_SIZE_256T);
+    f = fence_at_page(`DZ_FENCE_SFENCE, base - 47'(urange(20, 30)), 0, c);
+    f.range = 5'(urange(2, 4));
+    fence_pages('{va}, '{0}, '{c}, f, 0, $sformatf("range below 256 TiB from %h", f.vpn));
+  end
+
+  // The top page of the 57-bit space alone clears the top 256 TiB entry
+  reset_dut(2);
+  if (find_fresh_huge(1, c, va)) begin
+    f = fence_at_page(`DZ_FENCE_SFENCE, {`DZ_VPN_W{1'b1}}, 0, c);
+    f.range = 1;
+    fence_pages('{va}, '{0}, '{c}, f, 1, "top page");
+  end
+
+  // A range from the top page wraps to page 0, clearing the top entry and an entry of block 0
+  reset_dut(2);
+  if (find_fresh_huge(1, c, va)) begin
+    vas   = '{va};
+    virts = '{0};
+    ctxs  = '{c};
+    want  = 1;
+    for (int p = 0; p < 16; p++) begin
+      ret = translate(47'(p), `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
+      if (ret.fault == `DZ_FAULT_NONE && !ret.global_page) begin
+        vas.push_back({5'h0, 47'(p), 12'h345});
+        virts.push_back(0);
+        ctxs.push_back(c);
+        want++;
+        break;
+      end
+    end
+    f = fence_at_page(`DZ_FENCE_SFENCE, {`DZ_VPN_W{1'b1}} - 47'(urange(0, 2)), 0, c);
+    f.range = 5'(urange(4, 16));
+    fence_pages(vas, virts, ctxs, f, want, $sformatf("range over the top from %h", f.vpn));
+  end
+
+  // HFENCE.VVMA of one page inside a combined 256 TiB entry clears it, and not one of another VMID
+  if (HYP_EN != 0) begin
+    for (int round = 0; round < 2; round++) begin
+      reset_dut(2);
+      if (!find_guest_huge(14'h31, c, va)) break;
+      if (!find_guest_huge(14'h32, low_ctx, low_va)) break;
+      f = fence_at_page(`DZ_FENCE_HVVMA, other_block(va[58:12], `DZ_SIZE_256T), 1, c);
+      fence_pages('{va, low_va}, '{1, 1}, '{c, low_ctx}, f, 1, $sformatf("VS 256 TiB page %h", f.vpn
+                  ));
+    end
+  end
+  end_test("huge_fences");
+endtask
+
+// Sv57 and Sv57x4 answers the L1 gives by itself, against values typed from the specification
+task automatic local_case(bit [63:0] va, bit [1:0] priv, bit virt, ctx_t c, bit want_local,
+                          bit [1:0] want_fault, bit [63:0] want_gpa, string what);
+  rsp_t model;
+  bit model_local;
+  int mark = response_log.size();
+  longint base_sends = sends;
+  model_local = local_answer(va, priv, virt, c, HYP_EN != 0, model);
+  if (model_local != want_local || (want_local && (model.fault != want_fault ||
+                                                   model.gpa != want_gpa || model.ppn != 0))) begin
+    fail($sformatf(
+         "%s: model gives local %0d fault %0d gpa %h", what, model_local, model.fault, model.gpa));
+  end
+  push_request(va, `DZ_ACC_LOAD, priv, virt, c, 0);
+  wait_idle(500);
+  if (response_log.size() != mark + 1) begin
+    fail($sformatf("%s: no single response", what));
+  end else if (response_log[mark].local_answer != want_local) begin
+    fail($sformatf("%s: answered locally %0d", what, response_log[mark].local_answer));
+  end
+  if (!want_local && sends == base_sends) fail($sformatf("%s: no miss sent", what));
+endtask
+
+task automatic test_sv57_local();
+  ctx_t c;
+  begin_test("sv57_local");
+
+  // Sv57 canonical rule at V=0: bits 63:57 equal bit 56
+  c = context_v0(`DZ_MODE_SV57, 16'h51);
+  local_case(64'h0100_0000_0000_0000, `DZ_PRIV_S, 0, c, 1, `DZ_FAULT_PAGE, 0, "bit 56 alone");
+  local_case(64'hFE00_0000_0000_1000, `DZ_PRIV_S, 0, c, 1, `DZ_FAULT_PAGE, 0, "bit 56 clear");
+  local_case(64'h8000_0000_0000_0000, `DZ_PRIV_U, 0, c, 1, `DZ_FAULT_PAGE, 0, "bit 63 alone");
+  local_case(64'h0200_0000_0000_0000, `DZ_PRIV_S, 0, c, 1, `DZ_FAULT_PAGE, 0, "bit 57 alone");
+  local_case(64'hFF00_0000_0000_1000, `DZ_PRIV_S, 0, c, 0, 0, 0, "negative half");
+  local_case(64'h00FF_FFFF_FFFF_F000, `DZ_PRIV_S, 0, c, 0, 0, 0, "top of positive half");
+  local_case(64'hFFFF_FFFF_FFFF_FFF8, `DZ_PRIV_S, 0, c, 0, 0, 0, "top page");
+  local_case(64'h0100_0000_0000_0000, `DZ_PRIV_M, 0, c, 1, `DZ_FAULT_ACCESS, 0, "M mode");
+
+  // G-stage range with vsatp Bare: the whole VA is reported
+  c = context_v1(`DZ_MODE_BARE, 16'h0, `DZ_MODE_SV57, 14'h51);
+  if (HYP_EN != 0) begin
+    local_case(64'h0800_0000_0000_3000, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_GUEST,
+               64'h0800_0000_0000_3000, "Sv57x4 bit 59");
+    local_case(64'hF000_0000_0000_0123, `DZ_PRIV_U, 1, c, 1, `DZ_FAULT_GUEST,
+               64'hF000_0000_0000_0123, "Sv57x4 top bits");
+    local_case(64'h07FF_FFFF_FFFF_F000, `DZ_PRIV_S, 1, c, 0, 0, 0, "Sv57x4 top guest page");
+    c = context_v1(`DZ_MODE_BARE, 16'h0, `DZ_MODE_SV48, 14'h52);
+    local_case(64'h0004_0000_0000_2000, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_GUEST,
+               64'h0004_0000_0000_2000, "Sv48x4 bit 50");
+    local_case(64'h8000_0000_0001_2345, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_GUEST,
+               64'h8000_0000_0001_2345, "Sv48x4 bit 63");
+    c = context_v1(`DZ_MODE_BARE, 16'h0, `DZ_MODE_SV39, 14'h53);
+    local_case(64'h0000_0200_0000_0ABC, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_GUEST,
+               64'h0000_0200_0000_0ABC, "Sv39x4 bit 41");
+    local_case(64'hF000_0200_0000_0000, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_GUEST,
+               64'hF000_0200_0000_0000, "Sv39x4 top bits");
+
+    // MODE 10 in vsatp and hgatp is taken, and an unknown MODE is an access fault
+    c = context_v1(`DZ_MODE_SV57, 16'h54, `DZ_MODE_SV57, 14'h54);
+    local_case(64'h0100_0000_0000_0000, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_PAGE, 0,
+               "vsatp Sv57 bit 56");
+    local_case(64'hFF00_0000_0000_1000, `DZ_PRIV_S, 1, c, 0, 0, 0, "vsatp Sv57 with Sv57x4");
+    c = context_v1(`DZ_MODE_SV57, 16'h55, 4'd11, 14'h55);
+    local_case(64'h0000_0000_0000_1000, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_ACCESS, 0, "hgatp MODE 11");
+    c = context_v1(4'd11, 16'h56, `DZ_MODE_SV57, 14'h56);
+    local_case(64'h0000_0000_0000_1000, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_ACCESS, 0, "vsatp MODE 11");
+  end else begin
+    local_case(64'h0800_0000_0000_3000, `DZ_PRIV_S, 1, c, 1, `DZ_FAULT_ACCESS, 0,
+               "V=1 without HYP_EN");
+  end
+  end_test("sv57_local");
 endtask
 
 task automatic run_all(int random_count);
@@ -1416,6 +1707,9 @@ task automatic run_all(int random_count);
   if (HYP_EN != 0) test_exact_leaf();
   if (HYP_EN != 0) test_exact_gvma();
   test_range_blocks();
+  test_huge_fill();
+  test_huge_fences();
+  test_sv57_local();
   test_starvation();
   test_guard_by_page();
   test_restart_saturation();

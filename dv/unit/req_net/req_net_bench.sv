@@ -35,7 +35,7 @@ module req_net_bench #(
   reg  [   NUM_PORTS*`DZ_ACC_W-1:0] s_miss_access;
   reg  [  NUM_PORTS*`DZ_PRIV_W-1:0] s_miss_priv;
   reg  [             NUM_PORTS-1:0] s_miss_virt;
-  reg  [   NUM_PORTS*`DZ_SNAP_W-1:0] s_miss_ctx;
+  reg  [  NUM_PORTS*`DZ_SNAP_W-1:0] s_miss_ctx;
   reg  [             NUM_PORTS-1:0] s_miss_nofill;
   reg  [ NUM_PORTS*`DZ_EPOCH_W-1:0] s_miss_epoch;
   wire [  NUM_PORTS*NUM_SLICES-1:0] s_miss_credit;
@@ -48,7 +48,7 @@ module req_net_bench #(
   wire [  NUM_SLICES*`DZ_ACC_W-1:0] m_req_access;
   wire [ NUM_SLICES*`DZ_PRIV_W-1:0] m_req_priv;
   wire [            NUM_SLICES-1:0] m_req_virt;
-  wire [  NUM_SLICES*`DZ_SNAP_W-1:0] m_req_ctx;
+  wire [ NUM_SLICES*`DZ_SNAP_W-1:0] m_req_ctx;
   wire [            NUM_SLICES-1:0] m_req_nofill;
   wire [NUM_SLICES*`DZ_EPOCH_W-1:0] m_req_epoch;
   reg  [            NUM_SLICES-1:0] s_release_valid;
@@ -200,7 +200,7 @@ module req_net_bench #(
         txn_slice[id] = slice;
         txn_age[id] = cycle * NUM_PORTS + port;
         txn_slot[id] = $urandom;
-        txn_vpn[id] = {port[3:0], id[17:0], 16'($urandom)};
+        txn_vpn[id] = {9'($urandom), port[3:0], id[17:0], 16'($urandom)};
         txn_access[id] = $urandom;
         txn_priv[id] = $urandom;
         txn_virt[id] = $urandom;

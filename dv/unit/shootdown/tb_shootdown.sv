@@ -149,7 +149,7 @@ module tb_shootdown #(
     else range = pages[4:0];
     any_asid = asid_all || kind == `DZ_FENCE_HGVMA;
     any_vmid = vmid_all && kind != `DZ_FENCE_HVVMA;
-    return {kind, addr[49:12], all_pages, range, asid, any_asid, vmid, any_vmid};
+    return {kind, addr[58:12], all_pages, range, asid, any_asid, vmid, any_vmid};
   endfunction
 
   // Core side: one fence per core
