@@ -43,7 +43,7 @@ coverage:
 elab:
 	@mkdir -p build; passed=0; failed=0; for b in $(ELAB_BUILDS); do \
 	  echo "elab $$b"; \
-	  if yosys -q -l build/elab_$$b.log -p "read_slang -f rtl/builds/$$b.f syn/fakeram_256x128_blackbox.v --top dz_top; hierarchy -top dz_top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; then \
+	  if yosys -q -l build/elab_$$b.log -p "read_slang -f rtl/builds/$$b.f syn/fakeram_256x128_blackbox.v syn/fakeram7_256x34_blackbox.v --top dz_top; hierarchy -top dz_top; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; then \
 	    echo "elab $$b: passed"; passed=$$((passed + 1)); \
 	  else \
 	    echo "elab $$b: failed, see build/elab_$$b.log"; failed=$$((failed + 1)); \

@@ -12,6 +12,7 @@ foreach family {AO_RVT_%s_nldm_211120.lib.gz INVBUF_RVT_%s_nldm_220122.lib.gz
   read_liberty $lib_dir/asap7sc7p5t_[format $family $corner_tag]
 }
 read_liberty $lib_dir/fakeram_256x128.lib
+read_liberty $lib_dir/fakeram7_256x34.lib
 
 read_verilog $::env(DZ_NETLIST)
 link_design $top
@@ -45,7 +46,7 @@ set unit_pins [dict create]
 foreach pin [all_registers -data_pins] {
   dict lappend unit_pins [unit_of [get_full_name $pin]] $pin
 }
-set macros [get_cells -hierarchical -filter "ref_name == fakeram_256x128"]
+set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
 foreach macro_pin [get_pins -of_objects $macros -filter "direction == input"] {
   if { [get_property $macro_pin name] != "clk" } {
     dict lappend unit_pins [unit_of [get_full_name $macro_pin]] $macro_pin

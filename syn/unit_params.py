@@ -39,7 +39,7 @@ def main():
     # Elaborate the build
     with tempfile.NamedTemporaryFile(suffix=".json") as ast:
         command = ["slang", "-q", "-f", args.file_list, "syn/fakeram_256x128_blackbox.v",
-                   "--top", "dz_top", "--ast-json", ast.name]
+                   "syn/fakeram7_256x34_blackbox.v", "--top", "dz_top", "--ast-json", ast.name]
         result = subprocess.run(command, capture_output=True, text=True)
         if result.returncode != 0:
             sys.stderr.write(result.stdout + result.stderr)

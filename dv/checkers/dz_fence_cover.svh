@@ -9,6 +9,7 @@ function automatic [`DZ_VPN_W-1:0] dz_cover_offset;
       `DZ_SIZE_2M: dz_cover_offset = 38'h000_0000_01FF;
       `DZ_SIZE_1G: dz_cover_offset = 38'h000_0003_FFFF;
       `DZ_SIZE_512G: dz_cover_offset = 38'h000_07FF_FFFF;
+      `DZ_SIZE_256T: dz_cover_offset = 38'h0F_FFFF_FFFF;
       default: dz_cover_offset = 38'h0;
     endcase
   end

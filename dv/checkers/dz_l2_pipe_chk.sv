@@ -8,8 +8,8 @@ module dz_l2_pipe_chk #(
     parameter integer HYP_EN     = 1,
     parameter integer PARITY_EN  = 1,
     parameter integer SET_BITS   = 8,
-    parameter integer TAG_W      = 28,
-    parameter integer RAM_W      = 128,
+    parameter integer TAG_W      = 37,
+    parameter integer RAM_W      = 133,
     parameter integer STEP_W     = 1
 ) (
     input logic clk,

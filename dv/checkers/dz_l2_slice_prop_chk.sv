@@ -64,16 +64,19 @@ module dz_l2_slice_prop_chk #(
   localparam integer SLOTS = 1 << `DZ_SLOT_W;
   localparam integer PORTS = 1 << `DZ_PORT_W;
   localparam integer IDS = 1 << `DZ_AXI_ID_W;
-  localparam integer SIZES = 5;
+  localparam integer SIZES = 6;
   localparam integer FENCE_LOG = 64;
 
   // Answer bound for a V=0 request with no fence and no A/D update in its life and memory
   // answering within MEM_BOUND cycles of the read address, from the slice budgets of the
   // microarchitecture: three pipeline stages to the miss, four cycles to issue the first read,
-  // four PTE reads of Sv48 at the memory latency plus four cycles each, and the fill through the
-  // pipeline onto the return register. A merged request waits for one walk and then walks.
+  // four PTE reads of Sv48 (five of Sv57) at the memory latency plus four cycles each, and the
+  // fill through the pipeline onto the return register. A merged request waits for one walk and
+  // then walks, and the walk it waits for is taken to be of its own mode, since a page merges only
+  // within one address space.
   localparam integer WALK_BOUND = 3 + 4 + 4 * (MEM_BOUND + 4) + 4;
   localparam integer RSP_BOUND = 2 * WALK_BOUND;
+  localparam integer RSP_BOUND_SV57 = 2 * (WALK_BOUND + MEM_BOUND + 4);
 
   typedef struct {
     logic [`DZ_PORT_W:0]   entry;
@@ -112,6 +115,7 @@ module dz_l2_slice_prop_chk #(
   logic [`DZ_ASID_W-1:0] slot_asid[PORTS][SLOTS];
   logic [`DZ_VMID_W-1:0] slot_vmid[PORTS][SLOTS];
   logic slot_excused[PORTS][SLOTS];
+  logic slot_sv57[PORTS][SLOTS];
   logic [IDS-1:0] read_open;
   longint read_at[IDS];
   int live_count;
@@ -190,7 +194,7 @@ module dz_l2_slice_prop_chk #(
     // be larger than the page answered
     for (int z = int'(m_ret_size); z < SIZES; z++) begin
       offset = dz_cover_offset(z[`DZ_SIZE_W-1:0]);
-      base   = m_ret_ppn & ~{{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, offset};
+      base   = m_ret_ppn & ~offset[`DZ_PPN_W-1:0];
       if (leaf_read[z].exists(base) && (leaf_read[z][base] >= since)) return 1'b0;
     end
     $display("dz_l2_slice_prop_chk: %m port %0d slot %0d vpn %h ppn %h size %0d in cycle %0d", p,
@@ -239,14 +243,14 @@ module dz_l2_slice_prop_chk #(
   // 1000 in PPN bits 3 to 0, so its 64 KiB base is taken without them.
   function automatic void record_read();
     logic [`DZ_PPN_W-1:0] ppn = m_axi_rdata[`DZ_PTE_PPN_HI:`DZ_PTE_PPN_LO];
-    logic [`DZ_PPN_W-1:0] mask;
+    logic [`DZ_VPN_W-1:0] mask;
     logic leaf = m_axi_rdata[`DZ_PTE_V] && (m_axi_rdata[`DZ_PTE_R] || m_axi_rdata[`DZ_PTE_X]);
     if (!leaf) return;
     leaf_read[0][ppn] = cycle;
     if (m_axi_rdata[`DZ_PTE_N]) leaf_read[1][ppn&~44'hF] = cycle;
     for (int z = 2; z < SIZES; z++) begin
-      mask = {{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, dz_cover_offset(z[`DZ_SIZE_W-1:0])};
-      if ((ppn & mask) == 0) leaf_read[z][ppn] = cycle;
+      mask = dz_cover_offset(z[`DZ_SIZE_W-1:0]);
+      if ((ppn & mask[`DZ_PPN_W-1:0]) == 0) leaf_read[z][ppn] = cycle;
     end
   endfunction
 
@@ -339,7 +343,7 @@ module dz_l2_slice_prop_chk #(
       for (int i = 0; i < PORTS; i++) begin
         for (int j = 0; j < SLOTS; j++) begin
           if (slot_live[i][j] && !slot_excused[i][j] && !slow &&
-              (cycle - slot_at[i][j] >= RSP_BOUND)) begin
+              (cycle - slot_at[i][j] >= (slot_sv57[i][j] ? RSP_BOUND_SV57 : RSP_BOUND))) begin
             late <= 1'b1;
           end
           if (slow) slot_excused[i][j] <= 1'b1;
@@ -367,6 +371,8 @@ module dz_l2_slice_prop_chk #(
         slot_asid[p][k] <= s_req_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W];
         slot_vmid[p][k] <= s_req_virt ? s_req_ctx[`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W] : '0;
         slot_excused[p][k] <= slow || s_req_virt || (live_count >= LIVE_LIMIT);
+        slot_sv57[p][k] <= s_req_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO+:`DZ_MODE_W] ==
+            `DZ_MODE_SV57;
       end
 
       // Track memory

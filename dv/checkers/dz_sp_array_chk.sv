@@ -43,6 +43,7 @@ module dz_sp_array_chk #(
       `DZ_SIZE_2M: return `DZ_VPN_W'(16'h01FF);
       `DZ_SIZE_1G: return `DZ_VPN_W'(32'h3_FFFF);
       `DZ_SIZE_512G: return `DZ_VPN_W'(32'h7FF_FFFF);
+      `DZ_SIZE_256T: return `DZ_VPN_W'(36'hF_FFFF_FFFF);
       default: return '0;
     endcase
   endfunction

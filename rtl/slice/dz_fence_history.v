@@ -206,6 +206,7 @@ module dz_fence_history #(
       `DZ_SIZE_2M: keep = {{(BLOCK_W - 5) {1'b1}}, 5'h0};
       `DZ_SIZE_1G: keep = {{(BLOCK_W - 14) {1'b1}}, 14'h0};
       `DZ_SIZE_512G: keep = {{(BLOCK_W - 23) {1'b1}}, 23'h0};
+      `DZ_SIZE_256T: keep = {{(BLOCK_W - 32) {1'b1}}, 32'h0};
       default: keep = {BLOCK_W{1'b1}};
     endcase
   end

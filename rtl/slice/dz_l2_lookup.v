@@ -7,8 +7,8 @@ module dz_l2_lookup #(
     parameter integer SET_BITS = 8,
     parameter integer SP_ENTRIES = 32,
     parameter integer SP_INDEX_W = 5,
-    parameter integer TAG_W = 28,
-    parameter integer RAM_W = 128,
+    parameter integer TAG_W = 37,
+    parameter integer RAM_W = 133,
     parameter integer BLOCK_SET_BITS = 2
 ) (
     input wire clk,

@@ -12,8 +12,8 @@ module dz_l2_pipe #(
     parameter integer SP_ENTRIES = 32,
     parameter integer SP_INDEX_W = 5,
     parameter integer MSHR_W = 4,
-    parameter integer TAG_W = 28,
-    parameter integer RAM_W = 128,
+    parameter integer TAG_W = 37,
+    parameter integer RAM_W = 133,
     parameter integer HISTORY = 32,
     parameter integer AGE_W = 6
 ) (

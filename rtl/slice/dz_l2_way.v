@@ -3,8 +3,8 @@
 `include "dz_defs.vh"
 
 module dz_l2_way #(
-    parameter integer TAG_W = 28,
-    parameter integer RAM_W = 128,
+    parameter integer TAG_W = 37,
+    parameter integer RAM_W = 133,
     parameter integer PARITY_EN = 1
 ) (
     // Word read from the way

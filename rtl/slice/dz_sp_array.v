@@ -73,6 +73,7 @@ module dz_sp_array #(
         `DZ_SIZE_2M: low_mask = {{`DZ_VPN_W - 9{1'b0}}, {9{1'b1}}};
         `DZ_SIZE_1G: low_mask = {{`DZ_VPN_W - 18{1'b0}}, {18{1'b1}}};
         `DZ_SIZE_512G: low_mask = {{`DZ_VPN_W - 27{1'b0}}, {27{1'b1}}};
+        `DZ_SIZE_256T: low_mask = {{`DZ_VPN_W - 36{1'b0}}, {36{1'b1}}};
         default: low_mask = {`DZ_VPN_W{1'b0}};
       endcase
     end
@@ -168,10 +169,15 @@ module dz_sp_array #(
   end
 
   // Rebuild the granule inside the page
+  // The VPN is wider than the PPN, but no page offset reaches past bit 35, so the top bits of
+  // the offsets go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`DZ_VPN_W-1:0] hit_low = key_vpn & low_mask(hit_size);
+  wire [`DZ_VPN_W-1:0] fill_low = low_mask(fill_size);
+  /* verilator lint_on UNUSEDSIGNAL */
   assign look_hit = |hit_match;
   assign look_allowed = |(hit_match & entry_allowed);
-  assign look_ppn = hit_ppn | {{`DZ_PPN_W - `DZ_VPN_W{1'b0}}, hit_low};
+  assign look_ppn = hit_ppn | hit_low[`DZ_PPN_W-1:0];
   assign look_size = hit_size;
   assign look_pbmt = hit_pbmt;
   assign look_global = hit_global;
@@ -268,7 +274,7 @@ module dz_sp_array #(
         s1bare_reg[slot] <= key_s1bare;
         domain_reg[slot] <= key_domain;
         global_reg[slot] <= fill_global;
-        ppn_reg[slot] <= fill_ppn & ~{{`DZ_PPN_W - `DZ_VPN_W{1'b0}}, low_mask(fill_size)};
+        ppn_reg[slot] <= fill_ppn & ~fill_low[`DZ_PPN_W-1:0];
         size_reg[slot] <= fill_size;
         pbmt_reg[slot] <= fill_pbmt;
         perm_reg[slot] <= fill_perm;

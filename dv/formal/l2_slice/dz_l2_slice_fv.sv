@@ -63,7 +63,7 @@ module dz_l2_slice_fv #(
   localparam integer ENTRIES = 2 * PORTS;
   localparam integer IDS = 1 << `DZ_AXI_ID_W;
   localparam integer AGE_W = 8;
-  localparam integer SIZES = 5;
+  localparam integer SIZES = 6;
   localparam integer MAGIC_LO = 27;
   localparam integer MAGIC_W = `DZ_PPN_W - MAGIC_LO;
   localparam integer PTE_MAGIC_LO = `DZ_PTE_PPN_LO + MAGIC_LO;
@@ -79,7 +79,7 @@ module dz_l2_slice_fv #(
 
   // Narrow the free data to the bits that decide page, set, range and address space. Slice 0 of
   // four owns every page whose VPN bits 1, 0 and 13 to 10 are zero.
-  localparam [`DZ_VPN_W-1:0] VPN_FREE = 38'h00_0804_021C;
+  localparam [`DZ_VPN_W-1:0] VPN_FREE = 47'h4000_0804_021C;
   localparam [`DZ_SNAP_W-1:0] SNAP_FREE = {
     3'b001, 7'b0010011, 4'b0000, 14'h0, 42'h0, 64'hF000_1000_0000_0001
   };
