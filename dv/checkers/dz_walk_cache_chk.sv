@@ -17,6 +17,7 @@ module dz_walk_cache_chk #(
     input wire [ENTRIES-1:0] level_hits_1,
     input wire [ENTRIES-1:0] level_hits_2,
     input wire [ENTRIES-1:0] level_hits_3,
+    input wire [ENTRIES-1:0] level_hits_4,
     input wire [ENTRIES-1:0] fill_hits,
     input wire [ENTRIES-1:0] fill_select,
     input wire s_fill_valid,
@@ -40,8 +41,8 @@ module dz_walk_cache_chk #(
     input wire fill_write,
     input wire [`DZ_VPN_W-1:0] s_fill_page,
     input wire [`DZ_SIZE_W-1:0] s_fill_size,
-    input wire [1:0] s_fill_level,
-    input wire [1:0] level_reg[ENTRIES],
+    input wire [`DZ_LEVEL_W-1:0] s_fill_level,
+    input wire [`DZ_LEVEL_W-1:0] level_reg[ENTRIES],
     input wire [ENTRIES-1:0] valid_next
 );
 
@@ -62,6 +63,7 @@ module dz_walk_cache_chk #(
       `DZ_SIZE_2M: return 64'd512;
       `DZ_SIZE_1G: return 64'd262144;
       `DZ_SIZE_512G: return 64'd134217728;
+      `DZ_SIZE_256T: return 64'd68719476736;
       default: return 64'd16;
     endcase
   endfunction
@@ -99,7 +101,8 @@ module dz_walk_cache_chk #(
 
   wire [ENTRIES-1:0] fill_kept = s_fill_valid && fill_write ? fill_select : '0;
   wire [ENTRIES-1:0] fill_taken = s_fill_valid ? fill_select : '0;
-  wire [ENTRIES-1:0] any_level_hits = level_hits_0 | level_hits_1 | level_hits_2 | level_hits_3;
+  wire [ENTRIES-1:0] any_level_hits = level_hits_0 | level_hits_1 | level_hits_2 | level_hits_3 |
+      level_hits_4;
 
   // The cache applies each invalidation in the cycle after it is given
   assert property (@(posedge clk) disable iff (rst) s_invalidate_valid == $past(s_mark_valid))
@@ -153,6 +156,8 @@ module dz_walk_cache_chk #(
       level_hits_2
   ) && $onehot0(
       level_hits_3
+  ) && $onehot0(
+      level_hits_4
   ))
   else $error("walk cache: two entries match one lookup at one level");
 
@@ -221,6 +226,7 @@ bind dz_walk_cache dz_walk_cache_chk #(
     .level_hits_1      (level_hits[1]),
     .level_hits_2      (level_hits[2]),
     .level_hits_3      (level_hits[3]),
+    .level_hits_4      (level_hits[4]),
     .fill_hits         (fill_hits),
     .fill_select       (fill_select),
     .s_fill_valid      (s_fill_valid),

@@ -58,14 +58,14 @@ module dz_walker_chk #(
     input wire [`DZ_WALK_ACTION_W-1:0] step_action,
     input wire step_gstage,
     input wire [`DZ_WALK_PURPOSE_W-1:0] step_purpose,
-    input wire [1:0] step_s1_level,
+    input wire [`DZ_LEVEL_W-1:0] step_s1_level,
     input wire step_s1_leaf,
     input wire step_g_table,
     input wire [`DZ_FAULT_W-1:0] step_fault,
     input wire step_g_paged,
-    input wire [`DZ_PA_W-1:0] step_gpa,
+    input wire [`DZ_GPA_W-1:0] step_gpa,
     input wire ntlb_use,
-    input wire [1:0] start_level,
+    input wire [`DZ_LEVEL_W-1:0] start_level,
     input wire [`DZ_FENCE_TYPE_W-1:0] s_mark_type,
     input wire [`DZ_ASID_W-1:0] s_mark_asid,
     input wire s_mark_asid_all,
@@ -214,7 +214,7 @@ module dz_walker_chk #(
 
   // Fence marking rule, checked against a shadow of each walk's stage-1 and G-stage progress
   logic [`DZ_VPN_W-1:0] shadow_vpn[IDS];
-  logic [1:0] shadow_level[IDS];
+  logic [`DZ_LEVEL_W-1:0] shadow_level[IDS];
   logic shadow_virt[IDS];
   logic shadow_s1_paged[IDS];
   logic shadow_g_paged[IDS];
@@ -234,10 +234,11 @@ module dz_walker_chk #(
   wire address_gpa_fence = s_mark_valid && s_mark_address && (s_mark_type == `DZ_FENCE_HGVMA);
 
   // Return 1 when a fence block lies in the page at a stage-1 level around a VPN
-  function automatic logic page_meets(logic [`DZ_VPN_W-1:0] vpn, logic [1:0] level);
+  function automatic logic page_meets(logic [`DZ_VPN_W-1:0] vpn, logic [`DZ_LEVEL_W-1:0] level);
     logic [`DZ_VPN_W-1:0] span;
-    span = (level == 2'd0) ? `DZ_VPN_W'('hF) : (level == 2'd1) ? `DZ_VPN_W'('h1FF) :
-        (level == 2'd2) ? `DZ_VPN_W'('h3_FFFF) : `DZ_VPN_W'('h7FF_FFFF);
+    span = (level == 3'd0) ? `DZ_VPN_W'('hF) : (level == 3'd1) ? `DZ_VPN_W'('h1FF) :
+        (level == 3'd2) ? `DZ_VPN_W'('h3_FFFF) : (level == 3'd3) ? `DZ_VPN_W'('h7FF_FFFF) :
+        `DZ_VPN_W'('hF_FFFF_FFFF);
     return (((vpn ^ {s_mark_first, 4'd0}) & ~span) == '0) ||
         (((vpn ^ {s_mark_last, 4'd0}) & ~span) == '0);
   endfunction
@@ -281,9 +282,9 @@ module dz_walker_chk #(
               s_start_ctx[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO];
           shadow_vmid[id] <= s_start_ctx[`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO];
           shadow_s1_paged[id] <= (start_s1_mode == `DZ_MODE_SV39) ||
-              (start_s1_mode == `DZ_MODE_SV48);
-          shadow_g_paged[id] <= s_start_virt &&
-              ((start_g_mode == `DZ_MODE_SV39) || (start_g_mode == `DZ_MODE_SV48));
+              (start_s1_mode == `DZ_MODE_SV48) || (start_s1_mode == `DZ_MODE_SV57);
+          shadow_g_paged[id] <= s_start_virt && ((start_g_mode == `DZ_MODE_SV39) ||
+              (start_g_mode == `DZ_MODE_SV48) || (start_g_mode == `DZ_MODE_SV57));
           shadow_s1_wait[id] <= 1'b0;
           shadow_leaf[id] <= 1'b0;
           shadow_held[id] <= 1'b0;

@@ -70,6 +70,7 @@ function automatic [`DZ_VPN_W-1:0] dz_block_span;
       `DZ_SIZE_2M: dz_block_span = {{(`DZ_VPN_W - 9) {1'b0}}, 9'h1FF};
       `DZ_SIZE_1G: dz_block_span = {{(`DZ_VPN_W - 18) {1'b0}}, 18'h3_FFFF};
       `DZ_SIZE_512G: dz_block_span = {{(`DZ_VPN_W - 27) {1'b0}}, 27'h7FF_FFFF};
+      `DZ_SIZE_256T: dz_block_span = {{(`DZ_VPN_W - 36) {1'b0}}, 36'hF_FFFF_FFFF};
       default: dz_block_span = {{(`DZ_VPN_W - 4) {1'b0}}, 4'hF};
     endcase
   end
@@ -77,13 +78,14 @@ endfunction
 
 // Page size of a leaf at a page-table level
 function automatic [`DZ_SIZE_W-1:0] dz_level_size;
-  input [1:0] level;
+  input [`DZ_LEVEL_W-1:0] level;
   input napot;
   begin
     case (level)
-      2'd1: dz_level_size = `DZ_SIZE_2M;
-      2'd2: dz_level_size = `DZ_SIZE_1G;
-      2'd3: dz_level_size = `DZ_SIZE_512G;
+      3'd1: dz_level_size = `DZ_SIZE_2M;
+      3'd2: dz_level_size = `DZ_SIZE_1G;
+      3'd3: dz_level_size = `DZ_SIZE_512G;
+      3'd4: dz_level_size = `DZ_SIZE_256T;
       default: dz_level_size = napot ? `DZ_SIZE_64K : `DZ_SIZE_4K;
     endcase
   end
@@ -103,13 +105,14 @@ endfunction
 
 // Nine-bit table index of a page at a level
 function automatic [8:0] dz_table_index;
-  input [35:0] page;
-  input [1:0] level;
+  input [44:0] page;
+  input [`DZ_LEVEL_W-1:0] level;
   begin
     case (level)
-      2'd1: dz_table_index = page[17:9];
-      2'd2: dz_table_index = page[26:18];
-      2'd3: dz_table_index = page[35:27];
+      3'd1: dz_table_index = page[17:9];
+      3'd2: dz_table_index = page[26:18];
+      3'd3: dz_table_index = page[35:27];
+      3'd4: dz_table_index = page[44:36];
       default: dz_table_index = page[8:0];
     endcase
   end

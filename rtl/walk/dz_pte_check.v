@@ -5,14 +5,14 @@
 module dz_pte_check #(
     parameter integer SVNAPOT_EN = 1
 ) (
-    input wire [ `DZ_XLEN-1:0] pte,
-    input wire [          1:0] level,
-    input wire [         26:0] page,
-    input wire [`DZ_ACC_W-1:0] access,
-    input wire                 user,
-    input wire                 sum,
-    input wire                 mxr,
-    input wire                 pbmte,
+    input wire [   `DZ_XLEN-1:0] pte,
+    input wire [`DZ_LEVEL_W-1:0] level,
+    input wire [           35:0] page,
+    input wire [  `DZ_ACC_W-1:0] access,
+    input wire                   user,
+    input wire                   sum,
+    input wire                   mxr,
+    input wire                   pbmte,
 
     output wire                  malformed,
     output wire                  leaf,
@@ -41,18 +41,19 @@ module dz_pte_check #(
 
   // Check reserved encodings
   wire reserved = |pte[`DZ_PTE_RSVD_HI:`DZ_PTE_RSVD_LO];
-  wire napot_legal = (SVNAPOT_EN != 0) && leaf && (level == 2'd0) && (ppn[3:0] == 4'b1000);
+  wire napot_legal = (SVNAPOT_EN != 0) && leaf && (level == 3'd0) && (ppn[3:0] == 4'b1000);
   wire napot_bad = napot && !napot_legal;
   wire pbmt_bad = (pbmt != `DZ_PBMT_PMA) && (!leaf || (pbmt == `DZ_PBMT_RSVD) || !pbmte);
-  wire pointer_bad = !leaf && (dirty || accessed || user_page || (level == 2'd0));
+  wire pointer_bad = !leaf && (dirty || accessed || user_page || (level == 3'd0));
 
   // Check superpage alignment
   reg  misaligned;
   always @* begin
     case (level)
-      2'd1: misaligned = |ppn[8:0];
-      2'd2: misaligned = |ppn[17:0];
-      2'd3: misaligned = |ppn[26:0];
+      3'd1: misaligned = |ppn[8:0];
+      3'd2: misaligned = |ppn[17:0];
+      3'd3: misaligned = |ppn[26:0];
+      3'd4: misaligned = |ppn[35:0];
       default: misaligned = 1'b0;
     endcase
   end
@@ -85,17 +86,21 @@ module dz_pte_check #(
   reg [`DZ_SIZE_W-1:0] size_code;
   always @* begin
     case (level)
-      2'd1: begin
+      3'd1: begin
         granule_word = {ppn[`DZ_PPN_W-1:9], page[8:0]};
         size_code = `DZ_SIZE_2M;
       end
-      2'd2: begin
+      3'd2: begin
         granule_word = {ppn[`DZ_PPN_W-1:18], page[17:0]};
         size_code = `DZ_SIZE_1G;
       end
-      2'd3: begin
+      3'd3: begin
         granule_word = {ppn[`DZ_PPN_W-1:27], page[26:0]};
         size_code = `DZ_SIZE_512G;
+      end
+      3'd4: begin
+        granule_word = {ppn[`DZ_PPN_W-1:36], page[35:0]};
+        size_code = `DZ_SIZE_256T;
       end
       default: begin
         if (napot) begin

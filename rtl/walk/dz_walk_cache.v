@@ -17,19 +17,19 @@ module dz_walk_cache #(
     input wire [TAG_W-1:0] s_tag,
 
     // Lookup, deepest level first
-    input  wire [ `DZ_VPN_W-1:0] s_lookup_page,
-    output wire                  m_lookup_hit,
-    output wire [           1:0] m_lookup_level,
-    output wire [    DATA_W-1:0] m_lookup_data,
-    output wire [`DZ_SIZE_W-1:0] m_lookup_size,
+    input  wire [  `DZ_VPN_W-1:0] s_lookup_page,
+    output wire                   m_lookup_hit,
+    output wire [`DZ_LEVEL_W-1:0] m_lookup_level,
+    output wire [     DATA_W-1:0] m_lookup_data,
+    output wire [ `DZ_SIZE_W-1:0] m_lookup_size,
 
     // Fill, and its late cancel
-    input wire                  s_fill_valid,
-    input wire                  s_fill_cancel,
-    input wire [           1:0] s_fill_level,
-    input wire [ `DZ_VPN_W-1:0] s_fill_page,
-    input wire [    DATA_W-1:0] s_fill_data,
-    input wire [`DZ_SIZE_W-1:0] s_fill_size,
+    input wire                   s_fill_valid,
+    input wire                   s_fill_cancel,
+    input wire [`DZ_LEVEL_W-1:0] s_fill_level,
+    input wire [  `DZ_VPN_W-1:0] s_fill_page,
+    input wire [     DATA_W-1:0] s_fill_data,
+    input wire [ `DZ_SIZE_W-1:0] s_fill_size,
 
     // Invalidate every entry whose tag matches in each group of tag bits named by its care bit,
     // and with a range only the entries whose page at their own size overlaps one of the two
@@ -43,7 +43,7 @@ module dz_walk_cache #(
 );
 
   localparam integer INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
-  localparam integer LEVELS = 4;
+  localparam integer LEVELS = 5;
   localparam integer LAST_ENTRY = ENTRIES - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_ENTRY[INDEX_W-1:0];
 
@@ -54,7 +54,7 @@ module dz_walk_cache #(
 
   // Page bits above a level's offset
   function automatic [`DZ_VPN_W-1:0] level_mask;
-    input [1:0] level;
+    input [`DZ_LEVEL_W-1:0] level;
     begin
       level_mask = {`DZ_VPN_W{1'b1}} << (9 * level);
     end
@@ -100,7 +100,7 @@ module dz_walk_cache #(
   reg [INDEX_W-1:0] victim_reg;
   reg [INDEX_W-1:0] victim_next;
   reg [TAG_W-1:0] tag_reg[0:ENTRIES-1];
-  reg [1:0] level_reg[0:ENTRIES-1];
+  reg [`DZ_LEVEL_W-1:0] level_reg[0:ENTRIES-1];
   reg [`DZ_VPN_W-1:0] page_reg[0:ENTRIES-1];
   reg [DATA_W-1:0] data_reg[0:ENTRIES-1];
 
@@ -140,15 +140,15 @@ module dz_walk_cache #(
   // A fill replaces the entry with its key, so one level holds at most one match and the data
   // can be ORed without a priority pick.
   reg [ENTRIES-1:0] chosen_hits;
-  reg [1:0] chosen_level;
+  reg [`DZ_LEVEL_W-1:0] chosen_level;
   reg [DATA_W-1:0] chosen_data;
   always @* begin
     chosen_hits  = {ENTRIES{1'b0}};
-    chosen_level = 2'd0;
+    chosen_level = 3'd0;
     for (depth = LEVELS - 1; depth >= 0; depth = depth - 1) begin
       if (|level_hits[depth]) begin
         chosen_hits  = level_hits[depth];
-        chosen_level = depth[1:0];
+        chosen_level = depth[`DZ_LEVEL_W-1:0];
       end
     end
     chosen_data = {DATA_W{1'b0}};

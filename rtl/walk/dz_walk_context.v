@@ -42,12 +42,12 @@ module dz_walk_context #(
     output wire                          pick_virt,
     output wire                          pick_nofill,
     output wire [        `DZ_SNAP_W-1:0] pick_snapshot,
-    output wire [                   1:0] pick_s1_level,
+    output wire [       `DZ_LEVEL_W-1:0] pick_s1_level,
     output wire [          `DZ_XLEN-1:0] pick_s1_pte,
     output wire [          `DZ_PA_W-1:0] pick_s1_addr,
     output wire                          pick_s1_global,
-    output wire [                   1:0] pick_g_level,
-    output wire [          `DZ_PA_W-1:0] pick_g_gpa,
+    output wire [       `DZ_LEVEL_W-1:0] pick_g_level,
+    output wire [         `DZ_GPA_W-1:0] pick_g_gpa,
     output wire [`DZ_WALK_PURPOSE_W-1:0] pick_g_purpose,
     output wire [          `DZ_PA_W-1:0] pick_addr,
 
@@ -60,13 +60,13 @@ module dz_walk_context #(
     input wire [          `DZ_PA_W-1:0] step_addr,
     input wire [          `DZ_XLEN-1:0] step_compare,
     input wire [          `DZ_XLEN-1:0] step_swap,
-    input wire [          `DZ_PA_W-1:0] step_gpa,
+    input wire [         `DZ_GPA_W-1:0] step_gpa,
     input wire [`DZ_WALK_PURPOSE_W-1:0] step_purpose,
-    input wire [                   1:0] step_s1_level,
+    input wire [       `DZ_LEVEL_W-1:0] step_s1_level,
     input wire [          `DZ_XLEN-1:0] step_s1_pte,
     input wire [          `DZ_PA_W-1:0] step_s1_addr,
     input wire                          step_s1_global,
-    input wire [                   1:0] step_g_level,
+    input wire [       `DZ_LEVEL_W-1:0] step_g_level,
     input wire [       `DZ_FAULT_W-1:0] step_fault,
     input wire [         `DZ_GPA_W-1:0] step_fault_gpa,
     input wire                          step_implicit,
@@ -76,12 +76,12 @@ module dz_walk_context #(
     input wire                          step_s1_leaf,
 
     // Walk cache results
-    input wire [            1:0] start_level,
+    input wire [`DZ_LEVEL_W-1:0] start_level,
     input wire [   `DZ_PA_W-1:0] start_addr,
     input wire                   start_global,
     input wire                   ntlb_use,
     input wire [   `DZ_PA_W-1:0] ntlb_addr,
-    input wire [            1:0] g_walk_level,
+    input wire [`DZ_LEVEL_W-1:0] g_walk_level,
     input wire [   `DZ_PA_W-1:0] g_walk_addr,
     input wire [  `DZ_PPN_W-1:0] final_ppn,
     input wire [ `DZ_SIZE_W-1:0] final_size,
@@ -199,18 +199,18 @@ module dz_walk_context #(
   reg err_next[0:CONTEXTS-1];
   reg gstage_reg[0:CONTEXTS-1];
   reg gstage_next[0:CONTEXTS-1];
-  reg [1:0] s1_level_reg[0:CONTEXTS-1];
-  reg [1:0] s1_level_next[0:CONTEXTS-1];
+  reg [`DZ_LEVEL_W-1:0] s1_level_reg[0:CONTEXTS-1];
+  reg [`DZ_LEVEL_W-1:0] s1_level_next[0:CONTEXTS-1];
   reg [`DZ_XLEN-1:0] s1_pte_reg[0:CONTEXTS-1];
   reg [`DZ_XLEN-1:0] s1_pte_next[0:CONTEXTS-1];
   reg [`DZ_PA_W-1:0] s1_addr_reg[0:CONTEXTS-1];
   reg [`DZ_PA_W-1:0] s1_addr_next[0:CONTEXTS-1];
   reg s1_global_reg[0:CONTEXTS-1];
   reg s1_global_next[0:CONTEXTS-1];
-  reg [1:0] g_level_reg[0:CONTEXTS-1];
-  reg [1:0] g_level_next[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] g_gpa_reg[0:CONTEXTS-1];
-  reg [`DZ_PA_W-1:0] g_gpa_next[0:CONTEXTS-1];
+  reg [`DZ_LEVEL_W-1:0] g_level_reg[0:CONTEXTS-1];
+  reg [`DZ_LEVEL_W-1:0] g_level_next[0:CONTEXTS-1];
+  reg [`DZ_GPA_W-1:0] g_gpa_reg[0:CONTEXTS-1];
+  reg [`DZ_GPA_W-1:0] g_gpa_next[0:CONTEXTS-1];
   reg [`DZ_WALK_PURPOSE_W-1:0] g_purpose_reg[0:CONTEXTS-1];
   reg [`DZ_WALK_PURPOSE_W-1:0] g_purpose_next[0:CONTEXTS-1];
   reg [`DZ_PA_W-1:0] addr_reg[0:CONTEXTS-1];
@@ -339,9 +339,10 @@ module dz_walk_context #(
       context_vmid = snapshot_reg[i][`DZ_SNAP_G_VMID_HI:`DZ_SNAP_G_VMID_LO];
       context_s1_mode = snapshot_reg[i][`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_HI:`DZ_SNAP_S1_ATP_LO+`DZ_ATP_MODE_LO];
       context_g_mode = snapshot_reg[i][`DZ_SNAP_G_MODE_HI:`DZ_SNAP_G_MODE_LO];
-      context_s1_paged = (context_s1_mode == `DZ_MODE_SV39) || (context_s1_mode == `DZ_MODE_SV48);
-      context_g_paged = virt_reg[i] &&
-          ((context_g_mode == `DZ_MODE_SV39) || (context_g_mode == `DZ_MODE_SV48));
+      context_s1_paged = (context_s1_mode == `DZ_MODE_SV39) ||
+          (context_s1_mode == `DZ_MODE_SV48) || (context_s1_mode == `DZ_MODE_SV57);
+      context_g_paged = virt_reg[i] && ((context_g_mode == `DZ_MODE_SV39) ||
+          (context_g_mode == `DZ_MODE_SV48) || (context_g_mode == `DZ_MODE_SV57));
       space_hit[i] = s_mark_valid && !idle[i] && dz_fence_space(
         s_mark_type,
         s_mark_asid,
@@ -494,7 +495,7 @@ module dz_walk_context #(
               if (step_g_paged) begin
                 phase_next[i] = PHASE_QUEUED;
                 event_next[i] = `DZ_WALK_EVENT_TRANSLATE;
-                g_gpa_next[i] = start_addr;
+                g_gpa_next[i] = {{(`DZ_GPA_W - `DZ_PA_W) {1'b0}}, start_addr};
                 g_purpose_next[i] = `DZ_WALK_PURPOSE_PTE;
               end else begin
                 phase_next[i]  = PHASE_READ;

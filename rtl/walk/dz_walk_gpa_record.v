@@ -16,20 +16,21 @@ module dz_walk_gpa_record (
     input wire [     `DZ_WALK_ACTION_W-1:0] step_action,
     input wire [    `DZ_WALK_PURPOSE_W-1:0] step_purpose,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] step_block,
-    input wire [                       1:0] step_s1_level,
+    input wire [           `DZ_LEVEL_W-1:0] step_s1_level,
     input wire                              step_g_sv48,
+    input wire                              step_g_sv57,
     input wire                              step_g_paged,
     input wire                              step_g_table,
     input wire                              step_g_leaf,
-    input wire [                       1:0] step_g_level,
+    input wire [           `DZ_LEVEL_W-1:0] step_g_level,
     input wire [            `DZ_SIZE_W-1:0] step_g_size,
 
     // Walk cache results
-    input wire [                       1:0] start_level,
+    input wire [           `DZ_LEVEL_W-1:0] start_level,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] start_block,
     input wire                              ntlb_use,
     input wire [            `DZ_SIZE_W-1:0] ntlb_size,
-    input wire [                       1:0] g_walk_level,
+    input wire [           `DZ_LEVEL_W-1:0] g_walk_level,
 
     // Fence blocks of the entering fence
     input  wire [`DZ_VPN_W-1:4] s_mark_first,
@@ -40,15 +41,16 @@ module dz_walk_gpa_record (
   localparam integer CONTEXTS = 4;
 
   // One slot per VS-stage table level and one for the final address
-  localparam integer SLOTS = 5;
-  localparam [2:0] SLOT_FINAL = 3'd4;
+  localparam integer SLOTS = 6;
+  localparam [2:0] SLOT_FINAL = 3'd5;
   localparam integer BLOCK_W = `DZ_VPN_W - 4;
 
   // Spans: the G-stage leaf levels, with 4 KiB and 64 KiB pages inside one 16-page block
-  localparam [1:0] SPAN_BLOCK = 2'd0;
-  localparam [1:0] SPAN_2M = 2'd1;
-  localparam [1:0] SPAN_1G = 2'd2;
-  localparam [1:0] SPAN_512G = 2'd3;
+  localparam [2:0] SPAN_BLOCK = 3'd0;
+  localparam [2:0] SPAN_2M = 3'd1;
+  localparam [2:0] SPAN_1G = 3'd2;
+  localparam [2:0] SPAN_512G = 3'd3;
+  localparam [2:0] SPAN_256T = 3'd4;
 
   // The shared functions read only some of their inputs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -65,29 +67,30 @@ module dz_walk_gpa_record (
   reg slot_done_next[0:CONTEXTS-1][0:SLOTS-1];
   reg [BLOCK_W-1:0] slot_block_reg[0:CONTEXTS-1][0:SLOTS-1];
   reg [BLOCK_W-1:0] slot_block_next[0:CONTEXTS-1][0:SLOTS-1];
-  reg [1:0] slot_span_reg[0:CONTEXTS-1][0:SLOTS-1];
-  reg [1:0] slot_span_next[0:CONTEXTS-1][0:SLOTS-1];
-  reg [1:0] slot_floor_reg[0:CONTEXTS-1][0:SLOTS-1];
-  reg [1:0] slot_floor_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg [2:0] slot_span_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg [2:0] slot_span_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg [2:0] slot_floor_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg [2:0] slot_floor_next[0:CONTEXTS-1][0:SLOTS-1];
   reg [2:0] current_reg[0:CONTEXTS-1];
   reg [2:0] current_next[0:CONTEXTS-1];
 
   // Take the larger of two spans
-  function automatic [1:0] wider;
-    input [1:0] first;
-    input [1:0] second;
+  function automatic [2:0] wider;
+    input [2:0] first;
+    input [2:0] second;
     begin
       wider = (first > second) ? first : second;
     end
   endfunction
 
-  function automatic [1:0] size_span;
+  function automatic [2:0] size_span;
     input [`DZ_SIZE_W-1:0] size;
     begin
       case (size)
         `DZ_SIZE_2M: size_span = SPAN_2M;
         `DZ_SIZE_1G: size_span = SPAN_1G;
         `DZ_SIZE_512G: size_span = SPAN_512G;
+        `DZ_SIZE_256T: size_span = SPAN_256T;
         default: size_span = SPAN_BLOCK;
       endcase
     end
@@ -96,7 +99,7 @@ module dz_walk_gpa_record (
   // Return 1 when either fence block lies in the span around a block
   function automatic overlaps;
     input [BLOCK_W-1:0] block;
-    input [1:0] span;
+    input [2:0] span;
     input [BLOCK_W-1:0] first;
     input [BLOCK_W-1:0] last;
     begin
@@ -106,11 +109,10 @@ module dz_walk_gpa_record (
   endfunction
 
   // Largest G-stage leaf of the walk's mode
-  wire [1:0] mode_span = step_g_sv48 ? SPAN_512G : SPAN_1G;
+  wire [2:0] mode_span = step_g_sv57 ? SPAN_256T : step_g_sv48 ? SPAN_512G : SPAN_1G;
   wire translate_step = step_valid && (step_action == `DZ_WALK_ACTION_TRANSLATE);
-  wire [2:0] start_slot = {1'b0, start_level};
-  wire [2:0] translate_slot = (step_purpose == `DZ_WALK_PURPOSE_FINAL) ? SLOT_FINAL :
-      {1'b0, step_s1_level};
+  wire [2:0] start_slot = start_level;
+  wire [2:0] translate_slot = (step_purpose == `DZ_WALK_PURPOSE_FINAL) ? SLOT_FINAL : step_s1_level;
 
   // Compare the fence with every recorded page
   // A translation starting in this cycle used the caches as they were before the fence, so its
@@ -129,7 +131,7 @@ module dz_walk_gpa_record (
   end
 
   // Next slot state
-  reg [1:0] floor;
+  reg [2:0] floor;
   always @* begin
     floor = SPAN_BLOCK;
     for (i = 0; i < CONTEXTS; i = i + 1) begin

@@ -39,13 +39,15 @@ module dz_walk_lookup #(
     input wire [         `DZ_PPN_W-1:0] s_s1_root,
     input wire [         `DZ_PPN_W-3:0] s_g_root,
     input wire                          s_s1_sv48,
+    input wire                          s_s1_sv57,
     input wire                          s_g_sv48,
+    input wire                          s_g_sv57,
     input wire                          s_g_paged,
     input wire                          s_s1wc_fill,
-    input wire [                   1:0] s_s1wc_level,
+    input wire [       `DZ_LEVEL_W-1:0] s_s1wc_level,
     input wire [           `DZ_PPN_W:0] s_s1wc_data,
     input wire                          s_gwc_fill,
-    input wire [                   1:0] s_gwc_level,
+    input wire [       `DZ_LEVEL_W-1:0] s_gwc_level,
     input wire [         `DZ_PPN_W-1:0] s_gwc_data,
     input wire                          s_ntlb_fill,
     input wire                          s_s1_present,
@@ -61,14 +63,14 @@ module dz_walk_lookup #(
     input wire [       `DZ_GPERM_W-1:0] s_g_gperm,
 
     // Where the walk goes next
-    output wire [           1:0] m_start_level,
-    output wire [  `DZ_PA_W-1:0] m_start_addr,
-    output wire                  m_start_global,
-    output wire                  m_ntlb_use,
-    output wire [`DZ_SIZE_W-1:0] m_ntlb_size,
-    output wire [  `DZ_PA_W-1:0] m_ntlb_addr,
-    output wire [           1:0] m_g_walk_level,
-    output wire [  `DZ_PA_W-1:0] m_g_walk_addr,
+    output wire [`DZ_LEVEL_W-1:0] m_start_level,
+    output wire [   `DZ_PA_W-1:0] m_start_addr,
+    output wire                   m_start_global,
+    output wire                   m_ntlb_use,
+    output wire [ `DZ_SIZE_W-1:0] m_ntlb_size,
+    output wire [   `DZ_PA_W-1:0] m_ntlb_addr,
+    output wire [`DZ_LEVEL_W-1:0] m_g_walk_level,
+    output wire [   `DZ_PA_W-1:0] m_g_walk_addr,
 
     // Completion fields merged over both stages
     output wire [  `DZ_PPN_W-1:0] m_final_ppn,
@@ -83,10 +85,10 @@ module dz_walk_lookup #(
   // Keys: the tags, and the roots that the walk's path starts from
   // A nofill walk may carry an old root under a recycled ASID or VMID, so a hit must name the
   // same root. A stage-1 entry at V=1 holds a PTE read through the G stage, so its key also
-  // holds the G-stage mode and root.
+  // holds the G-stage mode and root. The Sv57 mode bits sit beside the roots.
   localparam integer G_ROOT_W = `DZ_PPN_W - 2;
-  localparam integer S1_KEY_W = S1_TAG_W + `DZ_PPN_W + 2 + G_ROOT_W;
-  localparam integer G_KEY_W = G_TAG_W + G_ROOT_W;
+  localparam integer S1_KEY_W = S1_TAG_W + 1 + `DZ_PPN_W + 3 + G_ROOT_W;
+  localparam integer G_KEY_W = G_TAG_W + 1 + G_ROOT_W;
   localparam integer S1WC_DATA_W = `DZ_PPN_W + 1;
   localparam integer NTLB_DATA_W = `DZ_PBMT_W + `DZ_GPERM_W + `DZ_PPN_W;
 
@@ -110,8 +112,10 @@ module dz_walk_lookup #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [`DZ_VPN_W-1:0] gpn = s_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
-  wire [S1_KEY_W-1:0] s1_key = {s_s1_tag, s_s1_root, s_g_paged, s_g_sv48, s_g_root};
-  wire [G_KEY_W-1:0] g_key = {s_g_tag, s_g_root};
+  wire [S1_KEY_W-1:0] s1_key = {
+    s_s1_tag, s_s1_sv57, s_s1_root, s_g_paged, s_g_sv48, s_g_sv57, s_g_root
+  };
+  wire [G_KEY_W-1:0] g_key = {s_g_tag, s_g_sv57, s_g_root};
 
   // Decode the fence per cache
   // Keep every non-leaf entry on a fence with an address range, because such a fence orders only
@@ -145,7 +149,7 @@ module dz_walk_lookup #(
 
   // Stage-1 non-leaf cache
   wire s1wc_hit;
-  wire [1:0] s1wc_level;
+  wire [`DZ_LEVEL_W-1:0] s1wc_level;
   wire [S1WC_DATA_W-1:0] s1wc_data;
 
   // Stage-1 entries hold no page size
@@ -185,7 +189,7 @@ module dz_walk_lookup #(
 
   // G-stage non-leaf cache and nested TLB
   wire gwc_hit;
-  wire [1:0] gwc_level;
+  wire [`DZ_LEVEL_W-1:0] gwc_level;
   wire [`DZ_PPN_W-1:0] gwc_data;
   wire ntlb_hit;
   wire [NTLB_DATA_W-1:0] ntlb_data;
@@ -195,8 +199,8 @@ module dz_walk_lookup #(
     if (HYP_EN != 0) begin : g_stage_caches
       // Nested TLB entries are all level 0, and G-stage non-leaf entries hold no page size
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [1:0] ntlb_level;
-      wire [`DZ_SIZE_W-1:0] gwc_size;
+      wire [`DZ_LEVEL_W-1:0] ntlb_level;
+      wire [ `DZ_SIZE_W-1:0] gwc_size;
       /* verilator lint_on UNUSEDSIGNAL */
 
       dz_walk_cache #(
@@ -248,7 +252,7 @@ module dz_walk_lookup #(
           .m_lookup_size     (ntlb_size),
           .s_fill_valid      (s_fill_request && s_ntlb_fill),
           .s_fill_cancel     (!s_fill_allowed),
-          .s_fill_level      (2'd0),
+          .s_fill_level      (3'd0),
           .s_fill_page       (gpn),
           .s_fill_data       ({s_g_pbmt, s_g_gperm, s_g_ppn}),
           .s_fill_size       (s_g_size),
@@ -276,7 +280,7 @@ module dz_walk_lookup #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign gwc_hit   = 1'b0;
-      assign gwc_level = 2'd0;
+      assign gwc_level = 3'd0;
       assign gwc_data  = {`DZ_PPN_W{1'b0}};
       assign ntlb_hit  = 1'b0;
       assign ntlb_data = {NTLB_DATA_W{1'b0}};
@@ -291,11 +295,11 @@ module dz_walk_lookup #(
 
   // Start stage 1 below the deepest cached table
   wire s1wc_use = s1wc_hit;
-  wire [1:0] s1_root_level = s_s1_sv48 ? 2'd3 : 2'd2;
-  assign m_start_level = s1wc_use ? s1wc_level - 2'd1 : s1_root_level;
+  wire [`DZ_LEVEL_W-1:0] s1_root_level = s_s1_sv57 ? 3'd4 : s_s1_sv48 ? 3'd3 : 3'd2;
+  assign m_start_level = s1wc_use ? s1wc_level - 3'd1 : s1_root_level;
   wire [`DZ_PPN_W-1:0] start_table = s1wc_use ? s1wc_data[`DZ_PPN_W-1:0] : s_s1_root;
   assign m_start_global = s1wc_use && s1wc_data[`DZ_PPN_W];
-  assign m_start_addr   = {start_table, dz_table_index(s_vpn[35:0], m_start_level), 3'b000};
+  assign m_start_addr   = {start_table, dz_table_index(s_vpn[44:0], m_start_level), 3'b000};
 
   // Check nested TLB permission for the purpose
   wire [`DZ_PBMT_W-1:0] ntlb_pbmt = ntlb_data[NTLB_DATA_W-1-:`DZ_PBMT_W];
@@ -323,11 +327,11 @@ module dz_walk_lookup #(
 
   // Start G stage below the deepest cached table
   wire gwc_use = gwc_hit;
-  wire [1:0] g_root_level = s_g_sv48 ? 2'd3 : 2'd2;
-  assign m_g_walk_level = gwc_use ? gwc_level - 2'd1 : g_root_level;
-  wire [10:0] g_root_index = s_g_sv48 ? gpn[37:27] : gpn[28:18];
+  wire [`DZ_LEVEL_W-1:0] g_root_level = s_g_sv57 ? 3'd4 : s_g_sv48 ? 3'd3 : 3'd2;
+  assign m_g_walk_level = gwc_use ? gwc_level - 3'd1 : g_root_level;
+  wire [10:0] g_root_index = s_g_sv57 ? gpn[46:36] : s_g_sv48 ? gpn[37:27] : gpn[28:18];
   assign m_g_walk_addr = gwc_use ? {gwc_data, dz_table_index(
-      gpn[35:0], m_g_walk_level
+      gpn[44:0], m_g_walk_level
   ), 3'b000} : {s_g_root, g_root_index, 3'b000};
 
   // Combine stage results for a completion

@@ -28,12 +28,12 @@ module dz_walk_step #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [        `DZ_SNAP_W-1:0] s_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [                   1:0] s_s1_level,
+    input wire [       `DZ_LEVEL_W-1:0] s_s1_level,
     input wire [          `DZ_XLEN-1:0] s_s1_pte,
     input wire [          `DZ_PA_W-1:0] s_s1_addr,
     input wire                          s_s1_global,
-    input wire [                   1:0] s_g_level,
-    input wire [          `DZ_PA_W-1:0] s_g_gpa,
+    input wire [       `DZ_LEVEL_W-1:0] s_g_level,
+    input wire [         `DZ_GPA_W-1:0] s_g_gpa,
     input wire [`DZ_WALK_PURPOSE_W-1:0] s_g_purpose,
     input wire [          `DZ_PA_W-1:0] s_addr,
 
@@ -45,13 +45,13 @@ module dz_walk_step #(
     output wire [          `DZ_PA_W-1:0] m_addr,
     output wire [          `DZ_XLEN-1:0] m_compare,
     output wire [          `DZ_XLEN-1:0] m_swap,
-    output wire [          `DZ_PA_W-1:0] m_gpa,
+    output wire [         `DZ_GPA_W-1:0] m_gpa,
     output wire [`DZ_WALK_PURPOSE_W-1:0] m_purpose,
-    output wire [                   1:0] m_s1_level,
+    output wire [       `DZ_LEVEL_W-1:0] m_s1_level,
     output wire [          `DZ_XLEN-1:0] m_s1_pte,
     output wire [          `DZ_PA_W-1:0] m_s1_addr,
     output wire                          m_s1_global,
-    output wire [                   1:0] m_g_level,
+    output wire [       `DZ_LEVEL_W-1:0] m_g_level,
     output wire [       `DZ_FAULT_W-1:0] m_fault,
     output wire [         `DZ_GPA_W-1:0] m_fault_gpa,
     output wire                          m_implicit,
@@ -68,10 +68,10 @@ module dz_walk_step #(
     output wire [        `DZ_PBMT_W-1:0] m_g_pbmt,
     output wire [       `DZ_GPERM_W-1:0] m_g_gperm,
     output wire                          m_s1wc_fill,
-    output wire [                   1:0] m_s1wc_level,
+    output wire [       `DZ_LEVEL_W-1:0] m_s1wc_level,
     output wire [           `DZ_PPN_W:0] m_s1wc_data,
     output wire                          m_gwc_fill,
-    output wire [                   1:0] m_gwc_level,
+    output wire [       `DZ_LEVEL_W-1:0] m_gwc_level,
     output wire [         `DZ_PPN_W-1:0] m_gwc_data,
     output wire                          m_ntlb_fill,
     output wire [         `DZ_VPN_W-1:0] m_vpn,
@@ -80,7 +80,9 @@ module dz_walk_step #(
     output wire [         `DZ_PPN_W-1:0] m_s1_root,
     output wire [         `DZ_PPN_W-3:0] m_g_root,
     output wire                          m_s1_sv48,
+    output wire                          m_s1_sv57,
     output wire                          m_g_sv48,
+    output wire                          m_g_sv57,
     output wire                          m_g_paged,
     output wire [         `DZ_ACC_W-1:0] m_access,
     output wire                          m_mxr,
@@ -104,9 +106,11 @@ module dz_walk_step #(
   wire [`DZ_PPN_W-3:0] g_root = s_snapshot[`DZ_SNAP_G_ROOT_HI:`DZ_SNAP_G_ROOT_LO];
   wire [`DZ_MODE_W-1:0] s1_mode = s1_atp[`DZ_ATP_MODE_HI:`DZ_ATP_MODE_LO];
   wire s1_sv48 = (s1_mode == `DZ_MODE_SV48);
-  wire s1_paged = (s1_mode == `DZ_MODE_SV39) || s1_sv48;
+  wire s1_sv57 = (s1_mode == `DZ_MODE_SV57);
+  wire s1_paged = (s1_mode == `DZ_MODE_SV39) || s1_sv48 || s1_sv57;
   wire g_sv48 = (g_mode == `DZ_MODE_SV48);
-  wire g_paged = (HYP_EN != 0) && s_virt && ((g_mode == `DZ_MODE_SV39) || g_sv48);
+  wire g_sv57 = (g_mode == `DZ_MODE_SV57);
+  wire g_paged = (HYP_EN != 0) && s_virt && ((g_mode == `DZ_MODE_SV39) || g_sv48 || g_sv57);
   wire [`DZ_ASID_W-1:0] asid = s1_atp[`DZ_ATP_ASID_HI:`DZ_ATP_ASID_LO];
   wire [`DZ_DOMAIN_W-1:0] domain = s_snapshot[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO];
   wire mxr = s_snapshot[`DZ_SNAP_G_MXR];
@@ -124,7 +128,7 @@ module dz_walk_step #(
   // Select check inputs by stage
   wire g_event = (s_event == `DZ_WALK_EVENT_PTE) && s_gstage;
   wire s1_event = (s_event == `DZ_WALK_EVENT_PTE) && !s_gstage;
-  wire [35:0] gpn = s_g_gpa[47:`DZ_OFFSET_W];
+  wire [`DZ_VPN_W-1:0] gpn = s_g_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
   reg [`DZ_ACC_W-1:0] g_access;
   always @* begin
     case (s_g_purpose)
@@ -148,7 +152,7 @@ module dz_walk_step #(
   ) pte_check (
       .pte        (s_pte),
       .level      (g_event ? s_g_level : s_s1_level),
-      .page       (g_event ? gpn[26:0] : s_vpn[26:0]),
+      .page       (g_event ? gpn[35:0] : s_vpn[35:0]),
       .access     (g_event ? g_access : s_access),
       .user       (g_event || (s_priv == `DZ_PRIV_U)),
       .sum        (!g_event && s1_sum),
@@ -172,20 +176,29 @@ module dz_walk_step #(
   wire [`DZ_XLEN-1:0] s1_leaf_updated = s1_leaf | ({{(`DZ_XLEN - 1) {1'b0}}, 1'b1} << `DZ_PTE_A) |
       ({{(`DZ_XLEN - 1) {1'b0}}, store} << `DZ_PTE_D);
   wire [`DZ_PPN_W-1:0] pte_ppn = s_pte[`DZ_PTE_PPN_HI:`DZ_PTE_PPN_LO];
-  wire [1:0] s1_next_level = s_s1_level - 2'd1;
-  wire [1:0] g_next_level = s_g_level - 2'd1;
-  wire [`DZ_PA_W-1:0] s1_next_addr = {pte_ppn, dz_table_index(s_vpn[35:0], s1_next_level), 3'b000};
-  wire [`DZ_PA_W-1:0] g_next_addr = {pte_ppn, dz_table_index(gpn, g_next_level), 3'b000};
+  wire [`DZ_LEVEL_W-1:0] s1_next_level = s_s1_level - 3'd1;
+  wire [`DZ_LEVEL_W-1:0] g_next_level = s_g_level - 3'd1;
+  wire [`DZ_PA_W-1:0] s1_next_addr = {pte_ppn, dz_table_index(s_vpn[44:0], s1_next_level), 3'b000};
+  wire [`DZ_PA_W-1:0] g_next_addr = {pte_ppn, dz_table_index(gpn[44:0], g_next_level), 3'b000};
   wire [`DZ_PA_W-1:0] host_addr = {check_granule, s_g_gpa[`DZ_OFFSET_W-1:0]};
-  wire [`DZ_PA_W-1:0] final_gpa = {check_granule, {`DZ_OFFSET_W{1'b0}}};
-  wire [`DZ_PA_W-1:0] bare_gpa = {{(`DZ_PA_W - `DZ_GPA_W) {1'b0}}, s_vpn, {`DZ_OFFSET_W{1'b0}}};
+  wire [`DZ_GPA_W-1:0] final_gpa = {
+    {(`DZ_GPA_W - `DZ_PA_W) {1'b0}}, check_granule, {`DZ_OFFSET_W{1'b0}}
+  };
+  wire [`DZ_GPA_W-1:0] bare_gpa = {s_vpn, {`DZ_OFFSET_W{1'b0}}};
+
+  // Widen host-physical PTE addresses to guest-physical ones
+  wire [`DZ_GPA_W-1:0] s1_next_gpa = {{(`DZ_GPA_W - `DZ_PA_W) {1'b0}}, s1_next_addr};
+  wire [`DZ_GPA_W-1:0] s1_leaf_gpa = {{(`DZ_GPA_W - `DZ_PA_W) {1'b0}}, s_s1_addr};
 
   // Return 1 when a guest-physical address is beyond the G-stage mode
+  // Sv57x4 takes every address held here, because the walk carries 59 bits.
   function automatic gpa_out_of_range;
-    input [`DZ_PA_W-1:41] gpa;
+    input [`DZ_GPA_W-1:41] gpa;
     input sv48;
+    input sv57;
     begin
-      if (sv48) gpa_out_of_range = |gpa[`DZ_PA_W-1:50];
+      if (sv57) gpa_out_of_range = 1'b0;
+      else if (sv48) gpa_out_of_range = |gpa[`DZ_GPA_W-1:50];
       else gpa_out_of_range = |gpa;
     end
   endfunction
@@ -196,13 +209,13 @@ module dz_walk_step #(
   reg [`DZ_PA_W-1:0] addr_next;
   reg [`DZ_XLEN-1:0] compare_next;
   reg [`DZ_XLEN-1:0] swap_next;
-  reg [`DZ_PA_W-1:0] gpa_next;
+  reg [`DZ_GPA_W-1:0] gpa_next;
   reg [`DZ_WALK_PURPOSE_W-1:0] purpose_next;
-  reg [1:0] s1_level_next;
+  reg [`DZ_LEVEL_W-1:0] s1_level_next;
   reg [`DZ_XLEN-1:0] s1_pte_next;
   reg [`DZ_PA_W-1:0] s1_addr_next;
   reg s1_global_next;
-  reg [1:0] g_level_next;
+  reg [`DZ_LEVEL_W-1:0] g_level_next;
   reg [`DZ_FAULT_W-1:0] fault_next;
   reg [`DZ_GPA_W-1:0] fault_gpa_next;
   reg implicit_next;
@@ -216,13 +229,14 @@ module dz_walk_step #(
 
   // Request a G-stage translation, or fault when the address is out of range
   task automatic translate;
-    input [`DZ_PA_W-1:0] target;
+    input [`DZ_GPA_W-1:0] target;
     input [`DZ_WALK_PURPOSE_W-1:0] target_purpose;
     input sv48;
+    input sv57;
     begin
       gpa_next = target;
       purpose_next = target_purpose;
-      if (gpa_out_of_range(target[`DZ_PA_W-1:41], sv48)) begin
+      if (gpa_out_of_range(target[`DZ_GPA_W-1:41], sv48, sv57)) begin
         // The fault keeps the fill decision made so far
         guest_fault(target[`DZ_GPA_W-1:0], target_purpose, fill_next);
       end else begin
@@ -277,17 +291,17 @@ module dz_walk_step #(
           fault_next = `DZ_FAULT_ACCESS;
         end else if (!s1_paged && !g_paged) begin
           s1_present_next = 1'b1;
-          s1_ppn_next = {{(`DZ_PPN_W - `DZ_VPN_W) {1'b0}}, s_vpn};
+          s1_ppn_next = s_vpn[`DZ_PPN_W-1:0];
           s1_size_next = `DZ_SIZE_4K;
         end else if (!s1_paged) begin
-          translate(bare_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48);
+          translate(bare_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48, g_sv57);
         end else begin
           action_next = `DZ_WALK_ACTION_S1_START;
         end
       end
 
       `DZ_WALK_EVENT_TRANSLATE: begin
-        translate(s_g_gpa, s_g_purpose, g_sv48);
+        translate(s_g_gpa, s_g_purpose, g_sv48, g_sv57);
       end
 
       default: begin
@@ -303,7 +317,7 @@ module dz_walk_step #(
             s1_addr_next   = s1_next_addr;
             s1_global_next = s_s1_global | s_pte[`DZ_PTE_G];
             if (g_paged) begin
-              translate(s1_next_addr, `DZ_WALK_PURPOSE_PTE, g_sv48);
+              translate(s1_next_gpa, `DZ_WALK_PURPOSE_PTE, g_sv48, g_sv57);
             end else begin
               action_next = `DZ_WALK_ACTION_READ;
               addr_next   = s1_next_addr;
@@ -315,13 +329,13 @@ module dz_walk_step #(
               fill_next  = check_accessed && !g_paged;
             end else if (check_need_update) begin
               if (g_paged) begin
-                translate(s_s1_addr, `DZ_WALK_PURPOSE_UPDATE, g_sv48);
+                translate(s1_leaf_gpa, `DZ_WALK_PURPOSE_UPDATE, g_sv48, g_sv57);
               end else begin
                 action_next = `DZ_WALK_ACTION_ATOMIC;
                 addr_next   = s_s1_addr;
               end
             end else if (g_paged) begin
-              translate(final_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48);
+              translate(final_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48, g_sv57);
             end else begin
               fill_next = 1'b1;
             end
@@ -376,13 +390,13 @@ module dz_walk_step #(
   reg [`DZ_PA_W-1:0] addr_reg;
   reg [`DZ_XLEN-1:0] compare_reg;
   reg [`DZ_XLEN-1:0] swap_reg;
-  reg [`DZ_PA_W-1:0] gpa_reg;
+  reg [`DZ_GPA_W-1:0] gpa_reg;
   reg [`DZ_WALK_PURPOSE_W-1:0] purpose_reg;
-  reg [1:0] s1_level_reg;
+  reg [`DZ_LEVEL_W-1:0] s1_level_reg;
   reg [`DZ_XLEN-1:0] s1_pte_reg;
   reg [`DZ_PA_W-1:0] s1_addr_reg;
   reg s1_global_reg;
-  reg [1:0] g_level_reg;
+  reg [`DZ_LEVEL_W-1:0] g_level_reg;
   reg [`DZ_FAULT_W-1:0] fault_reg;
   reg [`DZ_GPA_W-1:0] fault_gpa_reg;
   reg implicit_reg;
@@ -399,10 +413,10 @@ module dz_walk_step #(
   reg [`DZ_PBMT_W-1:0] g_pbmt_reg;
   reg [`DZ_GPERM_W-1:0] g_gperm_reg;
   reg s1wc_fill_reg;
-  reg [1:0] s1wc_level_reg;
+  reg [`DZ_LEVEL_W-1:0] s1wc_level_reg;
   reg [`DZ_PPN_W:0] s1wc_data_reg;
   reg gwc_fill_reg;
-  reg [1:0] gwc_level_reg;
+  reg [`DZ_LEVEL_W-1:0] gwc_level_reg;
   reg [`DZ_PPN_W-1:0] gwc_data_reg;
   reg ntlb_fill_reg;
   reg [`DZ_VPN_W-1:0] vpn_reg;
@@ -411,7 +425,9 @@ module dz_walk_step #(
   reg [`DZ_PPN_W-1:0] s1_root_reg;
   reg [`DZ_PPN_W-3:0] g_root_reg;
   reg s1_sv48_reg;
+  reg s1_sv57_reg;
   reg g_sv48_reg;
+  reg g_sv57_reg;
   reg g_paged_reg;
   reg [`DZ_ACC_W-1:0] access_reg;
   reg mxr_reg;
@@ -478,7 +494,9 @@ module dz_walk_step #(
       s1_root_reg <= s1_atp[`DZ_ATP_PPN_HI:`DZ_ATP_PPN_LO];
       g_root_reg <= g_root;
       s1_sv48_reg <= s1_sv48;
+      s1_sv57_reg <= s1_sv57;
       g_sv48_reg <= g_sv48;
+      g_sv57_reg <= g_sv57;
       g_paged_reg <= g_paged;
       access_reg <= s_access;
       mxr_reg <= mxr;
@@ -531,7 +549,9 @@ module dz_walk_step #(
   assign m_s1_root = s1_root_reg;
   assign m_g_root = g_root_reg;
   assign m_s1_sv48 = s1_sv48_reg;
+  assign m_s1_sv57 = s1_sv57_reg;
   assign m_g_sv48 = g_sv48_reg;
+  assign m_g_sv57 = g_sv57_reg;
   assign m_g_paged = g_paged_reg;
   assign m_access = access_reg;
   assign m_mxr = mxr_reg;

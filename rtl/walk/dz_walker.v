@@ -128,12 +128,12 @@ module dz_walker #(
   wire pick_virt;
   wire pick_nofill;
   wire [`DZ_SNAP_W-1:0] pick_snapshot;
-  wire [1:0] pick_s1_level;
+  wire [`DZ_LEVEL_W-1:0] pick_s1_level;
   wire [`DZ_XLEN-1:0] pick_s1_pte;
   wire [`DZ_PA_W-1:0] pick_s1_addr;
   wire pick_s1_global;
-  wire [1:0] pick_g_level;
-  wire [`DZ_PA_W-1:0] pick_g_gpa;
+  wire [`DZ_LEVEL_W-1:0] pick_g_level;
+  wire [`DZ_GPA_W-1:0] pick_g_gpa;
   wire [`DZ_WALK_PURPOSE_W-1:0] pick_g_purpose;
   wire [`DZ_PA_W-1:0] pick_addr;
   wire held_fill;
@@ -213,13 +213,13 @@ module dz_walker #(
   wire [          `DZ_PA_W-1:0] step_addr;
   wire [          `DZ_XLEN-1:0] step_compare;
   wire [          `DZ_XLEN-1:0] step_swap;
-  wire [          `DZ_PA_W-1:0] step_gpa;
+  wire [         `DZ_GPA_W-1:0] step_gpa;
   wire [`DZ_WALK_PURPOSE_W-1:0] step_purpose;
-  wire [                   1:0] step_s1_level;
+  wire [       `DZ_LEVEL_W-1:0] step_s1_level;
   wire [          `DZ_XLEN-1:0] step_s1_pte;
   wire [          `DZ_PA_W-1:0] step_s1_addr;
   wire                          step_s1_global;
-  wire [                   1:0] step_g_level;
+  wire [       `DZ_LEVEL_W-1:0] step_g_level;
   wire [       `DZ_FAULT_W-1:0] step_fault;
   wire [         `DZ_GPA_W-1:0] step_fault_gpa;
   wire                          step_implicit;
@@ -236,10 +236,10 @@ module dz_walker #(
   wire [        `DZ_PBMT_W-1:0] step_g_pbmt;
   wire [       `DZ_GPERM_W-1:0] step_g_gperm;
   wire                          step_s1wc_fill;
-  wire [                   1:0] step_s1wc_level;
+  wire [       `DZ_LEVEL_W-1:0] step_s1wc_level;
   wire [       S1WC_DATA_W-1:0] step_s1wc_data;
   wire                          step_gwc_fill;
-  wire [                   1:0] step_gwc_level;
+  wire [       `DZ_LEVEL_W-1:0] step_gwc_level;
   wire [         `DZ_PPN_W-1:0] step_gwc_data;
   wire                          step_ntlb_fill;
   wire [         `DZ_VPN_W-1:0] step_vpn;
@@ -248,7 +248,9 @@ module dz_walker #(
   wire [         `DZ_PPN_W-1:0] step_s1_root;
   wire [         `DZ_PPN_W-3:0] step_g_root;
   wire                          step_s1_sv48;
+  wire                          step_s1_sv57;
   wire                          step_g_sv48;
+  wire                          step_g_sv57;
   wire                          step_g_paged;
   wire [         `DZ_ACC_W-1:0] step_access;
   wire                          step_mxr;
@@ -328,7 +330,9 @@ module dz_walker #(
       .m_s1_root       (step_s1_root),
       .m_g_root        (step_g_root),
       .m_s1_sv48       (step_s1_sv48),
+      .m_s1_sv57       (step_s1_sv57),
       .m_g_sv48        (step_g_sv48),
+      .m_g_sv57        (step_g_sv57),
       .m_g_paged       (step_g_paged),
       .m_access        (step_access),
       .m_mxr           (step_mxr),
@@ -344,13 +348,13 @@ module dz_walker #(
   wire                   cache_fill_allowed = cache_fill_request && !step_marked;
 
   // Walk caches and completion merge
-  wire [            1:0] start_level;
+  wire [`DZ_LEVEL_W-1:0] start_level;
   wire [   `DZ_PA_W-1:0] start_addr;
   wire                   start_global;
   wire                   ntlb_use;
   wire [ `DZ_SIZE_W-1:0] ntlb_size;
   wire [   `DZ_PA_W-1:0] ntlb_addr;
-  wire [            1:0] g_walk_level;
+  wire [`DZ_LEVEL_W-1:0] g_walk_level;
   wire [   `DZ_PA_W-1:0] g_walk_addr;
   wire [  `DZ_PPN_W-1:0] final_ppn;
   wire [ `DZ_SIZE_W-1:0] final_size;
@@ -387,13 +391,15 @@ module dz_walker #(
       .s_mxr           (step_mxr),
       .s_nofill        (step_nofill),
       .s_vpn           (step_vpn),
-      .s_gpa           (step_gpa[`DZ_GPA_W-1:0]),
+      .s_gpa           (step_gpa),
       .s_s1_tag        (step_s1_tag),
       .s_g_tag         (step_g_tag),
       .s_s1_root       (step_s1_root),
       .s_g_root        (step_g_root),
       .s_s1_sv48       (step_s1_sv48),
+      .s_s1_sv57       (step_s1_sv57),
       .s_g_sv48        (step_g_sv48),
+      .s_g_sv57        (step_g_sv57),
       .s_g_paged       (step_g_paged),
       .s_s1wc_fill     (step_s1wc_fill),
       .s_s1wc_level    (step_s1wc_level),
@@ -445,13 +451,14 @@ module dz_walker #(
       .step_block   (step_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W+4]),
       .step_s1_level(step_s1_level),
       .step_g_sv48  (step_g_sv48),
+      .step_g_sv57  (step_g_sv57),
       .step_g_paged (step_g_paged),
       .step_g_table (step_g_table),
       .step_g_leaf  (step_g_leaf),
       .step_g_level (step_g_level),
       .step_g_size  (step_g_size),
       .start_level  (start_level),
-      .start_block  (start_addr[`DZ_GPA_W-1:`DZ_OFFSET_W+4]),
+      .start_block  ({{(`DZ_GPA_W - `DZ_PA_W) {1'b0}}, start_addr[`DZ_PA_W-1:`DZ_OFFSET_W+4]}),
       .ntlb_use     (ntlb_use),
       .ntlb_size    (ntlb_size),
       .g_walk_level (g_walk_level),

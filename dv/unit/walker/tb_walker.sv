@@ -524,7 +524,7 @@ module tb_walker;
     walks[mshr] = w;
     s_start_valid = 1'b1;
     s_start_mshr = MSHR_W'(mshr);
-    s_start_vpn = w.req.va[49:12];
+    s_start_vpn = w.req.va[58:12];
     s_start_access = 2'(w.req.access);
     s_start_priv = 2'(w.req.priv);
     s_start_virt = w.req.virt;
