@@ -599,6 +599,7 @@ module tb_walker;
   endfunction
 
   `include "tb_walker_tests.svh"
+  `include "tb_walker_sv57.svh"
 
   // Main
   initial begin

@@ -1162,11 +1162,12 @@ task automatic run_tests(string test);
   if (all || test == "reset") test_reset();
   if (all || test == "cache_roots") test_cache_roots();
   if (all || test == "cache_fences") test_cache_fences();
+  run_sv57_tests(test);
 endtask
 
 // Fence with an address range, given as the slice gives it: the two aligned 16-page blocks
 task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr, int pages);
-  longint unsigned first_page = (addr >> 12) & 64'h3f_ffff_ffff;
+  longint unsigned first_page = (addr >> 12) & 64'h7fff_ffff_ffff;
   longint unsigned last_page = first_page + longint'((pages > 1) ? pages - 1 : 0);
   @(negedge clk);
   s_mark_valid = 1'b1;
@@ -1176,8 +1177,8 @@ task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr,
   s_mark_vmid = 14'(vmid);
   s_mark_vmid_all = 1'b0;
   s_mark_address = 1'b1;
-  s_mark_first = 34'(first_page >> 4);
-  s_mark_last = 34'(last_page >> 4);
+  s_mark_first = (`DZ_VPN_W - 4)'(first_page >> 4);
+  s_mark_last = (`DZ_VPN_W - 4)'(last_page >> 4);
   marks_sent++;
   @(negedge clk);
   s_mark_valid   = 1'b0;
@@ -1385,7 +1386,7 @@ end
 // Present an address fence of a range for one cycle and return the cycle it entered
 task automatic fence_range_at(int ftype, int asid, int vmid, longint unsigned addr, int pages,
                               output longint unsigned entered);
-  longint unsigned first_page = (addr >> 12) & 64'h3f_ffff_ffff;
+  longint unsigned first_page = (addr >> 12) & 64'h7fff_ffff_ffff;
   longint unsigned last_page = first_page + longint'((pages > 1) ? pages - 1 : 0);
   @(negedge clk);
   entered = cycle;
@@ -1396,8 +1397,8 @@ task automatic fence_range_at(int ftype, int asid, int vmid, longint unsigned ad
   s_mark_vmid = 14'(vmid);
   s_mark_vmid_all = 1'b0;
   s_mark_address = 1'b1;
-  s_mark_first = first_page[37:4];
-  s_mark_last = last_page[37:4];
+  s_mark_first = first_page[`DZ_VPN_W-1:4];
+  s_mark_last = last_page[`DZ_VPN_W-1:4];
   marks_sent++;
   @(negedge clk);
   s_mark_valid   = 1'b0;
@@ -1407,10 +1408,10 @@ endtask
 // Return 1 when a fence's two aligned 16-page blocks meet the page [base, base + span)
 function automatic bit fence_meets(longint unsigned base, longint unsigned span,
                                    longint unsigned addr, int pages);
-  longint unsigned page_first = (base & 64'h3_ffff_ffff_ffff) >> 16;
-  longint unsigned page_last = ((base & 64'h3_ffff_ffff_ffff) + span - 1) >> 16;
-  longint unsigned fence_first = (addr & 64'h3_ffff_ffff_ffff) >> 16;
-  longint unsigned fence_last = (((addr & 64'h3_ffff_ffff_ffff) >> 12) +
+  longint unsigned page_first = (base & 64'h7ff_ffff_ffff_ffff) >> 16;
+  longint unsigned page_last = ((base & 64'h7ff_ffff_ffff_ffff) + span - 1) >> 16;
+  longint unsigned fence_first = (addr & 64'h7ff_ffff_ffff_ffff) >> 16;
+  longint unsigned fence_last = (((addr & 64'h7ff_ffff_ffff_ffff) >> 12) +
                                  longint'((pages > 1) ? pages - 1 : 0)) >> 4;
   return (fence_first >= page_first && fence_first <= page_last) ||
       (fence_last >= page_first && fence_last <= page_last);
