@@ -121,8 +121,9 @@ L1 TLB
 ------
 
 The ITLB has 32 entries and the DTLB 48, fully associative over 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB
-and 256 TiB pages. An entry holds the 47-bit VPN, page size, V, ASID, VMID, the global bit, the stage-1 Bare bit, the page base PPN, the PBMT type, the stage-1 permissions (R, W, X, U, D),
-the G-stage permissions (R, W, X, D) and, for V=1, the size of the VS-stage leaf. Every cached entry has
+and 256 TiB pages. An entry holds the 47-bit VPN, page size, V, ASID, VMID, the global bit, the
+stage-1 Bare bit, the page base PPN, the PBMT type, the stage-1 permissions (R, W, X, U, D), the
+G-stage permissions (R, W, X, D) and, for V=1, the size of the VS-stage leaf. Every cached entry has
 A set.
 
 A request is matched in the cycle it is accepted and answered from a register in the next cycle. A
