@@ -5,3 +5,4 @@ dv/cover/dz_walk_step_cov.sv
 dv/cover/dz_mshr_cov.sv
 dv/cover/dz_shootdown_cov.sv
 dv/cover/dz_sweep_cov.sv
+dv/cover/dz_sp_array_cov.sv

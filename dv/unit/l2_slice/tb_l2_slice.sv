@@ -251,6 +251,83 @@ module tb_l2_slice;
       .rlast  (rlast)
   );
 
+  // Superpage array alone, for pages the walker of this testbench does not make
+  localparam int SP_ENTRIES = 8;
+  logic                        sp_key_virt = 1'b0;
+  logic [       `DZ_VPN_W-1:0] sp_key_vpn = '0;
+  logic [      `DZ_ASID_W-1:0] sp_key_asid = '0;
+  logic [      `DZ_VMID_W-1:0] sp_key_vmid = '0;
+  logic                        sp_key_s1bare = 1'b0;
+  logic [    `DZ_DOMAIN_W-1:0] sp_key_domain = '0;
+  logic                        sp_fill_valid = 1'b0;
+  logic [       `DZ_PPN_W-1:0] sp_fill_ppn = '0;
+  logic [      `DZ_SIZE_W-1:0] sp_fill_size = '0;
+  logic                        sp_fill_global = 1'b0;
+  logic [      `DZ_SIZE_W-1:0] sp_fill_s1_size = '0;
+  logic                        sp_fence_valid = 1'b0;
+  logic [`DZ_FENCE_TYPE_W-1:0] sp_fence_type = '0;
+  logic                        sp_fence_addr_all = 1'b0;
+  logic [       `DZ_VPN_W-1:4] sp_fence_first = '0;
+  logic [       `DZ_VPN_W-1:4] sp_fence_last = '0;
+  logic [      `DZ_ASID_W-1:0] sp_fence_asid = '0;
+  logic                        sp_fence_asid_all = 1'b0;
+  logic [      `DZ_VMID_W-1:0] sp_fence_vmid = '0;
+  logic                        sp_fence_vmid_all = 1'b0;
+  wire                         sp_look_hit;
+  wire                         sp_look_allowed;
+  wire  [       `DZ_PPN_W-1:0] sp_look_ppn;
+  wire  [      `DZ_SIZE_W-1:0] sp_look_size;
+  wire  [      `DZ_PBMT_W-1:0] sp_look_pbmt;
+  wire                         sp_look_global;
+  wire  [      `DZ_PERM_W-1:0] sp_look_perm;
+  wire  [     `DZ_GPERM_W-1:0] sp_look_gperm;
+  wire  [      `DZ_SIZE_W-1:0] sp_look_s1_size;
+
+  dz_sp_array #(
+      .ENTRIES(SP_ENTRIES),
+      .INDEX_W(3)
+  ) sp_dut (
+      .clk              (clk),
+      .rst              (rst),
+      .key_vpn          (sp_key_vpn),
+      .key_virt         (sp_key_virt),
+      .key_asid         (sp_key_asid),
+      .key_vmid         (sp_key_vmid),
+      .key_s1bare       (sp_key_s1bare),
+      .key_domain       (sp_key_domain),
+      .access           (`DZ_ACC_LOAD),
+      .priv             (`DZ_PRIV_S),
+      .s1_sum           (1'b0),
+      .s1_mxr           (1'b0),
+      .g_mxr            (1'b0),
+      .look_hit         (sp_look_hit),
+      .look_allowed     (sp_look_allowed),
+      .look_ppn         (sp_look_ppn),
+      .look_size        (sp_look_size),
+      .look_pbmt        (sp_look_pbmt),
+      .look_global      (sp_look_global),
+      .look_perm        (sp_look_perm),
+      .look_gperm       (sp_look_gperm),
+      .look_s1_size     (sp_look_s1_size),
+      .fill_valid       (sp_fill_valid),
+      .fill_ppn         (sp_fill_ppn),
+      .fill_size        (sp_fill_size),
+      .fill_pbmt        (`DZ_PBMT_PMA),
+      .fill_global      (sp_fill_global),
+      .fill_perm        (5'b10111),
+      .fill_gperm       (4'b1111),
+      .fill_s1_size     (sp_fill_s1_size),
+      .fence_valid      (sp_fence_valid),
+      .fence_type       (sp_fence_type),
+      .fence_addr_all   (sp_fence_addr_all),
+      .fence_block_first(sp_fence_first),
+      .fence_block_last (sp_fence_last),
+      .fence_asid       (sp_fence_asid),
+      .fence_asid_all   (sp_fence_asid_all),
+      .fence_vmid       (sp_fence_vmid),
+      .fence_vmid_all   (sp_fence_vmid_all)
+  );
+
   // Scoreboard state
   typedef struct {
     int port;
@@ -715,6 +792,7 @@ module tb_l2_slice;
     @(posedge clk);
   endtask
 
+  `include "tests_sp_array.svh"
   `include "tests_l2_slice.svh"
 
   // Cycle watchdog

@@ -1,5 +1,15 @@
 // L2 slice tests
 
+// Word layout of the set array at four slices, for fault injection: the tag of the VPN bits above
+// the slice and set bits, then ASID, VMID, V, stage-1 Bare, domain and global, then the
+// translation, then the parity bits of the two halves. Bits from 128 up sit in the 256x34 macro.
+localparam int L2_TAG_W = `DZ_VPN_W - 10;
+localparam int L2_TAG_HALF_W = L2_TAG_W + `DZ_ASID_W + `DZ_VMID_W + 3 + `DZ_DOMAIN_W;
+localparam int L2_WORD_W = L2_TAG_HALF_W + `DZ_PPN_W + `DZ_PBMT_W + `DZ_PERM_W + `DZ_GPERM_W +
+    `DZ_SIZE_W + 2;
+localparam int L2_PARITY_TAG = L2_WORD_W - 2;
+localparam int L2_MAIN_W = 128;
+
 longint unsigned next_page = 64'h0000_0001_0000_0000;
 longint unsigned next_va = 64'h0000_0010_0000_0000;
 
@@ -1850,21 +1860,21 @@ endtask
 
 // Flip a parity-covered bit of the way that holds a page in a set
 task automatic break_way(int set, longint unsigned va);
-  logic [27:0] tag = 28'((va >> 12) >> 10);
+  logic [L2_TAG_W-1:0] tag = L2_TAG_W'((va >> 12) >> 10);
   int found = 0;
-  if (dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][27:0] == tag) begin
+  if (dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][L2_TAG_W-1:0] == tag) begin
     dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70];
     found++;
   end
-  if (dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][27:0] == tag) begin
+  if (dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][L2_TAG_W-1:0] == tag) begin
     dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70];
     found++;
   end
-  if (dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][27:0] == tag) begin
+  if (dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][L2_TAG_W-1:0] == tag) begin
     dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70];
     found++;
   end
-  if (dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][27:0] == tag) begin
+  if (dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][L2_TAG_W-1:0] == tag) begin
     dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70];
     found++;
   end
@@ -1973,6 +1983,211 @@ task automatic test_fence_range_blocks();
   end
 endtask
 
+// Flip one bit of a set's word in every way
+task automatic flip_word_bit(int set, int bit_index);
+  dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][bit_index] = !dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][bit_index];
+  dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][bit_index] = !dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][bit_index];
+  dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][bit_index] = !dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][bit_index];
+  dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][bit_index] = !dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][bit_index];
+endtask
+
+// 4 KiB entries with every VPN bit above bit 37 set, a fault in the new tag bits, and parity
+// errors on the bits of the 256x34 macro
+task automatic test_high_tag();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 44), 0, 0);
+  longint unsigned va_high = here(64'hFFFF_FFFF_FFFF_F000);
+  longint unsigned va_low = va_high & 64'h0000_7FFF_FFFF_FFFF;
+  longint unsigned pa_high = fresh_pa(64'h1000);
+  longint unsigned pa_low = fresh_pa(64'h1000);
+  int set = set_of_va(va_high);
+  int tag_bits[3] = '{L2_TAG_W - 9, L2_TAG_W - 5, L2_TAG_W - 1};
+  int events;
+  bit walked;
+  int id;
+  test_name = "high_tag";
+  $display("tb_l2_slice: running %s", test_name);
+  pass_check(L2_WORD_W == 133 && L2_WORD_W > L2_MAIN_W, $sformatf("word of %0d bits", L2_WORD_W));
+  pass_check(
+      (((va_high >> 12) & ((64'h1 << `DZ_VPN_W) - 1)) >> 38) == ((64'h1 << (`DZ_VPN_W - 38)) - 1),
+      "high page sets every VPN bit above bit 37");
+  pass_check(set_of_va(va_low) == set, "high and low pages share one set");
+  void'(pt_map(PT_SV48, root, va_high, pa_high, 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(PT_SV48, root, va_low, pa_low, 0, PTE_LEAF_RWX, cycle));
+  flush_all();
+
+  // Fill both, then both hit with their own pages
+  for (int i = 0; i < 2; i++) begin
+    void'(send(10, i, (i == 0) ? va_high : va_low, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+    drain();
+  end
+  for (int i = 0; i < 2; i++) begin
+    lookup_walks(10, 2 + i, (i == 0) ? va_high : va_low, 0, PRIV_S, c, 0, walked, id);
+    pass_check(!walked, $sformatf("%s page hits", (i == 0) ? "high" : "low"));
+    pass_check(reqs_all[id].ppn == (((i == 0) ? pa_high : pa_low) >> 12), $sformatf(
+               "%s page answers its own frame", (i == 0) ? "high" : "low"));
+  end
+
+  // Move the entry to another page through one new tag bit, parity kept: the lookup misses
+  foreach (tag_bits[t]) begin
+    flush_all();
+    void'(send(10, 0, va_high, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+    drain();
+    flip_word_bit(set, tag_bits[t]);
+    flip_word_bit(set, L2_PARITY_TAG);
+
+    // Let the pipeline checker's record of each way's tag follow the change, which no parity
+    // check can see
+    dut.u_pipe.u_l2_pipe_chk.shadow_tag[set*4+0] = dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][L2_TAG_HALF_W-1:0];
+    dut.u_pipe.u_l2_pipe_chk.shadow_tag[set*4+1] = dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][L2_TAG_HALF_W-1:0];
+    dut.u_pipe.u_l2_pipe_chk.shadow_tag[set*4+2] = dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][L2_TAG_HALF_W-1:0];
+    dut.u_pipe.u_l2_pipe_chk.shadow_tag[set*4+3] = dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][L2_TAG_HALF_W-1:0];
+    events = parity_count;
+    lookup_walks(10, 1, va_high, 0, PRIV_S, c, 0, walked, id);
+    pass_check(walked, $sformatf("tag bit %0d flipped: the page misses", tag_bits[t]));
+    pass_check(parity_count == events, $sformatf(
+               "tag bit %0d flipped with its parity: no error", tag_bits[t]));
+  end
+
+  // Flip each bit of the 256x34 macro alone: a parity error and a walk
+  for (int b = L2_MAIN_W; b < L2_WORD_W; b++) begin
+    flush_all();
+    void'(send(10, 0, va_high, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+    drain();
+    flip_word_bit(set, b);
+    events = parity_count;
+    lookup_walks(10, 1, va_high, 0, PRIV_S, c, 0, walked, id);
+    pass_check(walked, $sformatf("bit %0d flipped: the page is walked again", b));
+    pass_check(parity_count == events + 1, $sformatf("bit %0d flipped: one parity error", b));
+    lookup_walks(10, 2, va_high, 0, PRIV_S, c, 0, walked, id);
+    pass_check(!walked, $sformatf("bit %0d flipped: the refilled page hits", b));
+  end
+endtask
+
+// Single-page, range and ASID fences at the top of the space, over 4 KiB entries and superpages
+task automatic test_top_fences();
+  longint unsigned root_4k = pt_new_root(PT_SV48);
+  longint unsigned root_2m = pt_new_root(PT_SV48);
+  longint unsigned root_512g = pt_new_root(PT_SV48);
+  ref_ctx_t c_4k = make_ctx(pt_atp(PT_SV48, root_4k, 50), 0, 0);
+  ref_ctx_t c_2m = make_ctx(pt_atp(PT_SV48, root_2m, 51), 0, 0);
+  ref_ctx_t c_512g = make_ctx(pt_atp(PT_SV48, root_512g, 52), 0, 0);
+  longint unsigned top = 64'hFFFF_FFFF_FFFF_F000;
+  longint unsigned vas[5];
+  ref_ctx_t ctxs[5];
+  ref_fence_t fences[7];
+  bit exact[7];
+  bit walked;
+  int id;
+  test_name = "top_fences";
+  $display("tb_l2_slice: running %s", test_name);
+  vas  = '{here(top), here(top - 64'h2_0000), here(top), here(top), here(64'hFFFF_FF80_0000_0000)};
+  ctxs = '{c_4k, c_4k, c_2m, c_512g, c_512g};
+  void'(pt_map(PT_SV48, root_4k, vas[0], fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(PT_SV48, root_4k, vas[1], fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(
+      PT_SV48, root_2m, top & ~64'h1F_FFFF, fresh_pa(64'h20_0000), 1, PTE_LEAF_RWX, cycle
+  ));
+  void'(pt_map(
+      PT_SV48, root_512g, 64'hFFFF_FF80_0000_0000, 64'h80_0000_0000, 3, PTE_LEAF_RWX, cycle
+  ));
+
+  // The top page, a range ending at it, the page below the 512G page, a range of the top two
+  // pages, a range that wraps past the top, the whole of one ASID, and a range of 32 pages ending
+  // at the top, which becomes a sweep
+  fences[0] = make_fence(FENCE_SFENCE, top, 1, 0, 1'b1, 0);
+  fences[1] = make_fence(FENCE_SFENCE, top - 64'h3000, 4, 50, 1'b0, 0);
+  fences[2] = make_fence(FENCE_SFENCE, 64'hFFFF_FF7F_FFFF_F000, 1, 0, 1'b1, 0);
+  fences[3] = make_fence(FENCE_SFENCE, top - 64'h1000, 2, 52, 1'b0, 0);
+  fences[4] = make_fence(FENCE_SFENCE, top, 3, 0, 1'b1, 0);
+  fences[5] = make_fence(FENCE_SFENCE, 0, 0, 50, 1'b0, 0);
+  fences[5].addr_all = 1'b1;
+  fences[6] = make_fence(FENCE_SFENCE, top - 64'h1F000, 32, 50, 1'b0, 0);
+  exact = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0};
+  flush_all();
+  foreach (fences[n]) begin
+    bit covered;
+
+    // Let the sweep of the fence before end, since its filter blocks hits until then
+    while (sweep_active) @(posedge clk);
+    for (int i = 0; i < 5; i++) begin
+      void'(send(11, i % 4, vas[i], ACC_LOAD, PRIV_S, 0, ctxs[i], 0, 0));
+      drain();
+    end
+    for (int i = 0; i < 5; i++) begin
+      lookup_walks(11, i % 4, vas[i], 0, PRIV_S, ctxs[i], 0, walked, id);
+      pass_check(!walked, $sformatf(
+                 "fence %0d: page %h of ASID %0d hits before it", n, vas[i], atp_asid(ctxs[i].satp)
+                 ));
+    end
+    fence(fences[n].ftype, fences[n].addr, fences[n].addr_all, fences[n].pages, fences[n].asid,
+          fences[n].asid_all, fences[n].vmid, 1'b0);
+    wait_fences();
+    for (int i = 0; i < 5; i++) begin
+      covered = model_covers(fences[n], vas[i], 0, PRIV_S, ctxs[i]);
+
+      // The wrapping range covers the top page, which the 2M and 512G pages hold. The model's
+      // range does not wrap, so the test marks those three translations itself.
+      if (n == 4 && i >= 2) covered = 1'b1;
+      lookup_walks(11, i % 4, vas[i], 0, PRIV_S, ctxs[i], 0, walked, id);
+
+      // The last page lies in the 512G page that the lookup before it has just filled again
+      if (i == 4)
+        pass_check(!walked, $sformatf("fence %0d: page %h hits the 512G page filled again", n,
+                                      vas[i]));
+      else if (exact[n])
+        pass_check(walked == covered, $sformatf(
+                   "fence %0d: page %h of ASID %0d %s",
+                   n,
+                   vas[i],
+                   atp_asid(
+                       ctxs[i].satp
+                   ),
+                   covered ? "walks again" : "still hits"
+                   ));
+      else if (covered)
+        pass_check(
+            walked, $sformatf(
+            "fence %0d: covered page %h of ASID %0d walks again", n, vas[i], atp_asid(ctxs[i].satp)
+            ));
+    end
+  end
+  while (sweep_active) @(posedge clk);
+endtask
+
+// Misses to pages that differ only in VPN bit 40 each walk, and equal pages merge
+// The slice does not check the canonical form, which the L1 answers, so the second page is sent
+// here although Sv48 never reaches it. Neither page is mapped, and both walks fault.
+task automatic test_high_merge();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 60), 0, 0);
+  longint unsigned va_first = fresh_va(64'h1000);
+  longint unsigned va_second = va_first | (64'h1 << 52);
+  int merges = merge_count;
+  int walks = walk_count;
+  int ids[2];
+  test_name = "high_merge";
+  $display("tb_l2_slice: running %s", test_name);
+  pass_check(((va_first ^ va_second) >> 12) == (64'h1 << 40), "pages differ in VPN bit 40 only");
+  axi_cfg[SLICE_ID].r_latency_min = 100;
+  axi_cfg[SLICE_ID].r_latency_max = 100;
+  ids[0] = send(3, 0, va_first, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+  ids[1] = send(3, 1, va_second, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+  drain();
+  pass_check(merge_count == merges, $sformatf("%0d merges of different pages", merge_count - merges
+             ));
+  pass_check(walk_count == walks + 2, $sformatf("%0d walks for two pages", walk_count - walks));
+  foreach (ids[i]) pass_check(reqs_all[ids[i]].fault == FAULT_PAGE, "unmapped page faults");
+
+  // The same page twice merges
+  merges = merge_count;
+  void'(send(4, 0, va_second, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  void'(send(4, 1, va_second, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  pass_check(merge_count == merges + 1, $sformatf("%0d merges of one page", merge_count - merges));
+  settle_memory();
+endtask
+
 task automatic run_tests(string only);
   if (only == "" || only == "basic") test_basic();
   if (only == "" || only == "merge_fault") test_merge_fault();
@@ -2002,6 +2217,11 @@ task automatic run_tests(string only);
   if (only == "" || only == "set_four_ways") test_set_four_ways();
   if (only == "" || only == "refill_same_way") test_refill_same_way();
   if (only == "" || only == "walk_cache_global") test_walk_cache_global();
+  if (only == "" || only == "sp_256t") test_sp_256t();
+  if (only == "" || only == "sp_random") test_sp_random(1500);
+  if (only == "" || only == "high_tag") test_high_tag();
+  if (only == "" || only == "top_fences") test_top_fences();
+  if (only == "" || only == "high_merge") test_high_merge();
   if (only == "" || only == "random") test_random(600);
   if (only == "" || only == "reset") test_reset();
 endtask
