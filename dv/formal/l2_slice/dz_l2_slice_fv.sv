@@ -77,8 +77,9 @@ module dz_l2_slice_fv #(
 
   `include "dz_fence_cover.svh"
 
-  // Narrow the free data to the bits that decide page, set, range and address space. Slice 0 of
-  // four owns every page whose VPN bits 1, 0 and 13 to 10 are zero.
+  // Narrow the free data to the bits that decide page, set, range and address space, and the top
+  // VPN bit, which only the widest tag holds. Slice 0 of four owns every page whose VPN bits 1, 0
+  // and 13 to 10 are zero.
   localparam [`DZ_VPN_W-1:0] VPN_FREE = 47'h4000_0804_021C;
   localparam [`DZ_SNAP_W-1:0] SNAP_FREE = {
     3'b001, 7'b0010011, 4'b0000, 14'h0, 42'h0, 64'hF000_1000_0000_0001
