@@ -328,6 +328,58 @@ module tb_l2_slice;
       .fence_vmid_all   (sp_fence_vmid_all)
   );
 
+  // Fence history alone, for completions of 256 TiB leaves
+  logic                        hist_enter_valid = 1'b0;
+  logic [`DZ_FENCE_TYPE_W-1:0] hist_enter_type = '0;
+  logic [      `DZ_ASID_W-1:0] hist_enter_asid = '0;
+  logic                        hist_enter_asid_all = 1'b0;
+  logic [       `DZ_VPN_W-1:4] hist_enter_first = '0;
+  logic [       `DZ_VPN_W-1:4] hist_enter_last = '0;
+  logic [       `DZ_VPN_W-1:4] hist_leaf_block = '0;
+  logic [      `DZ_SIZE_W-1:0] hist_leaf_size = '0;
+  logic                        hist_leaf_global = 1'b0;
+  wire                         hist_leaf_stale;
+  wire  [                 2:0] hist_miss_age;
+  wire                         hist_miss_stale;
+  wire  [                 3:0] hist_miss_cover;
+
+  dz_fence_history #(
+      .NUM_CORES(8),
+      .DEPTH    (4),
+      .AGE_W    (3)
+  ) hist_dut (
+      .clk             (clk),
+      .rst             (rst),
+      .s_enter_valid   (hist_enter_valid),
+      .s_enter_type    (hist_enter_type),
+      .s_enter_asid    (hist_enter_asid),
+      .s_enter_asid_all(hist_enter_asid_all),
+      .s_enter_vmid    ('0),
+      .s_enter_vmid_all(1'b0),
+      .s_enter_addr_all(1'b0),
+      .s_enter_first   (hist_enter_first),
+      .s_enter_last    (hist_enter_last),
+      .s_req_valid     (1'b0),
+      .s_req_take      (1'b0),
+      .s_req_entry     ('0),
+      .s_release_valid (1'b0),
+      .s_release_entry ('0),
+      .count           ('0),
+      .miss_entry      ('0),
+      .miss_epoch      ('0),
+      .miss_virt       (1'b0),
+      .miss_asid       ('0),
+      .miss_vmid       ('0),
+      .miss_age        (hist_miss_age),
+      .miss_stale      (hist_miss_stale),
+      .miss_cover      (hist_miss_cover),
+      .leaf_block      (hist_leaf_block),
+      .leaf_size       (hist_leaf_size),
+      .leaf_global     (hist_leaf_global),
+      .leaf_cover      (4'b0001),
+      .leaf_stale      (hist_leaf_stale)
+  );
+
   // Scoreboard state
   typedef struct {
     int port;

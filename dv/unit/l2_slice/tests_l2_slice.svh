@@ -2219,6 +2219,7 @@ task automatic run_tests(string only);
   if (only == "" || only == "walk_cache_global") test_walk_cache_global();
   if (only == "" || only == "sp_256t") test_sp_256t();
   if (only == "" || only == "sp_random") test_sp_random(1500);
+  if (only == "" || only == "history_256t") test_history_256t(300);
   if (only == "" || only == "high_tag") test_high_tag();
   if (only == "" || only == "top_fences") test_top_fences();
   if (only == "" || only == "high_merge") test_high_merge();

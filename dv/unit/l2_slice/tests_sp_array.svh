@@ -1,4 +1,4 @@
-// Superpage array tests at 256 TiB and across the 57-bit space
+// Superpage array and fence history tests at 256 TiB and across the 57-bit space
 
 // Entry of the testbench's own superpage model
 typedef struct {
@@ -340,4 +340,88 @@ task automatic test_sp_random(int ops);
   end
   sp_check_all(spaces, "random end");
   sp_idle();
+endtask
+
+// Enter one address SFENCE.VMA of a page range into the fence history alone
+task automatic hist_enter(longint unsigned vpn, int pages, int asid, bit asid_all);
+  longint unsigned last = (vpn + pages - 1) & SP_VPN_MASK;
+  @(negedge clk);
+  hist_enter_valid = 1'b1;
+  hist_enter_type = FENCE_SFENCE;
+  hist_enter_asid = `DZ_ASID_W'(asid);
+  hist_enter_asid_all = asid_all;
+  hist_enter_first = (`DZ_VPN_W - 4)'(vpn >> 4);
+  hist_enter_last = (`DZ_VPN_W - 4)'(last >> 4);
+  @(negedge clk);
+  hist_enter_valid = 1'b0;
+endtask
+
+// Judge a completion's leaf against the newest fence; the model asks whether a fenced page
+// lies in the leaf page, and an ASID-specific fence never covers a global leaf
+task automatic hist_judge(longint unsigned fence_vpn, int pages, bit asid_all,
+                          longint unsigned leaf_vpn, int size, bit global_page, string what);
+  bit expected = 1'b0;
+  for (int p = 0; p < pages; p++) begin
+    if (((((fence_vpn + p) & SP_VPN_MASK) ^ leaf_vpn) & ~sp_offset(size) & SP_VPN_MASK) == 0)
+      expected = !global_page || asid_all;
+  end
+  hist_leaf_block  = (`DZ_VPN_W - 4)'(leaf_vpn >> 4);
+  hist_leaf_size   = `DZ_SIZE_W'(size);
+  hist_leaf_global = global_page;
+  #1;
+  pass_check(hist_leaf_stale == expected, $sformatf(
+             "%s: leaf %h of size %0d after a fence of %0d pages at %h is %s",
+             what,
+             leaf_vpn,
+             size,
+             pages,
+             fence_vpn,
+             expected ? "stale" : "kept"
+             ));
+endtask
+
+// Completions of 256 TiB and smaller leaves judged by fences at the top of the space, at the last
+// page of a 256 TiB page and on the new high VPN bits
+task automatic test_history_256t(int rounds);
+  longint unsigned top_base = SP_TOP & ~sp_offset(SP_256T);
+  longint unsigned pool[$];
+  test_name = "history_256t";
+  $display("tb_l2_slice: running %s", test_name);
+  hist_enter(SP_TOP, 1, 5, 1'b0);
+  hist_judge(SP_TOP, 1, 1'b0, top_base, SP_256T, 1'b0, "top page");
+  hist_judge(SP_TOP, 1, 1'b0, top_base, SP_512G, 1'b0, "top page");
+  hist_judge(SP_TOP, 1, 1'b0, SP_TOP, SP_512G, 1'b0, "top page");
+  hist_judge(SP_TOP, 1, 1'b0, top_base - 1, SP_256T, 1'b0, "top page");
+  hist_judge(SP_TOP, 1, 1'b0, SP_TOP ^ (64'h1 << 46), SP_256T, 1'b0, "top page");
+  hist_judge(SP_TOP, 1, 1'b0, top_base, SP_256T, 1'b1, "top page");
+  hist_enter(64'h000F_FFFF_FFFF, 2, 5, 1'b0);
+  hist_judge(64'h000F_FFFF_FFFF, 2, 1'b0, 64'h0, SP_256T, 1'b0, "range across 256T pages");
+  hist_judge(64'h000F_FFFF_FFFF, 2, 1'b0, 64'h0010_0000_0000, SP_256T, 1'b0,
+             "range across 256T pages");
+  hist_judge(64'h000F_FFFF_FFFF, 2, 1'b0, 64'h0020_0000_0000, SP_256T, 1'b0,
+             "range across 256T pages");
+  hist_judge(64'h000F_FFFF_FFFF, 2, 1'b0, 64'h000F_F800_0000, SP_512G, 1'b0,
+             "range across 256T pages");
+  hist_judge(64'h000F_FFFF_FFFF, 2, 1'b0, 64'h0010_0800_0000, SP_512G, 1'b0,
+             "range across 256T pages");
+  pool = '{SP_TOP, 64'h0, 64'h1 << 46, 64'h000F_FFFF_FFFF, 64'h7FF0_0000_0000, 64'h0010_0000_0000};
+  for (int n = 0; n < rounds; n++) begin
+    longint unsigned fence_vpn = pool[$urandom_range(
+        pool.size()-1
+    )] ^ ({$urandom(), $urandom()} & sp_offset(
+        $urandom_range(SP_256T)
+    ));
+    int pages = $urandom_range(1, 16);
+    bit asid_all = $urandom_range(1);
+    fence_vpn &= SP_VPN_MASK;
+    hist_enter(fence_vpn, pages, 5, asid_all);
+    for (int j = 0; j < 8; j++) begin
+      int size = $urandom_range(SP_2M, SP_256T);
+      longint unsigned leaf_vpn = (fence_vpn ^ ({$urandom(), $urandom()} & sp_offset(
+          $urandom_range(SP_256T)
+      ) & ~64'hF)) & SP_VPN_MASK;
+      if ($urandom_range(3) == 0) leaf_vpn ^= 64'h1 << $urandom_range(36, `DZ_VPN_W - 1);
+      hist_judge(fence_vpn, pages, asid_all, leaf_vpn, size, $urandom_range(3) == 0, "random");
+    end
+  end
 endtask
