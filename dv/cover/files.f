@@ -6,3 +6,4 @@ dv/cover/dz_mshr_cov.sv
 dv/cover/dz_shootdown_cov.sv
 dv/cover/dz_sweep_cov.sv
 dv/cover/dz_l1_tlb_cov.sv
+dv/cover/dz_sp_array_cov.sv
