@@ -6,10 +6,10 @@ module dz_walk_step_cov (
     input logic clk,
     input logic rst,
 
-    input logic       s_valid,
-    input logic       s_gstage,
-    input logic [1:0] s_s1_level,
-    input logic [1:0] s_g_level,
+    input logic                   s_valid,
+    input logic                   s_gstage,
+    input logic [`DZ_LEVEL_W-1:0] s_s1_level,
+    input logic [`DZ_LEVEL_W-1:0] s_g_level,
 
     input logic                   m_valid,
     input logic [            2:0] m_action,
@@ -19,33 +19,37 @@ module dz_walk_step_cov (
   localparam logic [2:0] ACTION_DONE = 3'd2;
 
   // Fault kind by level and stage, legal pairs only
-  covergroup cg_walk_fault with function sample (logic [4:0] code);
+  covergroup cg_walk_fault with function sample (logic [5:0] code);
     kind_by_level_by_stage: coverpoint code {
-      bins page_s1_level0 = {5'b01_0_00};
-      bins page_s1_level1 = {5'b01_0_01};
-      bins page_s1_level2 = {5'b01_0_10};
-      bins page_s1_level3 = {5'b01_0_11};
-      bins access_s1_level0 = {5'b10_0_00};
-      bins access_s1_level1 = {5'b10_0_01};
-      bins access_s1_level2 = {5'b10_0_10};
-      bins access_s1_level3 = {5'b10_0_11};
-      bins access_g_level0 = {5'b10_1_00};
-      bins access_g_level1 = {5'b10_1_01};
-      bins access_g_level2 = {5'b10_1_10};
-      bins access_g_level3 = {5'b10_1_11};
-      bins guest_g_level0 = {5'b11_1_00};
-      bins guest_g_level1 = {5'b11_1_01};
-      bins guest_g_level2 = {5'b11_1_10};
-      bins guest_g_level3 = {5'b11_1_11};
+      bins page_s1_level0 = {6'b01_0_000};
+      bins page_s1_level1 = {6'b01_0_001};
+      bins page_s1_level2 = {6'b01_0_010};
+      bins page_s1_level3 = {6'b01_0_011};
+      bins page_s1_level4 = {6'b01_0_100};
+      bins access_s1_level0 = {6'b10_0_000};
+      bins access_s1_level1 = {6'b10_0_001};
+      bins access_s1_level2 = {6'b10_0_010};
+      bins access_s1_level3 = {6'b10_0_011};
+      bins access_s1_level4 = {6'b10_0_100};
+      bins access_g_level0 = {6'b10_1_000};
+      bins access_g_level1 = {6'b10_1_001};
+      bins access_g_level2 = {6'b10_1_010};
+      bins access_g_level3 = {6'b10_1_011};
+      bins access_g_level4 = {6'b10_1_100};
+      bins guest_g_level0 = {6'b11_1_000};
+      bins guest_g_level1 = {6'b11_1_001};
+      bins guest_g_level2 = {6'b11_1_010};
+      bins guest_g_level3 = {6'b11_1_011};
+      bins guest_g_level4 = {6'b11_1_100};
     }
   endgroup
 
-  cg_walk_fault fault_cg = new;
+  cg_walk_fault                   fault_cg = new;
 
   // Hold the stage and level of the PTE that the registered result was checked from. The result
   // output names the stage of its next read, not of the PTE that faulted.
-  logic       checked_gstage;
-  logic [1:0] checked_level;
+  logic                           checked_gstage;
+  logic         [`DZ_LEVEL_W-1:0] checked_level;
 
   always @(posedge clk) begin
     if (s_valid) begin

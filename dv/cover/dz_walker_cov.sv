@@ -12,15 +12,26 @@ module dz_walker_cov (
     input logic [            1:0] step_purpose,
     input logic                   step_virt,
     input logic [`DZ_FAULT_W-1:0] step_fault,
+    input logic                   step_implicit,
+    input logic [`DZ_LEVEL_W-1:0] step_s1_level,
     input logic                   step_s1_present,
     input logic [ `DZ_SIZE_W-1:0] step_s1_size,
     input logic                   step_g_present,
     input logic [ `DZ_SIZE_W-1:0] step_g_size,
     input logic [  `DZ_ACC_W-1:0] step_access,
 
-    input logic s1wc_use,
-    input logic gwc_use,
-    input logic ntlb_use,
+    input logic                   s1wc_use,
+    input logic [`DZ_LEVEL_W-1:0] s1wc_level,
+    input logic                   gwc_use,
+    input logic [`DZ_LEVEL_W-1:0] gwc_level,
+    input logic                   ntlb_use,
+
+    input logic       start_fire,
+    input logic [1:0] start_index,
+    input logic       read_fire,
+    input logic [1:0] read_index,
+    input logic       done_fire,
+    input logic [1:0] done_index,
 
     input logic       s_rdrsp_valid,
     input logic       s_rdrsp_err,
@@ -52,7 +63,9 @@ module dz_walker_cov (
   localparam logic [1:0] STAGE_G = 2'd2;
 
   // Leaf page size by stage by access
-  covergroup cg_walk_leaf with function sample (logic [1:0] stage, logic [2:0] size, logic [1:0] access);
+  covergroup cg_walk_leaf with function sample (
+      logic [1:0] stage, logic [2:0] size, logic [1:0] access
+  );
     cp_stage: coverpoint stage {bins s = {STAGE_S}; bins vs = {STAGE_VS}; bins g = {STAGE_G};}
     cp_size: coverpoint size {
       bins size_4k = {`DZ_SIZE_4K};
@@ -60,6 +73,7 @@ module dz_walker_cov (
       bins size_2m = {`DZ_SIZE_2M};
       bins size_1g = {`DZ_SIZE_1G};
       bins size_512g = {`DZ_SIZE_512G};
+      bins size_256t = {`DZ_SIZE_256T};
     }
     cp_access: coverpoint access {
       bins fetch = {`DZ_ACC_FETCH};
@@ -72,6 +86,23 @@ module dz_walker_cov (
   // Walk cache hits that a walk used
   covergroup cg_walk_cache with function sample (logic [1:0] cache);
     hit: coverpoint cache {bins s1_nonleaf = {0}; bins g_nonleaf = {1}; bins nested_tlb = {2};}
+  endgroup
+
+  // Level-4 entries of the non-leaf caches that a walk used
+  covergroup cg_walk_cache_level with function sample (logic [1:0] cache);
+    level4: coverpoint cache {bins s1_nonleaf = {0}; bins g_nonleaf = {1};}
+  endgroup
+
+  // PTE reads of a completed walk, up to the full Sv57x4 nested walk
+  covergroup cg_walk_reads with function sample (int reads);
+    reads: coverpoint reads {bins full_nested_sv57x4 = {35};}
+  endgroup
+
+  // G-stage fault on a VS-stage PTE read, by the level of that PTE
+  covergroup cg_walk_vs_guest_fault with function sample (logic [`DZ_LEVEL_W-1:0] level);
+    level: coverpoint level {
+      bins level0 = {0}; bins level1 = {1}; bins level2 = {2}; bins level3 = {3}; bins level4 = {4};
+    }
   endgroup
 
   // AXI errors by read purpose, and on the A/D update
@@ -107,6 +138,12 @@ module dz_walker_cov (
   cg_walk_axi_error axi_error_cg = new;
   cg_walk_ad_retry ad_retry_cg = new;
   cg_walk_fence_mark fence_mark_cg = new;
+  cg_walk_cache_level cache_level_cg = new;
+  cg_walk_reads reads_cg = new;
+  cg_walk_vs_guest_fault vs_guest_fault_cg = new;
+
+  // Count each walk's PTE reads
+  int walk_reads[4];
 
   wire step_used = !rst && step_valid && !step_marked;
   wire step_done = step_used && (step_action == ACTION_DONE);
@@ -123,6 +160,23 @@ module dz_walker_cov (
     if (step_used && step_action == ACTION_S1_START && s1wc_use) cache_cg.sample(2'd0);
     if (step_used && step_action == ACTION_TRANSLATE && !ntlb_use && gwc_use) cache_cg.sample(2'd1);
     if (step_used && step_action == ACTION_TRANSLATE && ntlb_use) cache_cg.sample(2'd2);
+
+    // Sample level-4 walk cache use
+    if (step_used && step_action == ACTION_S1_START && s1wc_use && s1wc_level == 3'd4)
+      cache_level_cg.sample(2'd0);
+    if (step_used && step_action == ACTION_TRANSLATE && !ntlb_use && gwc_use && gwc_level == 3'd4)
+      cache_level_cg.sample(2'd1);
+
+    // Sample G-stage faults on VS-stage PTE reads
+    if (step_done && step_fault == `DZ_FAULT_GUEST && step_implicit && step_purpose == PURPOSE_PTE)
+      vs_guest_fault_cg.sample(step_s1_level);
+
+    // Sample the read count of each completed walk
+    if (!rst && done_fire) reads_cg.sample(walk_reads[done_index]);
+    for (int id = 0; id < 4; id++) begin
+      if (rst || (start_fire && start_index == id[1:0])) walk_reads[id] <= 0;
+      else if (read_fire && read_index == id[1:0]) walk_reads[id] <= walk_reads[id] + 1;
+    end
 
     // Sample AXI errors by purpose
     if (!rst && s_rdrsp_valid && s_rdrsp_err) begin
@@ -159,14 +213,24 @@ bind dz_walker dz_walker_cov u_walker_cov (
     .step_purpose   (step_purpose),
     .step_virt      (u_context.virt_reg[step_ctx]),
     .step_fault     (step_fault),
+    .step_implicit  (step_implicit),
+    .step_s1_level  (step_s1_level),
     .step_s1_present(step_s1_present),
     .step_s1_size   (step_s1_size),
     .step_g_present (step_g_present),
     .step_g_size    (step_g_size),
     .step_access    (step_access),
     .s1wc_use       (walk_lookup.s1wc_use),
+    .s1wc_level     (walk_lookup.s1wc_level),
     .gwc_use        (walk_lookup.gwc_use),
+    .gwc_level      (walk_lookup.gwc_level),
     .ntlb_use       (ntlb_use),
+    .start_fire     (start_fire),
+    .start_index    (start_index),
+    .read_fire      (read_fire),
+    .read_index     (read_index),
+    .done_fire      (done_fire),
+    .done_index     (done_index),
     .s_rdrsp_valid  (s_rdrsp_valid),
     .s_rdrsp_err    (s_rdrsp_err),
     .rd_gstage      (u_context.gstage_reg[s_rdrsp_id[1:0]]),

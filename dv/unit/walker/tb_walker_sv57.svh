@@ -382,6 +382,20 @@ task automatic test_sv57_s1_cache();
   sv57_run("Sv57 other top index", far_va, ACC_LOAD, PRIV_S, 0, c, 1, root, 0, 0, d, reads);
   check(reads == 5, $sformatf("Sv57 walk with another VPN[4] read %0d PTEs", reads));
 
+  // One root and ASID read first as Sv39, then as Sv57: the Sv39 entries never serve Sv57
+  begin
+    longint unsigned shared_root = pt_new_root(PT_SV39);
+    longint unsigned low_va = 64'h0000_0000_4020_1000;
+    ref_ctx_t c39 = make_ctx(pt_atp(PT_SV39, shared_root, asid + 1), 0, 0);
+    ref_ctx_t c57 = make_ctx(sv57_atp(shared_root, asid + 1), 0, 0);
+    void'(pt_map(PT_SV39, shared_root, low_va, 64'h0000_0003_0000_5000, 0, LEAF_RW, cycle));
+    run_counted(make_walk("Sv39 on a shared root", low_va, ACC_LOAD, PRIV_S, 0, c39), d, reads);
+    check(d.fault == FAULT_NONE, "Sv39 walk on the shared root translates");
+    sv57_run("Sv57 on a shared root", low_va, ACC_LOAD, PRIV_S, 0, c57, 1, shared_root, 0, 0, d,
+             reads);
+    check(d.fault == FAULT_PAGE, "Sv57 walk on a root holding only Sv39 entries is a page fault");
+  end
+
   // Point the level-4 PTE at a new table and fence: the walk takes the new table
   begin
     longint unsigned top = root + 8 * sv57_index(0, a, 4);
@@ -425,6 +439,7 @@ task automatic test_sv57x4_gstage();
   measure_kind = "G-stage Sv57x4";
   for (int level = 0; level < 5; level++) begin
     for (int access = 0; access < 4; access ++) begin
+      fence_all();
       sv57_run($sformatf("Sv57x4 G L%0d acc%0d", level, access), gpa[level] + 64'h3a8, access,
                PRIV_U, 1, c, 0, 0, groot, access == 0, d, reads);
     end
@@ -538,6 +553,30 @@ task automatic test_sv57_nested();
   sv57_run("Sv57x4 nested warm", va + 64'h40, ACC_LOAD, PRIV_U, 1, c, 1, vsroot, groot, 0, d,
            reads);
   check(reads == 1, $sformatf("warm Sv57 over Sv57x4 walk read %0d PTEs", reads));
+
+  // 256 TiB VS-stage leaves over a 256 TiB and a 4 KiB G-stage leaf
+  begin
+    longint unsigned big_va = sext57(64'h0054_0000_0000_0000);
+    longint unsigned small_va = sext57(64'h0056_0000_0000_0000);
+    longint unsigned big_gpa[5];
+    longint unsigned small_gpa[5];
+    sv57_map_guest(vsroot, groot, big_va, 64'h0042_0000_0000_0000, 4, LEAF_URWX, big_gpa);
+    void'(sv57_map(1, groot, 64'h0042_0000_0000_0000, 64'h0013_0000_0000_0000, 4, PTE_GSTAGE));
+    sv57_map_guest(vsroot, groot, small_va, 64'h0043_0000_0000_0000, 4, LEAF_URWX, small_gpa);
+    void'(sv57_map(1, groot, 64'h0043_0000_1234_5000, 64'h0000_0009_9999_c000, 0, PTE_GSTAGE));
+    fence(FENCE_HVVMA, 9, 0, vmid, 0);
+    for (int access = 0; access < 4; access ++) begin
+      fence(FENCE_HGVMA, 0, 0, vmid, 0);
+      sv57_run($sformatf("Sv57x4 256T over 256T acc%0d", access), big_va + 64'h0000_8765_4321_0abc,
+               access, PRIV_U, 1, c, 1, vsroot, groot, 0, d, reads);
+      check(d.size == SV57_SIZE_256T && d.s1_size == SV57_SIZE_256T, $sformatf(
+            "256T over 256T: size %0d, VS size %0d", d.size, d.s1_size));
+    end
+    sv57_run("Sv57x4 256T over 4K", small_va + 64'h0000_0000_1234_5abc, ACC_LOAD, PRIV_U, 1, c, 1,
+             vsroot, groot, 0, d, reads);
+    check(d.size == SIZE_4K && d.s1_size == SV57_SIZE_256T, $sformatf(
+          "256T over 4K: size %0d, VS size %0d", d.size, d.s1_size));
+  end
 
   // Walk another top index through the same root after an HFENCE.VVMA
   begin
