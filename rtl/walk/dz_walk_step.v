@@ -128,7 +128,7 @@ module dz_walk_step #(
   // Select check inputs by stage
   wire g_event = (s_event == `DZ_WALK_EVENT_PTE) && s_gstage;
   wire s1_event = (s_event == `DZ_WALK_EVENT_PTE) && !s_gstage;
-  wire [`DZ_VPN_W-1:0] gpn = s_g_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W];
+  wire [44:0] gpn = s_g_gpa[`DZ_OFFSET_W+44:`DZ_OFFSET_W];
   reg [`DZ_ACC_W-1:0] g_access;
   always @* begin
     case (s_g_purpose)
@@ -179,7 +179,7 @@ module dz_walk_step #(
   wire [`DZ_LEVEL_W-1:0] s1_next_level = s_s1_level - 3'd1;
   wire [`DZ_LEVEL_W-1:0] g_next_level = s_g_level - 3'd1;
   wire [`DZ_PA_W-1:0] s1_next_addr = {pte_ppn, dz_table_index(s_vpn[44:0], s1_next_level), 3'b000};
-  wire [`DZ_PA_W-1:0] g_next_addr = {pte_ppn, dz_table_index(gpn[44:0], g_next_level), 3'b000};
+  wire [`DZ_PA_W-1:0] g_next_addr = {pte_ppn, dz_table_index(gpn, g_next_level), 3'b000};
   wire [`DZ_PA_W-1:0] host_addr = {check_granule, s_g_gpa[`DZ_OFFSET_W-1:0]};
   wire [`DZ_GPA_W-1:0] final_gpa = {
     {(`DZ_GPA_W - `DZ_PA_W) {1'b0}}, check_granule, {`DZ_OFFSET_W{1'b0}}

@@ -464,6 +464,20 @@ task automatic test_sv57x4_gstage();
     check(reads == 5, $sformatf("Sv57x4 walk differing in GPA bit 58 read %0d PTEs", reads));
   end
 
+  // One G-stage root and VMID read first as Sv39x4, then as Sv57x4: no Sv39x4 entry serves Sv57x4
+  begin
+    longint unsigned shared_root = sv57_new_root(1);
+    longint unsigned low_gpa = 64'h0000_0000_4020_1000;
+    ref_ctx_t c39 = make_ctx(0, 0, pt_atp(PT_SV39X4, shared_root, vmid + 1));
+    ref_ctx_t c57 = make_ctx(0, 0, sv57_atp(shared_root, vmid + 1));
+    void'(pt_map(PT_SV39X4, shared_root, low_gpa, 64'h0000_0004_5678_c000, 0, PTE_GSTAGE, cycle));
+    run_counted(make_walk("Sv39x4 on a shared root", low_gpa, ACC_LOAD, PRIV_U, 1, c39), d, reads);
+    check(d.fault == FAULT_NONE, "Sv39x4 walk on the shared root translates");
+    sv57_run("Sv57x4 on a shared root", low_gpa, ACC_LOAD, PRIV_U, 1, c57, 0, 0, shared_root, 0, d,
+             reads);
+    check(d.fault == FAULT_GUEST, "Sv57x4 walk on a root holding only Sv39x4 entries faults");
+  end
+
   // Misaligned G-stage leaves at every superpage level
   for (int level = 1; level < 5; level++) begin
     longint unsigned bad = 64'h0600_0000_0000_0000 + (64'h1 << (12 + 9 * level)) * 3;
@@ -676,11 +690,60 @@ task automatic test_sv57_guest_faults();
   end
 endtask
 
+// Address fences during the read of a 256 TiB leaf, at both stages
+task automatic test_sv57_fence_marks();
+  longint unsigned root = sv57_new_root(0);
+  int asid = 257;
+  ref_ctx_t c = make_ctx(sv57_atp(root, asid), 0, 0);
+  longint unsigned base = sext57(64'h0134_0000_0000_0000);
+  longint unsigned leaf_pte;
+  longint unsigned fences[$];
+  walk_t w;
+  $display("tb_walker: Sv57 fence marks at 256 TiB leaves");
+  latency_min = 40;
+  latency_max = 40;
+
+  // SFENCE.VMA during the root read that returns a 256 TiB leaf
+  leaf_pte = sv57_map(0, root, base, 64'h0021_0000_0000_0000, 4, LEAF_RW);
+  w = make_walk("", base + 64'h10, ACC_LOAD, PRIV_S, 0, c);
+  w.use_model = 0;
+  w.exp_fault = FAULT_NONE;
+  w.exp_size = SV57_SIZE_256T;
+  fences = '{base + 64'h0000_ba98_7654_3000};
+  fenced_walk("SFENCE.VMA of another page of a 256T leaf during its read", w, leaf_pte,
+              FENCE_SFENCE, asid, 0, fences, 1);
+  fences = '{base + 64'h0001_0000_0000_0000};
+  fenced_walk("SFENCE.VMA of the next 256T page during the leaf read", w, leaf_pte, FENCE_SFENCE,
+              asid, 0, fences, 0);
+
+  // HFENCE.GVMA during the G-stage root read that returns a 256 TiB leaf
+  if (HYP_EN != 0) begin
+    longint unsigned groot = sv57_new_root(1);
+    int vmid = 258;
+    ref_ctx_t g = make_ctx(0, 0, sv57_atp(groot, vmid));
+    longint unsigned gbase = 64'h0765_0000_0000_0000;
+    longint unsigned g_pte = sv57_map(1, groot, gbase, 64'h0022_0000_0000_0000, 4, PTE_GSTAGE);
+    w = make_walk("", gbase + 64'h0000_0000_0000_3010, ACC_LOAD, PRIV_U, 1, g);
+    w.use_model = 0;
+    w.exp_fault = FAULT_NONE;
+    w.exp_size = SV57_SIZE_256T;
+    fences = '{gbase + 64'h0000_fedc_ba98_7000};
+    fenced_walk("HFENCE.GVMA of another page of a 256T G-stage leaf during its read", w, g_pte,
+                FENCE_HGVMA, 0, vmid, fences, 1);
+    fences = '{gbase - 64'h0001_0000_0000_0000};
+    fenced_walk("HFENCE.GVMA of the previous 256T guest page during the G-stage leaf read", w,
+                g_pte, FENCE_HGVMA, 0, vmid, fences, 0);
+  end
+  latency_min = 4;
+  latency_max = 4;
+endtask
+
 task automatic run_sv57_tests(string test);
   bit all = (test == "all");
   if (all || test == "sv57") begin
     test_sv57_single();
     test_sv57_s1_cache();
+    test_sv57_fence_marks();
   end
   if (HYP_EN != 0 && (all || test == "sv57x4")) begin
     test_sv57x4_gstage();
