@@ -734,6 +734,41 @@ task automatic test_sv57_fence_marks();
     fenced_walk("HFENCE.GVMA of the previous 256T guest page during the G-stage leaf read", w,
                 g_pte, FENCE_HGVMA, 0, vmid, fences, 0);
   end
+
+  // HFENCE.GVMA of a far page of the 256 TiB G-stage leaf that holds every VS-stage table, during
+  // the last G-stage read of a nested walk
+  if (HYP_EN != 0) begin
+    longint unsigned groot = sv57_new_root(1);
+    int vmid = 259;
+    longint unsigned table_gpa = 64'h00f2_0000_0000_0000;
+    longint unsigned table_pa = 64'h0030_0000_0000_0000;
+    longint unsigned vsroot = table_gpa + 64'h1000;
+    longint unsigned va = sext57(64'h0087_6543_2109_8000);
+    longint unsigned data_gpa = 64'h0000_0000_5555_9000;
+    longint unsigned table_base = vsroot;
+    longint unsigned data_pte;
+    ref_ctx_t n = make_ctx(0, sv57_atp(vsroot, 11), sv57_atp(groot, vmid));
+    void'(sv57_map(1, groot, table_gpa, table_pa, 4, PTE_GSTAGE));
+    for (int level = 4; level > 0; level--) begin
+      longint unsigned next = table_gpa + 64'h1000 * longint'(7 - level);
+      mem_write(table_pa + (table_base - table_gpa) + 8 * sv57_index(0, va, level), pt_make_pte(
+                next, PTE_V), cycle);
+      table_base = next;
+    end
+    mem_write(table_pa + (table_base - table_gpa) + 8 * sv57_index(0, va, 0), pt_make_pte(
+              data_gpa, LEAF_URWX), cycle);
+    data_pte = sv57_map(1, groot, data_gpa, 64'h0000_000b_bbbb_c000, 0, PTE_GSTAGE);
+    w = make_walk("", va + 64'h20, ACC_LOAD, PRIV_U, 1, n);
+    w.use_model = 0;
+    w.exp_fault = FAULT_NONE;
+    w.exp_size = SIZE_4K;
+    fences = '{table_gpa + 64'h0000_8000_0000_0000};
+    fenced_walk("HFENCE.GVMA of a far page of the 256T G-stage leaf holding the VS tables", w,
+                data_pte, FENCE_HGVMA, 0, vmid, fences, 1);
+    fences = '{table_gpa + 64'h0001_0000_0000_0000};
+    fenced_walk("HFENCE.GVMA of the next 256T guest page during the last G-stage read", w, data_pte,
+                FENCE_HGVMA, 0, vmid, fences, 0);
+  end
   latency_min = 4;
   latency_max = 4;
 endtask
