@@ -382,6 +382,20 @@ task automatic test_sv57_s1_cache();
   sv57_run("Sv57 other top index", far_va, ACC_LOAD, PRIV_S, 0, c, 1, root, 0, 0, d, reads);
   check(reads == 5, $sformatf("Sv57 walk with another VPN[4] read %0d PTEs", reads));
 
+  // One root and ASID read first as Sv39, then as Sv57: the Sv39 entries never serve Sv57
+  begin
+    longint unsigned shared_root = pt_new_root(PT_SV39);
+    longint unsigned low_va = 64'h0000_0000_4020_1000;
+    ref_ctx_t c39 = make_ctx(pt_atp(PT_SV39, shared_root, asid + 1), 0, 0);
+    ref_ctx_t c57 = make_ctx(sv57_atp(shared_root, asid + 1), 0, 0);
+    void'(pt_map(PT_SV39, shared_root, low_va, 64'h0000_0003_0000_5000, 0, LEAF_RW, cycle));
+    run_counted(make_walk("Sv39 on a shared root", low_va, ACC_LOAD, PRIV_S, 0, c39), d, reads);
+    check(d.fault == FAULT_NONE, "Sv39 walk on the shared root translates");
+    sv57_run("Sv57 on a shared root", low_va, ACC_LOAD, PRIV_S, 0, c57, 1, shared_root, 0, 0, d,
+             reads);
+    check(d.fault == FAULT_PAGE, "Sv57 walk on a root holding only Sv39 entries is a page fault");
+  end
+
   // Point the level-4 PTE at a new table and fence: the walk takes the new table
   begin
     longint unsigned top = root + 8 * sv57_index(0, a, 4);
@@ -425,6 +439,7 @@ task automatic test_sv57x4_gstage();
   measure_kind = "G-stage Sv57x4";
   for (int level = 0; level < 5; level++) begin
     for (int access = 0; access < 4; access ++) begin
+      fence_all();
       sv57_run($sformatf("Sv57x4 G L%0d acc%0d", level, access), gpa[level] + 64'h3a8, access,
                PRIV_U, 1, c, 0, 0, groot, access == 0, d, reads);
     end
@@ -447,6 +462,20 @@ task automatic test_sv57x4_gstage();
     check(reads == 4, $sformatf("Sv57x4 walk through a cached level-4 entry read %0d PTEs", reads));
     sv57_run("Sv57x4 GPA bit 58", top, ACC_LOAD, PRIV_U, 1, c, 0, 0, groot, 0, d, reads);
     check(reads == 5, $sformatf("Sv57x4 walk differing in GPA bit 58 read %0d PTEs", reads));
+  end
+
+  // One G-stage root and VMID read first as Sv39x4, then as Sv57x4: no Sv39x4 entry serves Sv57x4
+  begin
+    longint unsigned shared_root = sv57_new_root(1);
+    longint unsigned low_gpa = 64'h0000_0000_4020_1000;
+    ref_ctx_t c39 = make_ctx(0, 0, pt_atp(PT_SV39X4, shared_root, vmid + 1));
+    ref_ctx_t c57 = make_ctx(0, 0, sv57_atp(shared_root, vmid + 1));
+    void'(pt_map(PT_SV39X4, shared_root, low_gpa, 64'h0000_0004_5678_c000, 0, PTE_GSTAGE, cycle));
+    run_counted(make_walk("Sv39x4 on a shared root", low_gpa, ACC_LOAD, PRIV_U, 1, c39), d, reads);
+    check(d.fault == FAULT_NONE, "Sv39x4 walk on the shared root translates");
+    sv57_run("Sv57x4 on a shared root", low_gpa, ACC_LOAD, PRIV_U, 1, c57, 0, 0, shared_root, 0, d,
+             reads);
+    check(d.fault == FAULT_GUEST, "Sv57x4 walk on a root holding only Sv39x4 entries faults");
   end
 
   // Misaligned G-stage leaves at every superpage level
@@ -538,6 +567,30 @@ task automatic test_sv57_nested();
   sv57_run("Sv57x4 nested warm", va + 64'h40, ACC_LOAD, PRIV_U, 1, c, 1, vsroot, groot, 0, d,
            reads);
   check(reads == 1, $sformatf("warm Sv57 over Sv57x4 walk read %0d PTEs", reads));
+
+  // 256 TiB VS-stage leaves over a 256 TiB and a 4 KiB G-stage leaf
+  begin
+    longint unsigned big_va = sext57(64'h0054_0000_0000_0000);
+    longint unsigned small_va = sext57(64'h0056_0000_0000_0000);
+    longint unsigned big_gpa[5];
+    longint unsigned small_gpa[5];
+    sv57_map_guest(vsroot, groot, big_va, 64'h0042_0000_0000_0000, 4, LEAF_URWX, big_gpa);
+    void'(sv57_map(1, groot, 64'h0042_0000_0000_0000, 64'h0013_0000_0000_0000, 4, PTE_GSTAGE));
+    sv57_map_guest(vsroot, groot, small_va, 64'h0043_0000_0000_0000, 4, LEAF_URWX, small_gpa);
+    void'(sv57_map(1, groot, 64'h0043_0000_1234_5000, 64'h0000_0009_9999_c000, 0, PTE_GSTAGE));
+    fence(FENCE_HVVMA, 9, 0, vmid, 0);
+    for (int access = 0; access < 4; access ++) begin
+      fence(FENCE_HGVMA, 0, 0, vmid, 0);
+      sv57_run($sformatf("Sv57x4 256T over 256T acc%0d", access), big_va + 64'h0000_8765_4321_0abc,
+               access, PRIV_U, 1, c, 1, vsroot, groot, 0, d, reads);
+      check(d.size == SV57_SIZE_256T && d.s1_size == SV57_SIZE_256T, $sformatf(
+            "256T over 256T: size %0d, VS size %0d", d.size, d.s1_size));
+    end
+    sv57_run("Sv57x4 256T over 4K", small_va + 64'h0000_0000_1234_5abc, ACC_LOAD, PRIV_U, 1, c, 1,
+             vsroot, groot, 0, d, reads);
+    check(d.size == SIZE_4K && d.s1_size == SV57_SIZE_256T, $sformatf(
+          "256T over 4K: size %0d, VS size %0d", d.size, d.s1_size));
+  end
 
   // Walk another top index through the same root after an HFENCE.VVMA
   begin
@@ -637,11 +690,95 @@ task automatic test_sv57_guest_faults();
   end
 endtask
 
+// Address fences during the read of a 256 TiB leaf, at both stages
+task automatic test_sv57_fence_marks();
+  longint unsigned root = sv57_new_root(0);
+  int asid = 257;
+  ref_ctx_t c = make_ctx(sv57_atp(root, asid), 0, 0);
+  longint unsigned base = sext57(64'h0134_0000_0000_0000);
+  longint unsigned leaf_pte;
+  longint unsigned fences[$];
+  walk_t w;
+  $display("tb_walker: Sv57 fence marks at 256 TiB leaves");
+  latency_min = 40;
+  latency_max = 40;
+
+  // SFENCE.VMA during the root read that returns a 256 TiB leaf
+  leaf_pte = sv57_map(0, root, base, 64'h0021_0000_0000_0000, 4, LEAF_RW);
+  w = make_walk("", base + 64'h10, ACC_LOAD, PRIV_S, 0, c);
+  w.use_model = 0;
+  w.exp_fault = FAULT_NONE;
+  w.exp_size = SV57_SIZE_256T;
+  fences = '{base + 64'h0000_ba98_7654_3000};
+  fenced_walk("SFENCE.VMA of another page of a 256T leaf during its read", w, leaf_pte,
+              FENCE_SFENCE, asid, 0, fences, 1);
+  fences = '{base + 64'h0001_0000_0000_0000};
+  fenced_walk("SFENCE.VMA of the next 256T page during the leaf read", w, leaf_pte, FENCE_SFENCE,
+              asid, 0, fences, 0);
+
+  // HFENCE.GVMA during the G-stage root read that returns a 256 TiB leaf
+  if (HYP_EN != 0) begin
+    longint unsigned groot = sv57_new_root(1);
+    int vmid = 258;
+    ref_ctx_t g = make_ctx(0, 0, sv57_atp(groot, vmid));
+    longint unsigned gbase = 64'h0765_0000_0000_0000;
+    longint unsigned g_pte = sv57_map(1, groot, gbase, 64'h0022_0000_0000_0000, 4, PTE_GSTAGE);
+    w = make_walk("", gbase + 64'h0000_0000_0000_3010, ACC_LOAD, PRIV_U, 1, g);
+    w.use_model = 0;
+    w.exp_fault = FAULT_NONE;
+    w.exp_size = SV57_SIZE_256T;
+    fences = '{gbase + 64'h0000_fedc_ba98_7000};
+    fenced_walk("HFENCE.GVMA of another page of a 256T G-stage leaf during its read", w, g_pte,
+                FENCE_HGVMA, 0, vmid, fences, 1);
+    fences = '{gbase - 64'h0001_0000_0000_0000};
+    fenced_walk("HFENCE.GVMA of the previous 256T guest page during the G-stage leaf read", w,
+                g_pte, FENCE_HGVMA, 0, vmid, fences, 0);
+  end
+
+  // HFENCE.GVMA of a far page of the 256 TiB G-stage leaf that holds every VS-stage table, during
+  // the last G-stage read of a nested walk
+  if (HYP_EN != 0) begin
+    longint unsigned groot = sv57_new_root(1);
+    int vmid = 259;
+    longint unsigned table_gpa = 64'h00f2_0000_0000_0000;
+    longint unsigned table_pa = 64'h0030_0000_0000_0000;
+    longint unsigned vsroot = table_gpa + 64'h1000;
+    longint unsigned va = sext57(64'h0087_6543_2109_8000);
+    longint unsigned data_gpa = 64'h0000_0000_5555_9000;
+    longint unsigned table_base = vsroot;
+    longint unsigned data_pte;
+    ref_ctx_t n = make_ctx(0, sv57_atp(vsroot, 11), sv57_atp(groot, vmid));
+    void'(sv57_map(1, groot, table_gpa, table_pa, 4, PTE_GSTAGE));
+    for (int level = 4; level > 0; level--) begin
+      longint unsigned next = table_gpa + 64'h1000 * longint'(7 - level);
+      mem_write(table_pa + (table_base - table_gpa) + 8 * sv57_index(0, va, level), pt_make_pte(
+                next, PTE_V), cycle);
+      table_base = next;
+    end
+    mem_write(table_pa + (table_base - table_gpa) + 8 * sv57_index(0, va, 0), pt_make_pte(
+              data_gpa, LEAF_URWX), cycle);
+    data_pte = sv57_map(1, groot, data_gpa, 64'h0000_000b_bbbb_c000, 0, PTE_GSTAGE);
+    w = make_walk("", va + 64'h20, ACC_LOAD, PRIV_U, 1, n);
+    w.use_model = 0;
+    w.exp_fault = FAULT_NONE;
+    w.exp_size = SIZE_4K;
+    fences = '{table_gpa + 64'h0000_8000_0000_0000};
+    fenced_walk("HFENCE.GVMA of a far page of the 256T G-stage leaf holding the VS tables", w,
+                data_pte, FENCE_HGVMA, 0, vmid, fences, 1);
+    fences = '{table_gpa + 64'h0001_0000_0000_0000};
+    fenced_walk("HFENCE.GVMA of the next 256T guest page during the last G-stage read", w, data_pte,
+                FENCE_HGVMA, 0, vmid, fences, 0);
+  end
+  latency_min = 4;
+  latency_max = 4;
+endtask
+
 task automatic run_sv57_tests(string test);
   bit all = (test == "all");
   if (all || test == "sv57") begin
     test_sv57_single();
     test_sv57_s1_cache();
+    test_sv57_fence_marks();
   end
   if (HYP_EN != 0 && (all || test == "sv57x4")) begin
     test_sv57x4_gstage();
