@@ -32,6 +32,7 @@ package dz_ref_pkg;
   localparam int unsigned SIZE_2M = 2;
   localparam int unsigned SIZE_1G = 3;
   localparam int unsigned SIZE_512G = 4;
+  localparam int unsigned SIZE_256T = 5;
 
   localparam int unsigned FENCE_SFENCE = 0;
   localparam int unsigned FENCE_HVVMA = 1;
@@ -40,6 +41,10 @@ package dz_ref_pkg;
   localparam longint unsigned MODE_BARE = 0;
   localparam longint unsigned MODE_SV39 = 8;
   localparam longint unsigned MODE_SV48 = 9;
+  localparam longint unsigned MODE_SV57 = 10;
+
+  // Fences name 47-bit pages: address bits 58:12, ranges counted modulo 2^47 pages
+  localparam longint unsigned FENCE_PAGE_MASK = (64'h1 << `DZ_VPN_W) - 1;
 
   // Build options that change results
   typedef struct {
@@ -226,7 +231,17 @@ package dz_ref_pkg;
   endfunction
 
   function automatic bit mode_supported(longint unsigned mode);
-    return mode == MODE_BARE || mode == MODE_SV39 || mode == MODE_SV48;
+    return mode == MODE_BARE || mode == MODE_SV39 || mode == MODE_SV48 || mode == MODE_SV57;
+  endfunction
+
+  // Levels of a paged mode: 3 for Sv39, 4 for Sv48, 5 for Sv57 and their x4 forms
+  function automatic int mode_levels(longint unsigned mode);
+    return mode == MODE_SV39 ? 3 : mode == MODE_SV48 ? 4 : 5;
+  endfunction
+
+  // Guest-physical bits of an x4 mode: 41, 50 or 59
+  function automatic int g_input_bits(longint unsigned mode);
+    return 12 + 9 * mode_levels(mode) + 2;
   endfunction
 
   function automatic bit is_write(int unsigned access);
@@ -239,7 +254,7 @@ package dz_ref_pkg;
     rsp.ppn = 0;
     rsp.size = SIZE_4K;
     rsp.pbmt = 0;
-    rsp.gpa = (fault == FAULT_GUEST) ? (gpa & ((64'h1 << `DZ_GPA_W) - 1)) : 0;
+    rsp.gpa = (fault == FAULT_GUEST) ? gpa : 0;
     rsp.implicit = (fault == FAULT_GUEST) ? implicit : 1'b0;
     return rsp;
   endfunction
@@ -261,6 +276,7 @@ package dz_ref_pkg;
       SIZE_2M:   return 64'h20_0000;
       SIZE_1G:   return 64'h4000_0000;
       SIZE_512G: return 64'h80_0000_0000;
+      SIZE_256T: return 64'h1_0000_0000_0000;
       default:   return 64'h1000;
     endcase
   endfunction
@@ -388,7 +404,9 @@ package dz_ref_pkg;
     longint unsigned base = ((pte >> `DZ_PTE_PPN_LO) & ((64'h1 << 44) - 1)) << 12;
     longint unsigned span;
     if (pte[`DZ_PTE_N]) size = SIZE_64K;
-    else size = level == 0 ? SIZE_4K : level == 1 ? SIZE_2M : level == 2 ? SIZE_1G : SIZE_512G;
+    else
+      size = level == 0 ? SIZE_4K : level == 1 ? SIZE_2M : level == 2 ? SIZE_1G :
+          level == 3 ? SIZE_512G : SIZE_256T;
     span = size_span(size);
     return (base & ~(span - 1)) | (in_addr & (span - 1));
   endfunction
@@ -414,18 +432,18 @@ package dz_ref_pkg;
                                      output longint unsigned pa, output int unsigned size,
                                      output int unsigned pbmt, output ref_rsp_t fault_rsp);
     longint unsigned mode = atp_mode(ctx.hgatp);
-    int levels = (mode == MODE_SV39) ? 3 : 4;
-    int gpa_bits = (mode == MODE_SV39) ? 41 : 50;
+    int levels = mode_levels(mode);
+    int gpa_bits = g_input_bits(mode);
     longint unsigned table_base = atp_root(ctx.hgatp);
     pa = 0;
     size = SIZE_4K;
     pbmt = 0;
     fault_rsp = rsp_fault(FAULT_NONE, 0, 0);
 
-    // Pass through when the G stage is Bare
+    // Pass through when the G stage is Bare, leaving the size to the VS stage
     if (mode == MODE_BARE) begin
       pa   = gpa;
-      size = SIZE_512G;
+      size = SIZE_256T;
       return 0;
     end
     if (!mode_supported(mode)) begin
@@ -522,7 +540,7 @@ package dz_ref_pkg;
                                             ref_trace trace);
     longint unsigned atp = req.virt ? ctx.vsatp : ctx.satp;
     longint unsigned mode = atp_mode(atp);
-    int levels = (mode == MODE_SV39) ? 3 : 4;
+    int levels = mode_levels(mode);
     bit nested = req.virt && atp_mode(ctx.hgatp) != MODE_BARE;
     bit sum = req.virt ? ctx.vsum : ctx.sum;
     bit mxr = req.virt ? (ctx.vmxr | ctx.mxr) : ctx.mxr;
@@ -619,7 +637,7 @@ package dz_ref_pkg;
   // Whole request
 
   function automatic bit canonical(longint unsigned va, longint unsigned mode);
-    int top = (mode == MODE_SV39) ? 38 : 47;
+    int top = 12 + 9 * mode_levels(mode) - 1;
     longint unsigned upper = va >> top;
     return upper == 0 || upper == (64'hffff_ffff_ffff_ffff >> top);
   endfunction
@@ -667,7 +685,7 @@ package dz_ref_pkg;
     if (!req.virt && !canonical(req.va, smode)) return rsp_fault(FAULT_PAGE, 0, 0);
     if (req.virt && vsmode != MODE_BARE && !canonical(req.va, vsmode))
       return rsp_fault(FAULT_PAGE, 0, 0);
-    if (req.virt && vsmode == MODE_BARE && (req.va >> ((gmode == MODE_SV39) ? 41 : 50)) != 0)
+    if (req.virt && vsmode == MODE_BARE && (req.va >> g_input_bits(gmode)) != 0)
       return rsp_fault(FAULT_GUEST, req.va, 0);
 
     // Walk
@@ -689,13 +707,19 @@ package dz_ref_pkg;
   // Fence contract
 
   // Return 1 when [base, base+span) meets the fence's page range
+  // Pages are address bits 58:12, and a range past the top page goes on at page 0.
   function automatic bit fence_range_meets(ref_fence_t fence, longint unsigned base,
                                            longint unsigned span);
-    longint unsigned first = fence.addr & ~64'hfff;
+    longint unsigned first = (fence.addr >> 12) & FENCE_PAGE_MASK;
     longint unsigned pages = (fence.pages == 0) ? 64'd1 : 64'(fence.pages);
-    longint unsigned last = first + pages * 64'h1000 - 1;
+    longint unsigned last = first + pages - 1;
+    longint unsigned entry_first = (base >> 12) & FENCE_PAGE_MASK;
+    longint unsigned entry_last = entry_first + (span >> 12) - 1;
     if (fence.addr_all) return 1;
-    return first <= base + span - 1 && base <= last;
+    if (first <= entry_last && entry_first <= last) return 1;
+
+    // Check the part of a wrapping range that starts again at page 0
+    return last > FENCE_PAGE_MASK && entry_first <= last - FENCE_PAGE_MASK - 1;
   endfunction
 
   // Return 1 when the fence covers the translation a request got

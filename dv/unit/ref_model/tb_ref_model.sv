@@ -216,8 +216,8 @@ module tb_ref_model;
               64'hAB_CDEF_1234_5, SIZE_4K, 0);
     expect_fault("M-mode above 56 bits", make_req(64'h0100_0000_0000_0000, ACC_LOAD, PRIV_M, 1),
                  ctx, build_full, FAULT_ACCESS, 0, 0);
-    ctx.satp = 64'hA << 60;
-    expect_fault("satp mode 10", make_req(64'h1000, ACC_LOAD, PRIV_S, 0), ctx, build_full,
+    ctx.satp = 64'hB << 60;
+    expect_fault("satp mode 11", make_req(64'h1000, ACC_LOAD, PRIV_S, 0), ctx, build_full,
                  FAULT_ACCESS, 0, 0);
     ctx.satp = 0;
     expect_ok("satp Bare", make_req(64'h0012_3456_789A_BCDE, ACC_FETCH, PRIV_U, 0), ctx, build_full,
@@ -461,9 +461,9 @@ module tb_ref_model;
               build_full, 64'h7C_0001, SIZE_1G, 0);
     expect_fault("G-stage only beyond 41 bits", make_req(64'h200_0000_0010, ACC_LOAD, PRIV_U, 1),
                  ctx, build_full, FAULT_GUEST, 64'h200_0000_0010, 0);
-    expect_fault("G-stage only, GPA reported as VA[49:0]", make_req(
+    expect_fault("G-stage only, GPA reported as the whole VA", make_req(
                  64'hF002_0000_0000_0010, ACC_LOAD, PRIV_U, 1), ctx, build_full, FAULT_GUEST,
-                 64'h0002_0000_0000_0010, 0);
+                 64'hF002_0000_0000_0010, 0);
     ctx.hgatp = 64'h7 << 60;
     expect_fault("hgatp mode 7, vsatp Bare", make_req(64'h1000, ACC_LOAD, PRIV_U, 1), ctx,
                  build_full, FAULT_ACCESS, 0, 0);
@@ -617,11 +617,11 @@ module tb_ref_model;
                  build_full, FAULT_ACCESS, 0, 0);
     expect_ok("load beside the compare error", make_req(64'h7008, ACC_LOAD, PRIV_S, 0), ctx,
               build_full, 64'h90_0007, SIZE_4K, 0);
-    expect_fault("store, D update disabled, compare error unused",
-                 make_req(64'h7008, ACC_STORE, PRIV_S, 0), ctx,
-                 '{hyp_en: 1, svadu_en: 0, svnapot_en: 1}, FAULT_PAGE, 0, 0);
-    check(mem_compare_resp(leaf, 1'b0) == MEM_RESP_SLVERR && mem_compare_resp(leaf, 1'b1) == 0 &&
-              mem_error(leaf) == 0, "compare error on BRESP alone");
+    expect_fault("store, D update disabled, compare error unused", make_req(
+                 64'h7008, ACC_STORE, PRIV_S, 0), ctx, '{hyp_en: 1, svadu_en: 0, svnapot_en: 1},
+                 FAULT_PAGE, 0, 0);
+    check(mem_compare_resp(leaf, 1'b0) == MEM_RESP_SLVERR && mem_compare_resp(leaf, 1'b1
+          ) == 0 && mem_error(leaf) == 0, "compare error on BRESP alone");
     mem_set_compare_error(leaf, MEM_RESP_DECERR, 1'b1);
     check(mem_compare_resp(leaf, 1'b1) == MEM_RESP_DECERR && mem_compare_resp(leaf, 1'b0) == 0,
           "compare error on RRESP alone");
@@ -644,8 +644,8 @@ module tb_ref_model;
     mem_note_read(leaf, 80);
     check(mem_armed_errors() == 1 && mem_error_at(leaf, 80) == 0, "armed error waits for its word");
     mem_note_read(root + 4, 81);
-    check(mem_armed_errors() == 0 && mem_error_at(leaf, 80) == 0 &&
-              mem_error_at(leaf, 81) == MEM_RESP_DECERR, "armed error starts at the read");
+    check(mem_armed_errors() == 0 && mem_error_at(leaf, 80) == 0 && mem_error_at(leaf, 81
+          ) == MEM_RESP_DECERR, "armed error starts at the read");
 
     // Two stages: the VS-stage update, and the G-stage D update of the VS leaf's page
     mem_clear();
@@ -657,8 +657,17 @@ module tb_ref_model;
     ctx.madue = 1;
     ctx.hadue = 1;
     void'(pt_map(PT_SV48X4, groot, 64'h2000_0000, 64'hA_0000_0000, 0, PTE_GSTAGE, 0));
-    leaf_gpa = pt_map_guest(PT_SV48, vsroot, PT_SV48X4, groot, 64'h9000, 64'h2000_0000, 0,
-                            PTE_V | PTE_R | PTE_W | PTE_U | PTE_A, 0);
+    leaf_gpa = pt_map_guest(
+        PT_SV48,
+        vsroot,
+        PT_SV48X4,
+        groot,
+        64'h9000,
+        64'h2000_0000,
+        0,
+        PTE_V | PTE_R | PTE_W | PTE_U | PTE_A,
+        0
+    );
     vs_leaf = pt_gpa_to_pa(PT_SV48X4, groot, leaf_gpa);
     g_leaf = pt_find(PT_SV48X4, groot, leaf_gpa, 0);
     mem_set_compare_error(vs_leaf, MEM_RESP_SLVERR);
@@ -667,13 +676,327 @@ module tb_ref_model;
     mem_set_compare_error(vs_leaf, MEM_RESP_OKAY);
     mem_write(g_leaf, mem_read(g_leaf) & ~PTE_D, 0);
     mem_set_compare_error(g_leaf, MEM_RESP_DECERR);
-    expect_fault("VS store, G-stage D update of the PTE's page gets DECERR",
-                 make_req(64'h9010, ACC_STORE, PRIV_U, 1), ctx, build_full, FAULT_ACCESS, 0, 0);
+    expect_fault("VS store, G-stage D update of the PTE's page gets DECERR", make_req(
+                 64'h9010, ACC_STORE, PRIV_U, 1), ctx, build_full, FAULT_ACCESS, 0, 0);
     expect_ok("VS load beside the G-stage compare error", make_req(64'h9010, ACC_LOAD, PRIV_U, 1),
               ctx, build_full, 64'hA0_0000, SIZE_4K, 0);
     mem_set_compare_error(g_leaf, MEM_RESP_OKAY);
     expect_ok("VS store once the errors are removed", make_req(64'h9010, ACC_STORE, PRIV_U, 1), ctx,
               build_full, 64'hA0_0000, SIZE_4K, 0);
+  endtask
+
+  // Write one PTE of a hand-built table
+  function automatic void put_pte(longint unsigned table_base, int index, longint unsigned pa,
+                                  longint unsigned bits);
+    mem_write(table_base + 8 * index, pt_make_pte(pa, bits), 0);
+  endfunction
+
+  function automatic void expect_reads(string name, int count, longint unsigned first,
+                                       longint unsigned last);
+    check(
+        trace.words.size() == count && trace.words[0] == first &&
+              trace.words[trace.words.size()-1] == last,
+        $sformatf(
+        "%s: %0d reads, first %h, last %h",
+        name,
+        trace.words.size(),
+        trace.words[0],
+        trace.words[trace.words.size()-1]
+        ));
+  endfunction
+
+  // Sv57 at V=0, tables built by hand
+  // VPN[4] is VA[56:48], VPN[3] VA[47:39], VPN[2] VA[38:30], VPN[1] VA[29:21], VPN[0] VA[20:12].
+  task automatic sv57_single();
+    ref_ctx_t ctx = '{default: 0};
+    ref_build_t no_hyp = '{hyp_en: 0, svadu_en: 1, svnapot_en: 1};
+    longint unsigned root = 64'h8000_0000;
+    longint unsigned level3 = 64'h8000_1000;
+    longint unsigned level2 = 64'h8000_2000;
+    longint unsigned level1 = 64'h8000_3000;
+    longint unsigned level0 = 64'h8000_4000;
+    ref_req_t req_4k = make_req(64'h00AB_E181_423F_F678, ACC_LOAD, PRIV_S, 0);
+    ref_req_t req_256t = make_req(64'h00AC_1234_5678_9ABC, ACC_LOAD, PRIV_S, 0);
+    ref_req_t req_top = make_req(64'hFFFF_FFFF_FFFF_F010, ACC_LOAD, PRIV_S, 0);
+    ref_req_t req_zero = make_req(64'h10, ACC_LOAD, PRIV_S, 0);
+    $display("tb_ref_model: Sv57 cases");
+
+    mem_clear();
+    ctx.satp   = (64'd10 << 60) | (64'd9 << 44) | (root >> 12);
+    ctx.madue  = 1;
+    ctx.mpbmte = 1;
+
+    // Walk of five levels to a 4 KiB leaf: indexes 0x0AB, 0x1C3, 5, 0x11, 0x1FF
+    put_pte(root, 'h0AB, level3, PTE_V);
+    put_pte(level3, 'h1C3, level2, PTE_V);
+    put_pte(level2, 5, level1, PTE_V);
+    put_pte(level1, 'h11, level0, PTE_V);
+    put_pte(level0, 'h1FF, 64'h12_3456_7000, PTE_LEAF_RWX);
+    expect_ok("Sv57 4K", req_4k, ctx, build_full, 64'h123_4567, SIZE_4K, 0);
+    expect_reads("Sv57 4K walk", 5, root + 8 * 'h0AB, level0 + 8 * 'h1FF);
+    expect_ok("Sv57 without HYP_EN", req_4k, ctx, no_hyp, 64'h123_4567, SIZE_4K, 0);
+    expect_ok("Sv57 with vsatp and hgatp set at V=0", req_4k,
+              '{satp: ctx.satp, vsatp: 64'h1, hgatp: 64'h1, madue: 1, mpbmte: 1, default: 0},
+              build_full, 64'h123_4567, SIZE_4K, 0);
+
+    // 64 KiB NAPOT leaf at index 0x105
+    put_pte(level0, 'h105, 64'h12_3450_8000, PTE_LEAF_RWX | PTE_N);
+    expect_ok("Sv57 64K NAPOT", make_req(64'h00AB_E181_4230_5ABC, ACC_LOAD, PRIV_S, 0), ctx,
+              build_full, 64'h123_4505, SIZE_64K, 0);
+    put_pte(level0, 'h106, level0, PTE_V);
+    expect_fault("Sv57 pointer at level 0", make_req(64'h00AB_E181_4230_6000, ACC_LOAD, PRIV_S, 0),
+                 ctx, build_full, FAULT_PAGE, 0, 0);
+
+    // 2 MiB leaves at level 1
+    put_pte(level1, 'h12, 64'h40_0020_0000, PTE_LEAF_RWX);
+    expect_ok("Sv57 2M", make_req(64'h00AB_E181_4241_2345, ACC_LOAD, PRIV_S, 0), ctx, build_full,
+              64'h400_0212, SIZE_2M, 0);
+    put_pte(level1, 'h13, 64'h40_0020_1000, PTE_LEAF_RWX);
+    expect_fault("Sv57 misaligned 2M", make_req(64'h00AB_E181_4260_0000, ACC_LOAD, PRIV_S, 0), ctx,
+                 build_full, FAULT_PAGE, 0, 0);
+
+    // 1 GiB leaves at level 2
+    put_pte(level2, 6, 64'h80_4000_0000, PTE_LEAF_RWX);
+    expect_ok("Sv57 1G", make_req(64'h00AB_E181_9234_5678, ACC_LOAD, PRIV_S, 0), ctx, build_full,
+              64'h805_2345, SIZE_1G, 0);
+    put_pte(level2, 7, 64'h80_4020_0000, PTE_LEAF_RWX);
+    expect_fault("Sv57 misaligned 1G", make_req(64'h00AB_E181_C000_0000, ACC_LOAD, PRIV_S, 0), ctx,
+                 build_full, FAULT_PAGE, 0, 0);
+
+    // 512 GiB leaves at level 3
+    put_pte(level3, 'h1C4, 64'h1000_0000_0000, PTE_LEAF_RWX);
+    expect_ok("Sv57 512G", make_req(64'h00AB_E212_3456_789A, ACC_LOAD, PRIV_S, 0), ctx, build_full,
+              64'h1_0123_4567, SIZE_512G, 0);
+    put_pte(level3, 'h1C5, 64'h1000_4000_0000, PTE_LEAF_RWX);
+    expect_fault("Sv57 misaligned 512G", make_req(64'h00AB_E280_0000_0000, ACC_LOAD, PRIV_S, 0),
+                 ctx, build_full, FAULT_PAGE, 0, 0);
+
+    // 256 TiB leaves at level 4, aligned when PPN[35:0] is zero
+    put_pte(root, 'h0AC, 64'h00A0_0000_0000_0000, PTE_LEAF_RWX);
+    expect_ok("Sv57 256T", req_256t, ctx, build_full, 64'hA01_2345_6789, SIZE_256T, 0);
+    expect_reads("Sv57 256T walk", 1, root + 8 * 'h0AC, root + 8 * 'h0AC);
+    put_pte(root, 'h0AD, 64'h00A0_8000_0000_0000, PTE_LEAF_RWX);
+    expect_fault("Sv57 256T with PPN bit 35", make_req(64'h00AD_0000_0000_0000, ACC_LOAD, PRIV_S, 0
+                 ), ctx, build_full, FAULT_PAGE, 0, 0);
+    put_pte(root, 'h0AE, 64'h00A0_0000_0000_1000, PTE_LEAF_RWX);
+    expect_fault("Sv57 256T with PPN bit 0", make_req(64'h00AE_0000_0000_0000, ACC_LOAD, PRIV_S, 0),
+                 ctx, build_full, FAULT_PAGE, 0, 0);
+    put_pte(root, 'h0AF, 64'h00A0_0000_0000_0000, PTE_LEAF_RWX | PTE_N);
+    expect_fault("Sv57 256T with N", make_req(64'h00AF_0000_0000_0000, ACC_LOAD, PRIV_S, 0), ctx,
+                 build_full, FAULT_PAGE, 0, 0);
+
+    // A and D update of a 256 TiB leaf
+    put_pte(root, 'h0B0, 64'h00C0_0000_0000_0000, PTE_V | PTE_R | PTE_W);
+    expect_ok("Sv57 256T store, A and D set by update", make_req(
+              64'h00B0_0000_0000_0040, ACC_STORE, PRIV_S, 0), ctx, build_full, 64'hC00_0000_0000,
+              SIZE_256T, 0);
+    check(
+        trace.update_addr.size() == 1 && trace.update_addr[0] == root + 8 * 'h0B0 &&
+              trace.update_swap[0] == pt_make_pte(
+        64'h00C0_0000_0000_0000, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D),
+        "Sv57 256T update word and value");
+
+    // Canonical rule: VA[63:57] equal to VA[56]
+    put_pte(root, 'h1FF, 64'h00B0_0000_0000_0000, PTE_LEAF_RWX);
+    expect_ok("Sv57 top of the upper half", req_top, ctx, build_full, 64'hB0F_FFFF_FFFF, SIZE_256T,
+              0);
+    expect_fault("Sv57 bit 56 set alone", make_req(64'h0100_0000_0000_0000, ACC_LOAD, PRIV_S, 0),
+                 ctx, build_full, FAULT_PAGE, 0, 0);
+    check(trace.local_answer && trace.words.size() == 0, "Sv57 non-canonical answered locally");
+    expect_fault("Sv57 bit 56 clear under ones", make_req(
+                 64'hFE00_0000_0000_0000, ACC_FETCH, PRIV_S, 0), ctx, build_full, FAULT_PAGE, 0, 0);
+    expect_fault("Sv57 bit 63 alone", make_req(64'h8000_0000_0000_0000, ACC_STORE, PRIV_S, 0), ctx,
+                 build_full, FAULT_PAGE, 0, 0);
+    expect_fault("Sv57 walks a VA that Sv48 calls non-canonical", make_req(
+                 64'h0000_8000_0000_0000, ACC_LOAD, PRIV_S, 0), ctx, build_full, FAULT_PAGE, 0, 0);
+    check(!trace.local_answer && trace.words.size() == 1 && trace.words[0] == root,
+          "Sv57 walk of VA 0x0000_8000_0000_0000 reads root index 0");
+
+    // Fences at 256 TiB and across the top page
+    put_pte(root, 0, 64'h00D0_0000_0000_0000, PTE_LEAF_RWX);
+    check(covers(make_fence(FENCE_SFENCE, 64'h00AC_FFFF_FFFF_F000, 0, 1, 9, 0, 0, 0), req_256t, ctx
+          ), "SFENCE at the last page of a 256T page covers it");
+    check(!covers(make_fence(FENCE_SFENCE, 64'h00AD_0000_0000_0000, 0, 1, 9, 0, 0, 0), req_256t, ctx
+          ), "SFENCE at the next 256T page does not cover");
+    check(covers(make_fence(FENCE_SFENCE, 64'hFFFF_FFFF_FFFF_F000, 0, 1, 9, 0, 0, 0), req_top, ctx),
+          "SFENCE of the top page covers it");
+    check(!covers(make_fence(FENCE_SFENCE, 64'hFFFF_FFFF_FFFF_F000, 0, 1, 9, 0, 0, 0), req_zero, ctx
+          ), "SFENCE of the top page alone does not cover page 0");
+    check(covers(make_fence(FENCE_SFENCE, 64'hFFFF_FFFF_FFFF_F000, 0, 2, 9, 0, 0, 0), req_zero, ctx
+          ), "SFENCE of two pages from the top page goes on at page 0");
+    check(!covers(make_fence(FENCE_SFENCE, 64'hFFFF_FFFF_FFFF_E000, 0, 2, 9, 0, 0, 0), req_zero, ctx
+          ), "SFENCE of the two top pages stops short of page 0");
+
+    // Modes beyond Sv57
+    ctx.satp = (64'd11 << 60) | (root >> 12);
+    expect_fault("satp mode 11", req_4k, ctx, build_full, FAULT_ACCESS, 0, 0);
+  endtask
+
+  // Sv57x4 at V=1, tables built by hand
+  // The G-stage root index is GPA[58:48], eleven bits, in a 16 KiB root.
+  task automatic sv57x4();
+    ref_ctx_t ctx = '{default: 0};
+    longint unsigned groot = 64'h8000_0000;
+    longint unsigned g3 = 64'h8000_4000;
+    longint unsigned g2 = 64'h8000_5000;
+    longint unsigned g1 = 64'h8000_6000;
+    longint unsigned g0 = 64'h8000_7000;
+    longint unsigned low3 = 64'h8000_8000;
+    longint unsigned low2 = 64'h8000_9000;
+    longint unsigned vs_table_gpa[5] = '{
+        64'h0_0000_1000,
+        64'h0_4000_1000,
+        64'h0_8000_1000,
+        64'h0_C000_1000,
+        64'h1_0000_1000
+    };
+    longint unsigned vs_pte_gpa[5] = '{
+        64'h0_0000_1018,
+        64'h0_4000_1020,
+        64'h0_8000_1028,
+        64'h0_C000_1030,
+        64'h1_0000_1038
+    };
+    ref_req_t req_g256t = make_req(64'h07FF_1234_5678_9ABC, ACC_LOAD, PRIV_U, 1);
+    ref_req_t req_nested = make_req(64'h0003_0201_40C0_789A, ACC_LOAD, PRIV_S, 1);
+    ref_req_t req_both256t = make_req(64'h0011_1234_5678_9ABC, ACC_LOAD, PRIV_S, 1);
+    longint unsigned saved;
+    $display("tb_ref_model: Sv57x4 cases");
+
+    mem_clear();
+    ctx.hgatp  = (64'd10 << 60) | (64'd4 << 44) | (groot >> 12);
+    ctx.madue  = 1;
+    ctx.hadue  = 1;
+    ctx.mpbmte = 1;
+    ctx.hpbmte = 1;
+
+    // G stage alone: a 256 TiB leaf at root index 0x7FF, the last of the 16 KiB root
+    put_pte(groot, 'h7FF, 64'h00D0_0000_0000_0000, PTE_GSTAGE);
+    expect_ok("Sv57x4 alone, 256T", req_g256t, ctx, build_full, 64'hD01_2345_6789, SIZE_256T, 0);
+    expect_reads("Sv57x4 root index 0x7FF", 1, groot + 64'h3FF8, groot + 64'h3FF8);
+    check(covers(make_fence(FENCE_HGVMA, 64'h07FF_0000_0000_0000, 0, 1, 0, 0, 4, 0), req_g256t, ctx
+          ), "HFENCE.GVMA at another page of a 256T G-stage leaf covers it");
+    check(!covers(make_fence(FENCE_HGVMA, 64'h07FE_FFFF_FFFF_F000, 0, 1, 0, 0, 4, 0), req_g256t, ctx
+          ), "HFENCE.GVMA below a 256T G-stage leaf does not cover");
+
+    // G stage alone: five levels to a 4 KiB leaf, indexes 0x400, 1, 2, 3, 4
+    put_pte(groot, 'h400, g3, PTE_V);
+    put_pte(g3, 1, g2, PTE_V);
+    put_pte(g2, 2, g1, PTE_V);
+    put_pte(g1, 3, g0, PTE_V);
+    put_pte(g0, 4, 64'h9_8765_4000, PTE_GSTAGE);
+    expect_ok("Sv57x4 alone, 4K", make_req(64'h0400_0080_8060_4567, ACC_STORE, PRIV_S, 1), ctx,
+              build_full, 64'h98_7654, SIZE_4K, 0);
+    expect_reads("Sv57x4 4K walk", 5, groot + 8 * 'h400, g0 + 8 * 4);
+
+    // Misaligned G-stage leaves at levels 4 and 3
+    put_pte(groot, 'h401, 64'h00D0_0000_0000_1000, PTE_GSTAGE);
+    expect_fault("Sv57x4 misaligned 256T", make_req(64'h0401_0000_0000_0010, ACC_LOAD, PRIV_U, 1),
+                 ctx, build_full, FAULT_GUEST, 64'h0401_0000_0000_0010, 0);
+    put_pte(g3, 2, 64'h1000_0000_1000, PTE_GSTAGE);
+    expect_fault("Sv57x4 misaligned 512G", make_req(64'h0400_0100_0000_0020, ACC_FETCH, PRIV_U, 1),
+                 ctx, build_full, FAULT_GUEST, 64'h0400_0100_0000_0020, 0);
+
+    // Guest-physical addresses with bits 63:59 set, reported whole
+    expect_fault("Sv57x4 alone, GPA bit 59", make_req(64'h0800_0000_0000_3000, ACC_LOAD, PRIV_U, 1),
+                 ctx, build_full, FAULT_GUEST, 64'h0800_0000_0000_3000, 0);
+    check(trace.local_answer && trace.words.size() == 0, "Sv57x4 GPA bit 59 answered locally");
+    expect_fault("Sv57x4 alone, GPA bits 63:59", make_req(
+                 64'hF800_0000_0000_0010, ACC_STORE, PRIV_U, 1), ctx, build_full, FAULT_GUEST,
+                 64'hF800_0000_0000_0010, 0);
+
+    // Nested: G-stage 1 GiB leaves map GPA k GiB to PA 0x40_0000_0000 + k GiB for k = 0 to 5
+    put_pte(groot, 0, low3, PTE_V);
+    put_pte(low3, 0, low2, PTE_V);
+    for (int k = 0; k < 6; k++) put_pte(low2, k, 64'h40_0000_0000 + 64'h4000_0000 * k, PTE_GSTAGE);
+
+    // VS tables one per GiB: root at GPA 0x1000, indexes 3, 4, 5, 6, 7
+    ctx.vsatp = (64'd10 << 60) | (64'd6 << 44) | (vs_table_gpa[0] >> 12);
+    for (int level = 4; level > 0; level--)
+      mem_write(64'h40_0000_0000 + vs_pte_gpa[4-level], pt_make_pte(vs_table_gpa[5-level], PTE_V),
+                0);
+    mem_write(64'h40_0000_0000 + vs_pte_gpa[4], pt_make_pte(64'h1_4000_3000, PTE_LEAF_RWX), 0);
+    expect_ok("Sv57 over Sv57x4, 4K", req_nested, ctx, build_full, 64'h414_0003, SIZE_4K, 0);
+    expect_reads("Sv57 over Sv57x4, 4K walk", 23, groot, low2 + 8 * 5);
+    check(trace.words[3] == 64'h40_0000_1018 && trace.words[19] == 64'h41_0000_1038,
+          "Sv57 over Sv57x4 reads the VS root and leaf PTEs at their host addresses");
+
+    // G-stage fault on each of the five VS-stage PTE reads
+    for (int i = 0; i < 5; i++) begin
+      saved = mem_read(low2 + 8 * i);
+      mem_write(low2 + 8 * i, 0, 0);
+      expect_fault($sformatf("Sv57 over Sv57x4, G fault on VS read %0d", i), req_nested, ctx,
+                   build_full, FAULT_GUEST, vs_pte_gpa[i], 1);
+      mem_write(low2 + 8 * i, saved, 0);
+    end
+    saved = mem_read(low2 + 8 * 5);
+    mem_write(low2 + 8 * 5, pt_make_pte(64'h41_4000_0000, PTE_V | PTE_R | PTE_U | PTE_A), 0);
+    expect_fault("Sv57 over Sv57x4, G fault on the access", make_req(
+                 64'h0003_0201_40C0_789A, ACC_STORE, PRIV_S, 1), ctx, build_full, FAULT_GUEST,
+                 64'h1_4000_389A, 0);
+    mem_write(low2 + 8 * 5, saved, 0);
+
+    // VS leaves of 256 TiB and 512 GiB over G-stage leaves of 1 GiB and 256 TiB
+    put_pte(groot, 2, 64'h00E0_0000_0000_0000, PTE_GSTAGE);
+    mem_write(64'h40_0000_1000 + 8 * 'h10, pt_make_pte(64'h0, PTE_LEAF_RWX), 0);
+    expect_ok("VS 256T over G 1G", make_req(64'h0010_0001_4000_2345, ACC_LOAD, PRIV_S, 1), ctx,
+              build_full, 64'h414_0002, SIZE_1G, 0);
+    mem_write(64'h40_0000_1000 + 8 * 'h11, pt_make_pte(64'h0002_0000_0000_0000, PTE_LEAF_RWX), 0);
+    expect_ok("VS 256T over G 256T", req_both256t, ctx, build_full, 64'hE01_2345_6789, SIZE_256T,
+              0);
+    check(covers(
+          make_fence(FENCE_HVVMA, 64'h0011_FFFF_FFFF_F000, 0, 1, 6, 0, 4, 0), req_both256t, ctx),
+          "HFENCE.VVMA at the last page of a VS 256T leaf covers it");
+    mem_write(64'h40_4000_1000 + 8 * 5, pt_make_pte(64'h0002_0080_0000_0000, PTE_LEAF_RWX), 0);
+    expect_ok("VS 512G over G 256T", make_req(64'h0003_0292_3456_7010, ACC_LOAD, PRIV_S, 1), ctx,
+              build_full, 64'hE00_0923_4567, SIZE_512G, 0);
+    mem_write(64'h40_0000_1000 + 8 * 'h12, pt_make_pte(64'h0002_0000_0000_1000, PTE_LEAF_RWX), 0);
+    expect_fault("VS misaligned 256T", make_req(64'h0012_0000_0000_0000, ACC_LOAD, PRIV_S, 1), ctx,
+                 build_full, FAULT_PAGE, 0, 0);
+
+    // VS 256T leaf over a Bare G stage keeps its size
+    ctx.hgatp = 0;
+    ctx.vsatp = (64'd10 << 60) | (64'h40_0000_1000 >> 12);
+    expect_ok("VS 256T over Bare G", make_req(64'h0011_1234_5678_9ABC, ACC_LOAD, PRIV_S, 1), ctx,
+              build_full, 64'h21_2345_6789, SIZE_256T, 0);
+  endtask
+
+  // Guest-physical addresses above the Sv48x4 and Sv39x4 ranges, reported whole
+  task automatic x4_ranges();
+    ref_ctx_t ctx = '{default: 0};
+    longint unsigned groot = 64'h8000_0000;
+    longint unsigned low2 = 64'h8000_4000;
+    $display("tb_ref_model: guest-physical range cases");
+
+    // Sv48x4 root index GPA[49:39]; GPA 0 to 1 GiB maps to PA 0x40_0000_0000 by a 1 GiB leaf
+    mem_clear();
+    ctx.hgatp = (64'd9 << 60) | (64'd4 << 44) | (groot >> 12);
+    ctx.vsatp = (64'd9 << 60) | (64'h1000 >> 12);
+    put_pte(groot, 0, low2, PTE_V);
+    put_pte(low2, 0, 64'h40_0000_0000, PTE_GSTAGE);
+
+    // VS root at GPA 0x1000: index 1 points above 50 bits, index 2 is a leaf there
+    mem_write(64'h40_0000_1008, pt_make_pte(64'h0010_0000_0000_0000, PTE_V), 0);
+    expect_fault("Sv48x4, VS pointer above the range", make_req(
+                 64'h92_0000_5000, ACC_LOAD, PRIV_S, 1), ctx, build_full, FAULT_GUEST,
+                 64'h0010_0000_0000_0240, 1);
+    mem_write(64'h40_0000_1010, pt_make_pte(64'h0004_0000_0000_0000, PTE_LEAF_RWX), 0);
+    expect_fault("Sv48x4, VS 512G leaf above the range", make_req(
+                 64'h100_0000_0ABC, ACC_STORE, PRIV_S, 1), ctx, build_full, FAULT_GUEST,
+                 64'h0004_0000_0000_0ABC, 0);
+    ctx.vsatp = 0;
+    expect_fault("Sv48x4 alone, VA bit 50", make_req(64'h0004_0000_0000_1008, ACC_LOAD, PRIV_U, 1),
+                 ctx, build_full, FAULT_GUEST, 64'h0004_0000_0000_1008, 0);
+    expect_fault("Sv48x4 alone, VA bit 58", make_req(64'h0400_0000_0000_1008, ACC_LOAD, PRIV_U, 1),
+                 ctx, build_full, FAULT_GUEST, 64'h0400_0000_0000_1008, 0);
+
+    // Sv39x4 root index GPA[40:30]: GPA 0 to 1 GiB maps by a root leaf
+    ctx.hgatp = (64'd8 << 60) | (64'd4 << 44) | (groot >> 12);
+    ctx.vsatp = (64'd8 << 60) | (64'h1000 >> 12);
+    put_pte(groot, 0, 64'h40_0000_0000, PTE_GSTAGE);
+    mem_write(64'h40_0000_1018, pt_make_pte(64'h0000_0200_0000_0000, PTE_V), 0);
+    expect_fault("Sv39x4, VS pointer above the range", make_req(64'hC000_0000, ACC_LOAD, PRIV_S, 1),
+                 ctx, build_full, FAULT_GUEST, 64'h0000_0200_0000_0000, 1);
   endtask
 
   initial begin
@@ -682,6 +1005,9 @@ module tb_ref_model;
     fence_contract();
     history();
     update_errors();
+    sv57_single();
+    sv57x4();
+    x4_ranges();
     $display("tb_ref_model: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ref_model: failures");
     $finish;
