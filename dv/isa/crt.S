@@ -21,6 +21,15 @@ _start:
 # Enter S or U at a2 with a0 and a1 set; the trap entry returns from here
   .globl enter_lower
 enter_lower:
+  li t2, 0
+  j enter_common
+
+# Run the M-mode access at a2 with MPRV set, so that MPP and MPV translate it
+  .globl enter_mprv
+enter_mprv:
+  li t2, 0x20000
+
+enter_common:
   la t0, saved_state
   sd sp, 0(t0)
   sd ra, 8(t0)
@@ -37,8 +46,14 @@ enter_lower:
   sd s10, 96(t0)
   sd s11, 104(t0)
   li t1, 0
+  bnez t2, 1f
   csrw mepc, a2
   mret
+
+# Set MPRV only after the last untranslated store. The trap sets MPP to M, which ends it.
+1:
+  csrs mstatus, t2
+  jr a2
 
   .align 4
 trap_entry:
@@ -82,6 +97,20 @@ stub_base:
   amoswap.d t1, a1, (a0)
   ecall
   jr a0
+  ecall
+  .option pop
+
+# M-mode accesses under MPRV, in the order of the stubs
+  .text
+  .option push
+  .option norvc
+  .globl mprv_base
+mprv_base:
+  ld t1, 0(a0)
+  ecall
+  sd a1, 0(a0)
+  ecall
+  amoswap.d t1, a1, (a0)
   ecall
   .option pop
 

@@ -28,6 +28,7 @@ module gen_isa_cases;
     longint unsigned va;
     int unsigned access;
     int unsigned priv;
+    bit mprv;
     string name;
   } isa_test_t;
 
@@ -40,6 +41,9 @@ module gen_isa_cases;
   longint unsigned groot39;
   longint unsigned vsroot48;
   longint unsigned vsroot39;
+  longint unsigned root57;
+  longint unsigned groot57;
+  longint unsigned vsroot57;
   ref_build_t build = '{hyp_en: 1, svadu_en: 1, svnapot_en: 1};
   int image_fd;
   int expect_fd;
@@ -70,6 +74,7 @@ module gen_isa_cases;
     test.va = va;
     test.access = access;
     test.priv = priv;
+    test.mprv = 0;
     test.name = name;
     tests.push_back(test);
   endfunction
@@ -140,6 +145,7 @@ module gen_isa_cases;
     test.va = va;
     test.access = access;
     test.priv = priv;
+    test.mprv = 0;
     test.name = name;
     tests.push_back(test);
   endfunction
@@ -158,6 +164,7 @@ module gen_isa_cases;
   function automatic void guest_cases(bit sv39);
     string tag = sv39 ? "Sv39 over Sv39x4" : "Sv48 over Sv48x4";
     longint unsigned region = sv39 ? 64'h4000_0000 : 64'h30_0000_0000;
+    longint unsigned far = sv39 ? 64'h3F_0000_0000 : 64'h7000_0000_0000;
     longint unsigned own = region + 64'h4000_0000;
     ref_ctx_t ctx = guest_ctx(sv39, 0);
     ref_ctx_t variant;
@@ -308,6 +315,20 @@ module gen_isa_cases;
         sv39, region + 64'hA0_0000, sv39 ? 64'h400_0000_0000 : 64'h8_0000_0000_0000, 0, LEAF_SRW
     ));
     add_guest_test(ctx, {tag, " VS leaf GPA out of range"}, region + 64'hA0_0238, ACC_LOAD, PRIV_S);
+
+    // Addresses far above the range, reported whole
+    add_guest_test(variant_bare(sv39), {tag, " G stage alone, GPA bit 57"}, 64'h0200_0000_0000_1008,
+                   ACC_LOAD, PRIV_U);
+    add_guest_test(variant_bare(sv39), {tag, " G stage alone, GPA bit 63"}, 64'h8000_0000_0000_1010,
+                   ACC_STORE, PRIV_U);
+    pt_guest_write(g_mode(sv39), sv39 ? groot39 : groot48,
+                   (sv39 ? vsroot39 : vsroot48) + 8 * pt_index(vs_mode(sv39), far, sv39 ? 2 : 3),
+                   pt_make_pte(sv39 ? 64'h200_0000_0000 : 64'h10_0000_0000_0000, PTE_V), 0);
+    add_guest_test(ctx, {tag, " VS pointer above the range"}, far + 64'h1008, ACC_LOAD, PRIV_S);
+  endfunction
+
+  function automatic ref_ctx_t variant_bare(bit sv39);
+    return guest_ctx(sv39, 1);
   endfunction
 
   // Map a 4 KiB page to a fresh data page and add one access to it
@@ -625,6 +646,406 @@ module gen_isa_cases;
     end
   endfunction
 
+  // Five-level formats
+
+  function automatic longint unsigned atp57(longint unsigned root, longint unsigned id);
+    return (MODE_SV57 << `DZ_ATP_MODE_LO) | (id << `DZ_ATP_ASID_LO) | (root >> 12);
+  endfunction
+
+  // Index of an address at a level; the Sv57x4 root index is GPA[58:48]
+  function automatic longint unsigned index57(bit x4, longint unsigned va, int level);
+    longint unsigned mask = (level == 4 && x4) ? 64'h7ff : 64'h1ff;
+    return (va >> (12 + 9 * level)) & mask;
+  endfunction
+
+  // Address of the PTE for va at a level of host-physical tables, making tables on the way
+  function automatic longint unsigned walk57(bit x4, longint unsigned root, longint unsigned va,
+                                             int level);
+    longint unsigned table_base = root;
+    for (int i = 4; i > level; i--) begin
+      longint unsigned pte_addr = table_base + 8 * index57(x4, va, i);
+      longint unsigned pte = mem_read(pte_addr);
+      if ((pte & PTE_V) == 0 || (pte & PTE_RWX) != 0) begin
+        longint unsigned next = pt_alloc(64'h1000, 64'h1000);
+        mem_write(pte_addr, pt_make_pte(next, PTE_V), 0);
+        table_base = next;
+      end else begin
+        table_base = pt_pte_pa(pte);
+      end
+    end
+    return table_base + 8 * index57(x4, va, level);
+  endfunction
+
+  function automatic longint unsigned map57(bit x4, longint unsigned root, longint unsigned va,
+                                            longint unsigned pa, int level, longint unsigned bits);
+    longint unsigned pte_addr = walk57(x4, root, va, level);
+    mem_write(pte_addr, pt_make_pte(pa, bits), 0);
+    return pte_addr;
+  endfunction
+
+  // Map a 64 KiB NAPOT page as sixteen level-0 PTEs
+  function automatic void napot57(bit x4, longint unsigned root, longint unsigned va,
+                                  longint unsigned pa, longint unsigned bits);
+    for (int i = 0; i < 16; i++)
+    void'(map57(
+        x4, root, (va & ~64'hffff) + 64'h1000 * i, (pa & ~64'hffff) | 64'h8000, 0, bits | PTE_N
+    ));
+  endfunction
+
+  // Translate a GPA through the Sv57x4 tables as they stand (~0 when unmapped)
+  function automatic longint unsigned g57_to_pa(longint unsigned gpa);
+    longint unsigned table_base = groot57;
+    for (int i = 4; i >= 0; i--) begin
+      longint unsigned pte = mem_read(table_base + 8 * index57(1, gpa, i));
+      if ((pte & PTE_V) == 0) return ~64'h0;
+      if ((pte & PTE_RWX) != 0) begin
+        longint unsigned span = (pte & PTE_N) != 0 ? 64'h1_0000 : 64'h1 << (12 + 9 * i);
+        return (pt_pte_pa(pte) & ~(span - 1)) | (gpa & (span - 1));
+      end
+      table_base = pt_pte_pa(pte);
+    end
+    return ~64'h0;
+  endfunction
+
+  // Take a guest table page, backed by a 4 KiB G-stage leaf of its own
+  function automatic longint unsigned guest_table57();
+    longint unsigned gpa = pt_alloc_guest(64'h1000, 64'h1000);
+    void'(map57(1, groot57, gpa, pt_alloc(64'h1000, 64'h1000), 0, PTE_GSTAGE));
+    return gpa;
+  endfunction
+
+  // GPA of the VS-stage PTE for va at a level, making guest tables on the way
+  function automatic longint unsigned vs_walk57(longint unsigned vsroot, longint unsigned va,
+                                                int level);
+    longint unsigned table_base = vsroot;
+    for (int i = 4; i > level; i--) begin
+      longint unsigned entry = table_base + 8 * index57(0, va, i);
+      longint unsigned pte = mem_read(g57_to_pa(entry));
+      if ((pte & PTE_V) == 0 || (pte & PTE_RWX) != 0) begin
+        longint unsigned next = guest_table57();
+        mem_write(g57_to_pa(entry), pt_make_pte(next, PTE_V), 0);
+        table_base = next;
+      end else begin
+        table_base = pt_pte_pa(pte);
+      end
+    end
+    return table_base + 8 * index57(0, va, level);
+  endfunction
+
+  // Map va to gpa with a VS-stage leaf at a level; return the leaf PTE's GPA
+  function automatic longint unsigned vs_map57(longint unsigned vsroot, longint unsigned va,
+                                               longint unsigned gpa, int level,
+                                               longint unsigned bits);
+    longint unsigned entry = vs_walk57(vsroot, va, level);
+    mem_write(g57_to_pa(entry), pt_make_pte(gpa, bits), 0);
+    return entry;
+  endfunction
+
+  // Context of an Sv57x4 guest, every enable set
+  function automatic ref_ctx_t ctx57(bit vs_bare);
+    ref_ctx_t ctx = '{default: 0};
+    ctx.hgatp  = atp57(groot57, VMID);
+    ctx.vsatp  = vs_bare ? 0 : atp57(vsroot57, 3);
+    ctx.madue  = 1;
+    ctx.mpbmte = 1;
+    ctx.hadue  = 1;
+    ctx.hpbmte = 1;
+    return ctx;
+  endfunction
+
+  function automatic void add_test57(string name, longint unsigned va, int unsigned access,
+                                     int unsigned priv, bit adue);
+    isa_test_t test;
+    test.ctx = '{default: 0};
+    test.ctx.satp = atp57(root57, 0);
+    test.ctx.madue = adue;
+    test.virt = 0;
+    test.va = va;
+    test.access = access;
+    test.priv = priv;
+    test.mprv = 0;
+    test.name = name;
+    tests.push_back(test);
+  endfunction
+
+  // Map a 4 KiB page to a fresh data page and add one access to it
+  function automatic void page_test57(string name, longint unsigned va, longint unsigned bits,
+                                      int unsigned access, int unsigned priv, bit adue);
+    void'(map57(0, root57, va & ~64'hfff, data_page(64'h1000), 0, bits));
+    add_test57(name, va, access, priv, adue);
+  endfunction
+
+  // Single-stage Sv57 cases, each group under a root index of its own
+  function automatic void sv57_cases();
+    longint unsigned region = 64'h0012_0000_0000_0000;
+    longint unsigned supers = 64'h0013_0000_0000_0000;
+    longint unsigned pa;
+    root57 = pt_alloc(64'h1000, 64'h1000);
+
+    // Stubs for S and U
+    void'(map57(0, root57, STUB_VA_S, STUB_PA, 0, PTE_V | PTE_R | PTE_X | PTE_A));
+    void'(map57(0, root57, STUB_VA_U, STUB_PA, 0, PTE_V | PTE_R | PTE_X | PTE_U | PTE_A));
+
+    // Permissions and A/D at 4 KiB
+    page_test57("Sv57 S load", region + 64'h0_0008, LEAF_SRW, ACC_LOAD, PRIV_S, 0);
+    page_test57("Sv57 S store", region + 64'h1_0010, LEAF_SRW, ACC_STORE, PRIV_S, 0);
+    page_test57("Sv57 S AMO", region + 64'h2_0018, LEAF_SRW, ACC_AMO, PRIV_S, 0);
+    page_test57("Sv57 U load of U page", region + 64'h3_0020, LEAF_SRW | PTE_U, ACC_LOAD, PRIV_U,
+                0);
+    page_test57("Sv57 X-only fetch", region + 64'h4_0028, PTE_V | PTE_X | PTE_A, ACC_FETCH, PRIV_S,
+                0);
+    page_test57("Sv57 store to read-only page", region + 64'h5_0030, PTE_V | PTE_R | PTE_A | PTE_D,
+                ACC_STORE, PRIV_S, 0);
+    page_test57("Sv57 A clear, ADUE=0", region + 64'h6_0038, PTE_V | PTE_R | PTE_W, ACC_LOAD,
+                PRIV_S, 0);
+    page_test57("Sv57 D clear store, ADUE=1", region + 64'h7_0040, PTE_V | PTE_R | PTE_W | PTE_A,
+                ACC_STORE, PRIV_S, 1);
+    page_test57("Sv57 pointer at level 0", region + 64'h8_0048, PTE_V, ACC_LOAD, PRIV_S, 0);
+
+    // Leaves at every level, and misaligned superpages
+    pa = data_page(64'h1_0000);
+    napot57(0, root57, supers + 64'h60_0000, pa, LEAF_SRW);
+    add_test57("Sv57 64K NAPOT load", supers + 64'h60_B1F0, ACC_LOAD, PRIV_S, 0);
+    void'(map57(0, root57, supers + 64'h70_0000, pa + 64'h1000, 0, LEAF_SRW | PTE_N));
+    add_test57("Sv57 NAPOT with wrong PPN bits", supers + 64'h70_0010, ACC_LOAD, PRIV_S, 0);
+    pa = data_page(64'h20_0000);
+    void'(map57(0, root57, supers + 64'h20_0000, pa, 1, LEAF_SRW));
+    add_test57("Sv57 2M load", supers + 64'h21_2340, ACC_LOAD, PRIV_S, 0);
+    void'(map57(0, root57, supers + 64'h40_0000, pa + 64'h1000, 1, LEAF_SRW));
+    add_test57("Sv57 misaligned 2M", supers + 64'h40_0100, ACC_LOAD, PRIV_S, 0);
+    void'(map57(0, root57, supers + 64'h8000_0000, 64'h8000_0000, 2, LEAF_SRW));
+    add_test57("Sv57 1G store", supers + data_page(64'h1000) + 64'h1F8, ACC_STORE, PRIV_S, 0);
+    void'(map57(0, root57, supers + 64'hC000_0000, 64'h8020_0000, 2, LEAF_SRW));
+    add_test57("Sv57 misaligned 1G", supers + 64'hC000_0000, ACC_LOAD, PRIV_S, 0);
+    void'(map57(0, root57, supers + 64'h80_0000_0000, 64'h0, 3, LEAF_SRW));
+    add_test57("Sv57 512G load", supers + 64'h80_0000_0000 + data_page(64'h1000) + 64'h2A8,
+               ACC_LOAD, PRIV_S, 0);
+    void'(map57(0, root57, supers + 64'h100_0000_0000, 64'h4000_0000, 3, LEAF_SRW));
+    add_test57("Sv57 misaligned 512G", supers + 64'h100_0000_0000, ACC_LOAD, PRIV_S, 0);
+    void'(map57(0, root57, 64'h0014_0000_0000_0000, 64'h0, 4, LEAF_SRW | PTE_X));
+    add_test57("Sv57 256T load", 64'h0014_0000_0000_0000 + data_page(64'h1000) + 64'h3B0, ACC_LOAD,
+               PRIV_S, 0);
+    add_test57("Sv57 256T fetch", 64'h0014_0000_0000_0000 + data_page(64'h1000), ACC_FETCH, PRIV_S,
+               0);
+    void'(map57(0, root57, 64'h0015_0000_0000_0000, 64'h80_0000_0000, 4, LEAF_SRW));
+    add_test57("Sv57 misaligned 256T, PPN bit 27", 64'h0015_0000_0000_0000, ACC_LOAD, PRIV_S, 0);
+    void'(map57(0, root57, 64'h0016_0000_0000_0000, 64'h1000, 4, LEAF_SRW));
+    add_test57("Sv57 misaligned 256T, PPN bit 0", 64'h0016_0000_0000_0040, ACC_STORE, PRIV_S, 0);
+    void'(map57(0, root57, 64'h0017_0000_0000_0000, 64'h0, 4, PTE_V | PTE_R | PTE_W));
+    add_test57("Sv57 256T store, A and D clear, ADUE=1", 64'h0017_0000_0000_0000 + data_page(
+               64'h1000) + 64'h18, ACC_STORE, PRIV_S, 1);
+
+    // Invalid PTE at each level
+    for (int level = 4; level >= 0; level--) begin
+      longint unsigned va = 64'h0018_0000_0000_0000 + (64'(4 - level) << 48) + 64'h1234_5000;
+      if (level < 4) void'(walk57(0, root57, va, level));
+      add_test57($sformatf("Sv57 invalid PTE at level %0d", level), va, ACC_LOAD, PRIV_S, 0);
+    end
+
+    // Canonical forms: VA[63:57] equal to VA[56]
+    add_test57("Sv57 non-canonical, bit 56 alone", 64'h0100_0000_0000_0000, ACC_LOAD, PRIV_S, 0);
+    add_test57("Sv57 non-canonical, bits 63:57 alone", 64'hFE00_0000_0000_1000, ACC_STORE, PRIV_S,
+               0);
+    add_test57("Sv57 non-canonical, bit 63 alone", 64'h8000_0000_0000_2000, ACC_FETCH, PRIV_S, 0);
+    page_test57("Sv57 top of the upper half", 64'hFFFF_FFFF_FFFF_F010, LEAF_SRW, ACC_LOAD, PRIV_S,
+                0);
+    page_test57("Sv57 bottom of the upper half", 64'hFF00_0000_0000_0020, LEAF_SRW, ACC_LOAD,
+                PRIV_S, 0);
+    page_test57("Sv57 address beyond Sv48", 64'h0000_8000_0000_1028, LEAF_SRW, ACC_LOAD, PRIV_S, 0);
+  endfunction
+
+  // Map va through a fresh guest page and a fresh host page, then add one access
+  function automatic void guest_test57(ref_ctx_t ctx, string name, longint unsigned va,
+                                       longint unsigned vs_bits, longint unsigned g_bits,
+                                       int unsigned access, int unsigned priv);
+    longint unsigned gpa = guest_page(64'h1000);
+    void'(vs_map57(vsroot57, va & ~64'hfff, gpa, 0, vs_bits));
+    void'(map57(1, groot57, gpa, data_page(64'h1000), 0, g_bits));
+    add_guest_test(ctx, name, va, access, priv);
+  endfunction
+
+  // Sv57 over Sv57x4 and Sv57x4 alone
+  function automatic void sv57x4_cases();
+    ref_ctx_t ctx;
+    ref_ctx_t g_only;
+    ref_ctx_t variant;
+    longint unsigned region = 64'h0021_0000_0000_0000;
+    longint unsigned vs_supers = 64'h0022_0000_0000_0000;
+    longint unsigned g_levels = 64'h0025_0000_0000_0000;
+    longint unsigned gpa;
+    longint unsigned pa;
+    longint unsigned va;
+    longint unsigned entry;
+    longint unsigned vsroot_own;
+    isa_test_t test;
+    groot57 = pt_alloc(64'h4000, 64'h4000);
+    vsroot57 = guest_table57();
+    ctx = ctx57(0);
+    g_only = ctx57(1);
+
+    // Stubs through both stages, and for the G stage alone
+    void'(vs_map57(vsroot57, STUB_VA_S, STUB_GPA, 0, PTE_V | PTE_R | PTE_X | PTE_A));
+    void'(vs_map57(vsroot57, STUB_VA_U, STUB_GPA, 0, PTE_V | PTE_R | PTE_X | PTE_U | PTE_A));
+    void'(map57(1, groot57, STUB_GPA, STUB_PA, 0, PTE_GSTAGE));
+    void'(map57(1, groot57, STUB_VA_S, STUB_PA, 0, PTE_GSTAGE));
+    void'(map57(1, groot57, STUB_VA_U, STUB_PA, 0, PTE_GSTAGE));
+
+    // Permissions of both stages at 4 KiB
+    guest_test57(ctx, "Sv57 over Sv57x4 VS load", region + 64'h0_0008, LEAF_SRW, PTE_GSTAGE,
+                 ACC_LOAD, PRIV_S);
+    guest_test57(ctx, "Sv57 over Sv57x4 VU store", region + 64'h1_0010, LEAF_SRW | PTE_U,
+                 PTE_GSTAGE, ACC_STORE, PRIV_U);
+    guest_test57(ctx, "Sv57 over Sv57x4 VS fetch", region + 64'h2_0018, PTE_V | PTE_X | PTE_A,
+                 PTE_GSTAGE, ACC_FETCH, PRIV_S);
+    guest_test57(ctx, "Sv57 over Sv57x4 G leaf without U", region + 64'h3_0020, LEAF_SRW, LEAF_SRW,
+                 ACC_LOAD, PRIV_S);
+    guest_test57(ctx, "Sv57 over Sv57x4 G A and D clear AMO, ADUE=1", region + 64'h4_0028, LEAF_SRW,
+                 PTE_V | PTE_R | PTE_W | PTE_U, ACC_AMO, PRIV_S);
+    add_guest_test(ctx, "Sv57 over Sv57x4 non-canonical", 64'h0100_0000_0000_0000, ACC_LOAD,
+                   PRIV_S);
+
+    // VS-stage leaves at every level over G-stage 4 KiB pages
+    gpa = guest_page(64'h1_0000);
+    for (int i = 0; i < 16; i++)
+    void'(vs_map57(
+        vsroot57, vs_supers + 64'h60_0000 + 64'h1000 * i, gpa | 64'h8000, 0, LEAF_SRW | PTE_N
+    ));
+    void'(map57(1, groot57, gpa + 64'h5000, data_page(64'h1000), 0, PTE_GSTAGE));
+    add_guest_test(ctx, "VS 64K NAPOT over G 4K", vs_supers + 64'h60_5E38, ACC_LOAD, PRIV_S);
+    gpa = guest_page(64'h20_0000);
+    void'(vs_map57(vsroot57, vs_supers + 64'h20_0000, gpa, 1, LEAF_SRW));
+    void'(map57(1, groot57, gpa + 64'h3000, data_page(64'h1000), 0, PTE_GSTAGE));
+    add_guest_test(ctx, "VS 2M over G 4K", vs_supers + 64'h20_3450, ACC_LOAD, PRIV_S);
+    void'(vs_map57(vsroot57, vs_supers + 64'h40_0000, gpa + 64'h1000, 1, LEAF_SRW));
+    add_guest_test(ctx, "VS misaligned 2M", vs_supers + 64'h40_0130, ACC_LOAD, PRIV_S);
+    void'(vs_map57(vsroot57, vs_supers + 64'h8000_0000, 64'h100_4000_0000, 2, LEAF_SRW));
+    void'(map57(1, groot57, 64'h100_4000_5000, data_page(64'h1000), 0, PTE_GSTAGE));
+    add_guest_test(ctx, "VS 1G over G 4K", vs_supers + 64'h8000_5140, ACC_STORE, PRIV_S);
+    void'(vs_map57(vsroot57, vs_supers + 64'hC000_0000, 64'h100_4020_0000, 2, LEAF_SRW));
+    add_guest_test(ctx, "VS misaligned 1G", vs_supers + 64'hC000_0148, ACC_LOAD, PRIV_S);
+    void'(vs_map57(vsroot57, vs_supers + 64'h80_0000_0000, 64'h180_0000_0000, 3, LEAF_SRW));
+    void'(map57(1, groot57, 64'h180_0000_7000, data_page(64'h1000), 0, PTE_GSTAGE));
+    add_guest_test(ctx, "VS 512G over G 4K", vs_supers + 64'h80_0000_7150, ACC_LOAD, PRIV_S);
+    void'(vs_map57(vsroot57, vs_supers + 64'h100_0000_0000, 64'h180_4000_0000, 3, LEAF_SRW));
+    add_guest_test(ctx, "VS misaligned 512G", vs_supers + 64'h100_0000_0158, ACC_LOAD, PRIV_S);
+    void'(vs_map57(vsroot57, 64'h0023_0000_0000_0000, 64'h0003_0000_0000_0000, 4, LEAF_SRW));
+    void'(map57(1, groot57, 64'h0003_0000_0000_9000, data_page(64'h1000), 0, PTE_GSTAGE));
+    add_guest_test(ctx, "VS 256T over G 4K", 64'h0023_0000_0000_9160, ACC_LOAD, PRIV_S);
+    void'(vs_map57(vsroot57, 64'h0024_0000_0000_0000, 64'h0003_0080_0000_0000, 4, LEAF_SRW));
+    add_guest_test(ctx, "VS misaligned 256T", 64'h0024_0000_0000_0168, ACC_LOAD, PRIV_S);
+
+    // G-stage leaves at every level under VS-stage 4 KiB pages
+    gpa = 64'h200_0001_0000;
+    napot57(1, groot57, gpa, data_page(64'h1_0000), PTE_GSTAGE);
+    void'(vs_map57(vsroot57, g_levels + 64'h1_0000, gpa + 64'h4000, 0, LEAF_SRW));
+    add_guest_test(ctx, "VS 4K over G 64K NAPOT", g_levels + 64'h1_0E38, ACC_LOAD, PRIV_S);
+    gpa = 64'h200_0020_0000;
+    void'(map57(1, groot57, gpa, data_page(64'h20_0000), 1, PTE_GSTAGE));
+    void'(vs_map57(vsroot57, g_levels + 64'h2_0000, gpa + 64'h7000, 0, LEAF_SRW));
+    add_guest_test(ctx, "VS 4K over G 2M", g_levels + 64'h2_0128, ACC_LOAD, PRIV_S);
+    gpa = 64'h200_0060_0000;
+    void'(map57(1, groot57, gpa, data_page(64'h20_0000) + 64'h1000, 1, PTE_GSTAGE));
+    void'(vs_map57(vsroot57, g_levels + 64'h3_0000, gpa, 0, LEAF_SRW));
+    add_guest_test(ctx, "misaligned G 2M", g_levels + 64'h3_0130, ACC_LOAD, PRIV_S);
+    gpa = 64'h200_4000_0000;
+    void'(map57(1, groot57, gpa, 64'h8000_0000, 2, PTE_GSTAGE));
+    void'(vs_map57(
+        vsroot57, g_levels + 64'h4_0000, gpa + data_page(64'h1000) - 64'h8000_0000, 0, LEAF_SRW
+    ));
+    add_guest_test(ctx, "VS 4K over G 1G", g_levels + 64'h4_0138, ACC_STORE, PRIV_S);
+    gpa = 64'h200_8000_0000;
+    void'(map57(1, groot57, gpa, 64'h8020_0000, 2, PTE_GSTAGE));
+    void'(vs_map57(vsroot57, g_levels + 64'h5_0000, gpa, 0, LEAF_SRW));
+    add_guest_test(ctx, "misaligned G 1G", g_levels + 64'h5_0140, ACC_LOAD, PRIV_S);
+    gpa = 64'h280_0000_0000;
+    void'(map57(1, groot57, gpa, 64'h0, 3, PTE_GSTAGE));
+    void'(vs_map57(vsroot57, g_levels + 64'h6_0000, gpa + data_page(64'h1000), 0, LEAF_SRW));
+    add_guest_test(ctx, "VS 4K over G 512G", g_levels + 64'h6_0148, ACC_LOAD, PRIV_S);
+    gpa = 64'h300_0000_0000;
+    void'(map57(1, groot57, gpa, 64'h4000_0000, 3, PTE_GSTAGE));
+    void'(vs_map57(vsroot57, g_levels + 64'h7_0000, gpa, 0, LEAF_SRW));
+    add_guest_test(ctx, "misaligned G 512G", g_levels + 64'h7_0150, ACC_LOAD, PRIV_S);
+    gpa = 64'h0004_0000_0000_0000;
+    void'(map57(1, groot57, gpa, 64'h0, 4, PTE_GSTAGE));
+    void'(vs_map57(vsroot57, g_levels + 64'h8_0000, gpa + data_page(64'h1000), 0, LEAF_SRW));
+    add_guest_test(ctx, "VS 4K over G 256T", g_levels + 64'h8_0158, ACC_LOAD, PRIV_S);
+    gpa = 64'h0005_0000_0000_0000;
+    void'(map57(1, groot57, gpa, 64'h80_0000_0000, 4, PTE_GSTAGE));
+    void'(vs_map57(vsroot57, g_levels + 64'h9_0000, gpa, 0, LEAF_SRW));
+    add_guest_test(ctx, "misaligned G 256T", g_levels + 64'h9_0160, ACC_LOAD, PRIV_S);
+    void'(vs_map57(vsroot57, 64'h0026_0000_0000_0000, 64'h0004_0000_0000_0000, 4, LEAF_SRW));
+    add_guest_test(ctx, "VS 256T over G 256T", 64'h0026_0000_0000_0000 + data_page(64'h1000
+                   ) + 64'h168, ACC_LOAD, PRIV_S);
+
+    // Invalid VS-stage PTE at each level
+    for (int level = 4; level >= 0; level--) begin
+      va = 64'h0027_0000_0000_0000 + (64'(4 - level) << 48) + 64'h5678_9000;
+      if (level < 4) void'(vs_walk57(vsroot57, va, level));
+      add_guest_test(ctx, $sformatf("Sv57 over Sv57x4 invalid VS PTE at level %0d", level), va,
+                     ACC_LOAD, PRIV_S);
+    end
+
+    // Invalid G-stage PTE at each level of the access's translation
+    for (int level = 4; level >= 0; level--) begin
+      gpa = (64'(16 + 4 - level) << 48) + 64'h9_8765_4000;
+      if (level < 4) void'(walk57(1, groot57, gpa, level));
+      void'(vs_map57(vsroot57, g_levels + 64'h10_0000 + (64'(4 - level) << 16), gpa, 0, LEAF_SRW));
+      add_guest_test(ctx, $sformatf("Sv57 over Sv57x4 invalid G PTE at level %0d", level),
+                     g_levels + 64'h10_0170 + (64'(4 - level) << 16), ACC_STORE, PRIV_S);
+    end
+
+    // G-stage fault on the VS-stage PTE read at each level below the root, each table its own
+    for (int level = 3; level >= 0; level--) begin
+      va = 64'h002C_0000_0000_0000 + (64'(3 - level) << 48) + 64'h2468_A000;
+      entry = vs_walk57(vsroot57, va, level);
+      mem_write(walk57(1, groot57, entry, 0), 0, 0);
+      add_guest_test(ctx, $sformatf("Sv57 over Sv57x4 G fault on the VS level-%0d read", level),
+                     va + 64'h10, ACC_LOAD, PRIV_S);
+    end
+
+    // G-stage fault on the VS root read. The stubs need the root, so the access runs in M-mode
+    // under MPRV with a root of its own.
+    vsroot_own = guest_table57();
+    mem_write(walk57(1, groot57, vsroot_own, 0), 0, 0);
+    variant = ctx;
+    variant.vsatp = atp57(vsroot_own, 3);
+    test.ctx = variant;
+    test.virt = 1;
+    test.va = 64'h0030_0000_0000_0018;
+    test.access = ACC_LOAD;
+    test.priv = PRIV_S;
+    test.mprv = 1;
+    test.name = "Sv57 over Sv57x4 G fault on the VS root read, under MPRV";
+    tests.push_back(test);
+    test.va = 64'h0031_0000_0000_0020;
+    test.access = ACC_STORE;
+    test.name = "Sv57 over Sv57x4 G fault on the VS root read, store under MPRV";
+    tests.push_back(test);
+
+    // VS-stage A update as an implicit store to a G-stage read-only page
+    gpa   = guest_page(64'h1000);
+    entry = vs_map57(vsroot57, 64'h0032_0000_0000_0000, gpa, 0, PTE_V | PTE_R | PTE_W);
+    void'(map57(1, groot57, gpa, data_page(64'h1000), 0, PTE_GSTAGE));
+    pa = walk57(1, groot57, entry, 0);
+    mem_write(pa, mem_read(pa) & ~PTE_W, 0);
+    add_guest_test(ctx, "Sv57 over Sv57x4 VS A update, G page read-only", 64'h0032_0000_0000_0178,
+                   ACC_LOAD, PRIV_S);
+
+    // G stage alone
+    gpa = guest_page(64'h1000);
+    void'(map57(1, groot57, gpa, data_page(64'h1000), 0, PTE_GSTAGE));
+    add_guest_test(g_only, "Sv57x4 G stage alone", gpa + 64'h7F0, ACC_LOAD, PRIV_U);
+    void'(map57(1, groot57, 64'h07FF_0000_0000_0000, 64'h0, 4, PTE_GSTAGE));
+    add_guest_test(g_only, "Sv57x4 G stage alone, 256T at root index 0x7FF",
+                   64'h07FF_0000_0000_0000 + data_page(64'h1000) + 64'h180, ACC_LOAD, PRIV_U);
+    add_guest_test(g_only, "Sv57x4 G stage alone, GPA bit 59", 64'h0800_0000_0000_1008, ACC_LOAD,
+                   PRIV_U);
+    add_guest_test(g_only, "Sv57x4 G stage alone, GPA bits 63:59", 64'hF800_0000_0000_2010,
+                   ACC_STORE, PRIV_U);
+    add_guest_test(g_only, "Sv57x4 G stage alone, GPA bit 63", 64'h8000_0000_0000_3018, ACC_FETCH,
+                   PRIV_U);
+  endfunction
+
   // Cause a trap reports for a fault kind and access
   function automatic int unsigned cause_of(int unsigned fault, int unsigned access);
     if (fault == FAULT_PAGE) return access == ACC_FETCH ? 12 : access == ACC_LOAD ? 13 : 15;
@@ -680,9 +1101,9 @@ module gen_isa_cases;
       $fwrite(image_fd, "  {0x%016hull, 0x%016hull, 0x%016hull, 0x%016hull, %0d, %0d, %0d, ",
               ctx.satp, ctx.vsatp, ctx.hgatp, tests[i].va, tests[i].access, tests[i].priv,
               tests[i].virt);
-      $fwrite(image_fd, "%0d, %0d, %0d, %0d, %0d, %0d, %0d, %0d, 0x%016hull, 0x%016hull},\n",
+      $fwrite(image_fd, "%0d, %0d, %0d, %0d, %0d, %0d, %0d, %0d, %0d, 0x%016hull, 0x%016hull},\n",
               ctx.sum, ctx.mxr, ctx.vsum, ctx.vmxr, ctx.madue, ctx.mpbmte, ctx.hadue, ctx.hpbmte,
-              token, pa);
+              tests[i].mprv, token, pa);
       $fwrite(expect_fd, "%0d %0d %016h %016h %016h %0d %s\n", i, cause, data, tests[i].va,
               rsp.gpa >> 2, rsp.implicit, tests[i].name);
     end
@@ -707,6 +1128,8 @@ module gen_isa_cases;
     guest_cases(1);
     random_cases(100);
     random_guest_cases(80);
+    sv57_cases();
+    sv57x4_cases();
     write_files(image_name, expect_name);
     $finish;
   end

@@ -18,6 +18,7 @@ struct isa_case {
   int mpbmte;
   int hadue;
   int hpbmte;
+  int mprv;
   uint64_t token;
   uint64_t pa;
 };
@@ -31,6 +32,7 @@ struct isa_case {
 #define ACCESS_STORE 2
 #define ACCESS_AMO 3
 #define MSTATUS_MPP (3ull << 11)
+#define MSTATUS_MPRV (1ull << 17)
 #define MSTATUS_SUM (1ull << 18)
 #define MSTATUS_MXR (1ull << 19)
 #define MSTATUS_MPV (1ull << 39)
@@ -42,6 +44,8 @@ volatile uint64_t fromhost __attribute__((section(".tohost"), aligned(64)));
 
 extern uint64_t trap_record[5];
 extern void enter_lower(uint64_t va, uint64_t token, uint64_t pc);
+extern void enter_mprv(uint64_t va, uint64_t token, uint64_t pc);
+extern char mprv_base[];
 
 // Write one character through the host interface, once the host has taken the last command
 static void put_char(char c) {
@@ -93,8 +97,9 @@ int main(void) {
     uint64_t envcfg = (c->madue ? MENVCFG_ADUE : 0) | (c->mpbmte ? MENVCFG_PBMTE : 0);
     uint64_t henvcfg = (c->hadue ? MENVCFG_ADUE : 0) | (c->hpbmte ? MENVCFG_PBMTE : 0);
     uint64_t vsstatus;
-    uint64_t stub = (c->priv == 0 ? STUB_VA_U : STUB_VA_S) + 8 * (uint64_t)(
+    uint64_t slot = 8 * (uint64_t)(
         c->access == ACCESS_LOAD ? 0 : c->access == ACCESS_STORE ? 1 : c->access == ACCESS_AMO ? 2 : 3);
+    uint64_t stub = (c->priv == 0 ? STUB_VA_U : STUB_VA_S) + slot;
     uint64_t cause;
     uint64_t data;
     uint64_t gpa4 = 0;
@@ -111,7 +116,7 @@ int main(void) {
     vsstatus |= (c->vsum ? MSTATUS_SUM : 0) | (c->vmxr ? MSTATUS_MXR : 0);
     __asm__ volatile("csrw 0x200, %0" : : "r"(vsstatus));
     __asm__ volatile("csrr %0, mstatus" : "=r"(status));
-    status &= ~(MSTATUS_MPP | MSTATUS_SUM | MSTATUS_MXR | MSTATUS_MPV);
+    status &= ~(MSTATUS_MPP | MSTATUS_MPRV | MSTATUS_SUM | MSTATUS_MXR | MSTATUS_MPV);
     status |= ((uint64_t)c->priv << 11) | (c->sum ? MSTATUS_SUM : 0) | (c->mxr ? MSTATUS_MXR : 0) |
               (c->virt ? MSTATUS_MPV : 0);
     __asm__ volatile("csrw mstatus, %0" : : "r"(status));
@@ -119,11 +124,14 @@ int main(void) {
     __asm__ volatile(".insn r 0x73, 0, 0x11, x0, x0, x0" : : : "memory");
     __asm__ volatile(".insn r 0x73, 0, 0x31, x0, x0, x0" : : : "memory");
 
-    // Run the access and read what it reached
-    enter_lower(c->va, c->token, stub);
+    // Run the access and read what it reached. An access under MPRV ends with an M-mode ecall.
+    if (c->mprv)
+      enter_mprv(c->va, c->token, (uint64_t)mprv_base + slot);
+    else
+      enter_lower(c->va, c->token, stub);
     cause = trap_record[0];
     data = trap_record[2];
-    if (cause == 8 || cause == 9 || cause == 10) {
+    if (cause == 8 || cause == 9 || cause == 10 || cause == 11) {
       cause = 0;
       if (c->access == ACCESS_STORE) data = *(volatile uint64_t *)c->pa;
     } else {

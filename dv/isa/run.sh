@@ -59,8 +59,6 @@ awk -v stale=$stale -v rc=$rc '
     want_tval = ($2 == 0) ? "0000000000000000" : $4
     guest = ($2 == 20 || $2 == 21 || $2 == 23)
     want_gpa = guest ? $5 : "0000000000000000"
-    # The gpa port carries GPA[49:0], so compare GPA[49:2] of what Spike wrote to mtval2
-    gpa[index_] = "0000" substr(gpa[index_], 5)
     want_implicit = guest ? $6 : 0
     if (cause[index_] == $2 && data[index_] == $3 && tval[index_] == want_tval &&
         gpa[index_] == want_gpa && implicit[index_] == want_implicit) { passed++ }
