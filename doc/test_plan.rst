@@ -68,7 +68,11 @@ Unit tests
      - ``unit_ctrl_seed1`` to ``seed3``
    * - ``dv/unit/ref_model``
      - reference model
-     - ``unit_ref_model_directed``
+     - ``unit_ref_model_directed``. Its Sv57 and Sv57x4 cases write their tables word by word and
+       give answers worked out by hand from the RISC-V privileged architecture: a leaf at every
+       level, misaligned leaves, the canonical rule, the eleven-bit G-stage root index, a G-stage
+       fault on each of the five VS-stage PTE reads, whole guest-physical addresses above each
+       G-stage range, and fences of 256 TiB pages and of ranges that pass the top page.
    * - ``dv/unit/scoreboard``
      - scoreboard
      - ``unit_scoreboard_directed``, described under Random regression.
@@ -742,14 +746,24 @@ Instruction-set cross-check
 ---------------------------
 
 ``make isa`` checks the reference model against Spike on the same page-table images. The generator
-``dv/isa/gen_isa_cases.sv`` builds 324 single-stage and two-stage cases with the reference model and
+``dv/isa/gen_isa_cases.sv`` builds 410 single-stage and two-stage cases with the reference model and
 writes their images and the model's answers, which must equal the committed copies in
 ``dv/tests/cases/`` (``dv/isa/run.sh --update`` rewrites them). A bare-metal program built with
 gcc-riscv64-unknown-elf runs every case on Spike (``--isa=rv64gch_svadu_svnapot_svpbmt``) and prints
 its trap. Each case must match the model in its trap cause, the data it reached and the trap value,
-and for a guest page fault in the guest-physical address (bits 49 to 2) and the implicit flag. A
-stale case file, a Spike exit other than zero and a case without a result each fail the run, which
-closes with ``isa: N passed, M failed``.
+and for a guest page fault in the whole guest-physical address shifted right by two (htval) and the
+implicit flag. A stale case file, a Spike exit other than zero and a case without a result each fail
+the run, which closes with ``isa: N passed, M failed``.
+
+The cases cover Sv39, Sv48 and Sv57 at V=0 and each of them over its x4 G stage. For Sv57 and
+Sv57x4 they walk to a leaf of every size (4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB) at
+both stages, place a misaligned leaf at each superpage level of both stages, make a PTE invalid at
+each level of both stages, and take a G-stage fault on each of the five VS-stage PTE reads. They
+also cover the Sv57 canonical rule, the last entry of the 16 KiB Sv57x4 root, and guest-physical
+addresses above the range of each G-stage mode, which Spike reports whole in htval. The program
+runs each access in S or U mode from stubs that the case's own tables map, except for a G-stage
+fault on the VS-stage root read. Those stubs need the root page, so that access runs in M mode with
+mstatus.MPRV set, translated under MPP and MPV.
 
 Measurements
 ------------
