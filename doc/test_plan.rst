@@ -746,7 +746,7 @@ Instruction-set cross-check
 ---------------------------
 
 ``make isa`` checks the reference model against Spike on the same page-table images. The generator
-``dv/isa/gen_isa_cases.sv`` builds 410 single-stage and two-stage cases with the reference model and
+``dv/isa/gen_isa_cases.sv`` builds 490 single-stage and two-stage cases with the reference model and
 writes their images and the model's answers, which must equal the committed copies in
 ``dv/tests/cases/`` (``dv/isa/run.sh --update`` rewrites them). A bare-metal program built with
 gcc-riscv64-unknown-elf runs every case on Spike (``--isa=rv64gch_svadu_svnapot_svpbmt``) and prints
@@ -760,7 +760,8 @@ Sv57x4 they walk to a leaf of every size (4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512
 both stages, place a misaligned leaf at each superpage level of both stages, make a PTE invalid at
 each level of both stages, and take a G-stage fault on each of the five VS-stage PTE reads. They
 also cover the Sv57 canonical rule, the last entry of the 16 KiB Sv57x4 root, and guest-physical
-addresses above the range of each G-stage mode, which Spike reports whole in htval. The program
+addresses above the range of each G-stage mode, which Spike reports whole in htval. Each format
+also gets random leaves and accesses from a fixed sequence, at every leaf level of each stage. The program
 runs each access in S or U mode from stubs that the case's own tables map, except for a G-stage
 fault on the VS-stage root read. Those stubs need the root page, so that access runs in M mode with
 mstatus.MPRV set, translated under MPP and MPV.

@@ -1046,6 +1046,157 @@ module gen_isa_cases;
                    PRIV_U);
   endfunction
 
+  // Random Sv57 leaves and accesses, each under a root index of its own
+  function automatic void random57_cases(int count);
+    for (int i = 0; i < count; i++) begin
+      longint unsigned slot = 64'(8'h40 + i) << 48;
+      int shape = int'(draw(20));
+      int level = shape < 6 ? 0 : shape < 10 ? 1 : shape < 13 ? 2 : shape < 16 ? 3 : shape < 19 ? 4 :
+          0;
+      bit napot = shape >= 19;
+      longint unsigned span = napot ? 64'h1_0000 : 64'h1000 << (9 * level);
+      longint unsigned bits = random_leaf_bits(0);
+      longint unsigned pa;
+      longint unsigned offset;
+      longint unsigned va;
+      longint unsigned pointer;
+
+      // Target of the leaf: a data page, or PA 0 or 0x8000_0000 with the offset in memory
+      if (level >= 3) pa = 64'h0;
+      else if (level == 2) pa = 64'h8000_0000;
+      else pa = data_page(span);
+      if (level >= 2) offset = data_page(64'h1000) - pa + 8 * draw(512);
+      else offset = (draw(span) & ~64'h7);
+      if (draw(12) == 0) pa += 64'h1000 * (1 + draw(3));
+      va = slot + (64'h0000_1234_0000_0000 & ~(span - 1)) + offset;
+      if (napot) napot57(0, root57, va, pa, bits);
+      else void'(map57(0, root57, va, pa, level, bits));
+
+      // Spoil the pointer above the leaf now and then
+      if (draw(12) == 0 && level < 4) begin
+        int pick = int'(draw(6));
+        pointer = walk57(0, root57, va, level + 1);
+        mem_write(pointer, mem_read(pointer
+                  ) | (pick == 0 ? PTE_A : pick == 1 ? PTE_D : pick == 2 ? PTE_U :
+                       pick == 3 ? PTE_N : pick == 4 ? PTE_PBMT_NC : (64'h1 << 60)),
+                  0);
+      end
+
+      begin
+        isa_test_t test;
+        test.ctx = '{default: 0};
+        test.ctx.satp = atp57(root57, 0);
+        test.ctx.sum = draw(2) == 0;
+        test.ctx.mxr = draw(2) == 0;
+        test.ctx.madue = draw(2) == 0;
+        test.ctx.mpbmte = draw(2) == 0;
+        test.virt = 0;
+        test.va = va;
+        test.access = int'(draw(4));
+        test.priv = draw(2) == 0 ? PRIV_U : PRIV_S;
+        test.mprv = 0;
+        test.name =
+            $sformatf("random Sv57 %0d level %0d%s bits %h", i, level, napot ? " NAPOT" : "", bits);
+        tests.push_back(test);
+      end
+    end
+  endfunction
+
+  // Random Sv57 over Sv57x4 cases, each under a VS root index and a G root index of its own
+  function automatic void random57x4_cases(int count);
+    for (int i = 0; i < count; i++) begin
+      bit g_only = draw(10) == 0;
+      ref_ctx_t ctx = ctx57(g_only);
+      longint unsigned slot = 64'(8'h60 + i) << 48;
+      longint unsigned gpa_base = 64'(16'h100 + i) << 48;
+      int g_shape = int'(draw(12));
+      int g_level = g_shape < 5 ? 0 : g_shape < 7 ? 1 : g_shape < 9 ? 2 : g_shape < 10 ? 3 :
+          g_shape < 11 ? 4 : 0;
+      bit g_napot = g_shape >= 11;
+      longint unsigned g_span = g_napot ? 64'h1_0000 : 64'h1000 << (9 * g_level);
+      int vs_shape = int'(draw(12));
+      int vs_level = vs_shape < 5 ? 0 : vs_shape < 7 ? 1 : vs_shape < 9 ? 2 : vs_shape < 10 ? 3 :
+          vs_shape < 11 ? 4 : 0;
+      bit vs_napot = vs_shape >= 11;
+      longint unsigned vs_span = vs_napot ? 64'h1_0000 : 64'h1000 << (9 * vs_level);
+      longint unsigned vs_bits = random_leaf_bits(0);
+      longint unsigned g_bits = random_leaf_bits(1);
+      longint unsigned g_block = gpa_base + (64'h0000_5678_0000_0000 & ~(g_span - 1));
+      longint unsigned pa;
+      longint unsigned target;
+      longint unsigned vs_block;
+      longint unsigned va;
+      longint unsigned leaf_gpa = 0;
+      longint unsigned g_leaf;
+
+      // G-stage leaf and the guest-physical address of the access
+      if (g_level >= 3) pa = 64'h0;
+      else if (g_level == 2) pa = 64'h8000_0000;
+      else pa = data_page(g_span);
+      if (g_level >= 2) target = g_block + data_page(64'h1000) - pa + 8 * draw(512);
+      else target = g_block + (draw(g_span) & ~64'h7);
+      if (draw(12) == 0) pa += 64'h1000 * (1 + draw(3));
+      if (g_napot) napot57(1, groot57, g_block, pa, g_bits);
+      else void'(map57(1, groot57, g_block, pa, g_level, g_bits));
+
+      // VS-stage leaf over the block that holds the target
+      vs_block = target & ~(vs_span - 1);
+      va = slot + (64'h0000_9ABC_0000_0000 & ~(vs_span - 1)) + (target & (vs_span - 1));
+      if (g_only) begin
+        va = target;
+      end else if (vs_napot) begin
+        for (int j = 0; j < 16; j++)
+        leaf_gpa = vs_map57(vsroot57, (va & ~64'hffff) + 64'h1000 * j, vs_block | 64'h8000, 0,
+                            vs_bits | PTE_N);
+      end else begin
+        leaf_gpa = vs_map57(
+            vsroot57,
+            va,
+            vs_block + (draw(
+                12
+            ) == 0 && vs_level > 0 ? 64'h1000 : 64'h0),
+            vs_level,
+            vs_bits
+        );
+      end
+
+      // Spoil the G-stage leaf of the VS leaf's table page now and then
+      if (leaf_gpa != 0 && draw(5) == 0) begin
+        g_leaf = walk57(1, groot57, leaf_gpa, 0);
+        case (draw(
+            5
+        ))
+          0: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_W, 0);
+          1: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_D, 0);
+          2: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_A, 0);
+          3: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_U, 0);
+          default: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_R, 0);
+        endcase
+      end
+
+      // Random status and enables, henvcfg bits only under their menvcfg bits
+      ctx.sum = draw(2) == 0;
+      ctx.mxr = draw(4) == 0;
+      ctx.vsum = draw(2) == 0;
+      ctx.vmxr = draw(4) == 0;
+      ctx.madue = draw(3) != 0;
+      ctx.hadue = ctx.madue && draw(3) != 0;
+      ctx.mpbmte = draw(4) != 0;
+      ctx.hpbmte = ctx.mpbmte && draw(4) != 0;
+      add_guest_test(ctx, $sformatf(
+                     "random Sv57x4 %0d%s VS level %0d%s bits %h G level %0d%s bits %h",
+                     i,
+                     g_only ? " G only" : "",
+                     vs_level,
+                     vs_napot ? " NAPOT" : "",
+                     vs_bits,
+                     g_level,
+                     g_napot ? " NAPOT" : "",
+                     g_bits
+                     ), va, int'(draw(4)), draw(2) == 0 ? PRIV_U : PRIV_S);
+    end
+  endfunction
+
   // Cause a trap reports for a fault kind and access
   function automatic int unsigned cause_of(int unsigned fault, int unsigned access);
     if (fault == FAULT_PAGE) return access == ACC_FETCH ? 12 : access == ACC_LOAD ? 13 : 15;
@@ -1130,6 +1281,8 @@ module gen_isa_cases;
     random_guest_cases(80);
     sv57_cases();
     sv57x4_cases();
+    random57_cases(40);
+    random57x4_cases(40);
     write_files(image_name, expect_name);
     $finish;
   end
