@@ -46,7 +46,7 @@ module dz_scoreboard
     input wire [NUM_CORES*`DZ_PPN_W-1:0] m_irsp_ppn,
     input wire [NUM_CORES*`DZ_SIZE_W-1:0] m_irsp_size,
     input wire [NUM_CORES*`DZ_PBMT_W-1:0] m_irsp_pbmt,
-    input wire [NUM_CORES*`DZ_GPA_W-1:0] m_irsp_gpa,
+    input wire [NUM_CORES*`DZ_RSP_GPA_W-1:0] m_irsp_gpa,
     input wire [NUM_CORES-1:0] m_irsp_implicit,
 
     // D side
@@ -63,7 +63,7 @@ module dz_scoreboard
     input wire [NUM_CORES*`DZ_PPN_W-1:0] m_drsp_ppn,
     input wire [NUM_CORES*`DZ_SIZE_W-1:0] m_drsp_size,
     input wire [NUM_CORES*`DZ_PBMT_W-1:0] m_drsp_pbmt,
-    input wire [NUM_CORES*`DZ_GPA_W-1:0] m_drsp_gpa,
+    input wire [NUM_CORES*`DZ_RSP_GPA_W-1:0] m_drsp_gpa,
     input wire [NUM_CORES-1:0] m_drsp_implicit,
 
     // Context
@@ -687,14 +687,14 @@ module dz_scoreboard
       rsp.ppn = 64'(m_drsp_ppn[core*`DZ_PPN_W+:`DZ_PPN_W]);
       rsp.size = 32'(m_drsp_size[core*`DZ_SIZE_W+:`DZ_SIZE_W]);
       rsp.pbmt = 32'(m_drsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W]);
-      rsp.gpa = 64'(m_drsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W]);
+      rsp.gpa = 64'(m_drsp_gpa[core*`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W]);
       rsp.implicit = m_drsp_implicit[core];
     end else begin
       rsp.fault = 32'(m_irsp_fault[core*`DZ_FAULT_W+:`DZ_FAULT_W]);
       rsp.ppn = 64'(m_irsp_ppn[core*`DZ_PPN_W+:`DZ_PPN_W]);
       rsp.size = 32'(m_irsp_size[core*`DZ_SIZE_W+:`DZ_SIZE_W]);
       rsp.pbmt = 32'(m_irsp_pbmt[core*`DZ_PBMT_W+:`DZ_PBMT_W]);
-      rsp.gpa = 64'(m_irsp_gpa[core*`DZ_GPA_W+:`DZ_GPA_W]);
+      rsp.gpa = 64'(m_irsp_gpa[core*`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W]);
       rsp.implicit = m_irsp_implicit[core];
     end
     return rsp;

@@ -9,7 +9,9 @@ package dz_tb_mem_pkg;
     PT_SV39   = 0,
     PT_SV48   = 1,
     PT_SV39X4 = 2,
-    PT_SV48X4 = 3
+    PT_SV48X4 = 3,
+    PT_SV57   = 4,
+    PT_SV57X4 = 5
   } pt_mode_e;
 
   // PTE bits
@@ -158,8 +160,8 @@ package dz_tb_mem_pkg;
     mem_error_edit_t edit;
     int position;
     edit.cycle = cycle;
-    edit.resp = resp;
-    position = mem_error_history[index].size();
+    edit.resp  = resp;
+    position   = mem_error_history[index].size();
     while (position > 0 && mem_error_history[index][position-1].cycle > cycle) position--;
     mem_error_history[index].insert(position, edit);
   endfunction
@@ -298,11 +300,20 @@ package dz_tb_mem_pkg;
   // Format geometry
 
   function automatic int pt_levels(pt_mode_e mode);
-    return (mode == PT_SV39 || mode == PT_SV39X4) ? 3 : 4;
+    case (mode)
+      PT_SV39, PT_SV39X4: return 3;
+      PT_SV57, PT_SV57X4: return 5;
+      default: return 4;
+    endcase
   endfunction
 
   function automatic bit pt_is_x4(pt_mode_e mode);
-    return mode == PT_SV39X4 || mode == PT_SV48X4;
+    return mode == PT_SV39X4 || mode == PT_SV48X4 || mode == PT_SV57X4;
+  endfunction
+
+  // Guest-physical bits of an x4 format, or virtual bits of a single-stage format
+  function automatic int pt_input_bits(pt_mode_e mode);
+    return 12 + 9 * pt_levels(mode) + (pt_is_x4(mode) ? 2 : 0);
   endfunction
 
   // Root table size: 16 KiB for the x4 formats
@@ -319,7 +330,7 @@ package dz_tb_mem_pkg;
   // satp, vsatp or hgatp value for a root
   function automatic longint unsigned pt_atp(pt_mode_e mode, longint unsigned root,
                                              longint unsigned id);
-    longint unsigned atp_mode = (mode == PT_SV39 || mode == PT_SV39X4) ? 64'd8 : 64'd9;
+    longint unsigned atp_mode = 64'(pt_levels(mode) + 5);
     return (atp_mode << `DZ_ATP_MODE_LO) | (id << `DZ_ATP_ASID_LO) | (root >> 12);
   endfunction
 
@@ -358,7 +369,7 @@ package dz_tb_mem_pkg;
     return table_base + 8 * pt_index(mode, va, level);
   endfunction
 
-  // Map va to pa with a leaf at a level (0 4K, 1 2M, 2 1G, 3 512G); return the PTE address
+  // Map va to pa with a leaf at a level (0 4K, 1 2M, 2 1G, 3 512G, 4 256T); return the PTE address
   function automatic longint unsigned pt_map(pt_mode_e mode, longint unsigned root,
                                              longint unsigned va, longint unsigned pa, int level,
                                              longint unsigned bits, longint unsigned cycle);

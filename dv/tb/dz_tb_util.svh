@@ -343,7 +343,8 @@ function automatic int level_size(int level);
     0: return `DZ_SIZE_4K;
     1: return `DZ_SIZE_2M;
     2: return `DZ_SIZE_1G;
-    default: return `DZ_SIZE_512G;
+    3: return `DZ_SIZE_512G;
+    default: return `DZ_SIZE_256T;
   endcase
 endfunction
 

@@ -86,9 +86,9 @@ task automatic test_bare_modes();
   expect_identity(id, "U-mode fetch with satp Bare");
 
   // Unsupported and non-canonical
-  set_ctx(0, ctx_make((64'd10 << 60) | (root >> 12), 0, 0));
+  set_ctx(0, ctx_make((64'd11 << 60) | (root >> 12), 0, 0));
   check_fault(0, SIDE_D, 64'h5000_0010, ACC_LOAD, PRIV_S, 0, `DZ_FAULT_ACCESS, 0, 0,
-              "satp mode 10 is not supported");
+              "satp mode 11 is not supported");
   set_ctx(0, ctx_make(pt_atp(PT_SV39, root, 1), 0, 0));
   check_fault(0, SIDE_D, 64'h0000_0080_0000_0000, ACC_LOAD, PRIV_S, 0, `DZ_FAULT_PAGE, 0, 0,
               "Sv39 non-canonical");
@@ -110,23 +110,23 @@ task automatic test_bare_modes();
             "V=1 vsatp Bare, hgatp Sv48x4");
   check_fault(0, SIDE_D, 64'h1_0000_1abc, ACC_LOAD, PRIV_S, 1, `DZ_FAULT_GUEST, 64'h1_0000_1abc, 0,
               "V=1 G-stage only, unmapped GPA");
-  check_fault(0, SIDE_D, 64'h0004_0000_0000_0000, ACC_LOAD, PRIV_S, 1, `DZ_FAULT_GUEST, 64'h0, 0,
-              "V=1 G-stage only, GPA beyond Sv48x4");
+  check_fault(0, SIDE_D, 64'h0004_0000_0000_0000, ACC_LOAD, PRIV_S, 1, `DZ_FAULT_GUEST,
+              64'h0004_0000_0000_0000, 0, "V=1 G-stage only, GPA beyond Sv48x4");
   set_ctx(0, ctx_make(0, 0, pt_atp(PT_SV39X4, g.groot, g.vmid)));
   check_fault(0, SIDE_D, 64'h0000_0200_0000_0000, ACC_LOAD, PRIV_S, 1, `DZ_FAULT_GUEST,
               64'h0000_0200_0000_0000, 0, "V=1 G-stage only, GPA beyond Sv39x4");
-  set_ctx(0, ctx_make(0, 0, (64'd10 << 60) | (g.groot >> 12)));
+  set_ctx(0, ctx_make(0, 0, (64'd11 << 60) | (g.groot >> 12)));
   check_fault(0, SIDE_D, 64'h1_0000_0abc, ACC_LOAD, PRIV_S, 1, `DZ_FAULT_ACCESS, 0, 0,
-              "V=1 vsatp Bare, hgatp mode 10");
+              "V=1 vsatp Bare, hgatp mode 11");
 
   // VS stage only, guest-physical is host-physical
   void'(pt_map(PT_SV48, host_vs_root, 64'h7000_0000, 64'h6_0000_3000, 0, PTE_LEAF_RWX, cycle));
   set_ctx(0, ctx_make(0, pt_atp(PT_SV48, host_vs_root, 4), 0));
   check_map(0, SIDE_D, 64'h7000_0008, ACC_LOAD, PRIV_S, 1, 64'h6_0000_3000, `DZ_SIZE_4K, 0,
             "V=1 vsatp Sv48, hgatp Bare");
-  set_ctx(0, ctx_make(0, (64'd10 << 60) | (host_vs_root >> 12), 0));
+  set_ctx(0, ctx_make(0, (64'd11 << 60) | (host_vs_root >> 12), 0));
   check_fault(0, SIDE_D, 64'h7000_0008, ACC_LOAD, PRIV_S, 1, `DZ_FAULT_ACCESS, 0, 0,
-              "V=1 vsatp mode 10");
+              "V=1 vsatp mode 11");
 
   // Both stages
   void'(guest_map(
@@ -135,9 +135,9 @@ task automatic test_bare_modes();
   set_ctx(0, guest_ctx(g));
   check_map(0, SIDE_D, 64'h7000_0040, ACC_LOAD, PRIV_S, 1, 64'h6_1000_0000, `DZ_SIZE_4K, 0,
             "V=1 vsatp Sv48, hgatp Sv48x4");
-  set_ctx(0, ctx_make(0, pt_atp(PT_SV48, g.vsroot, g.asid), (64'd10 << 60) | (g.groot >> 12)));
+  set_ctx(0, ctx_make(0, pt_atp(PT_SV48, g.vsroot, g.asid), (64'd11 << 60) | (g.groot >> 12)));
   check_fault(0, SIDE_D, 64'h7000_0040, ACC_LOAD, PRIV_S, 1, `DZ_FAULT_ACCESS, 0, 0,
-              "V=1 vsatp Sv48, hgatp mode 10");
+              "V=1 vsatp Sv48, hgatp mode 11");
 endtask
 
 // Nested translation with every pairing of leaf sizes

@@ -2,7 +2,7 @@
 
 // Response bound of the interface specification, section Response time under fences
 localparam int BOUND_QUEUE = 9;
-localparam int BOUND_WALK_ACCESSES = 28;
+localparam int BOUND_WALK_ACCESSES = 35 + 4;
 localparam int BOUND_ACCESS_OVERHEAD = 4;
 
 // Refill window in requests, and how far below the level before the fence it may end
@@ -121,8 +121,8 @@ function automatic void live_guard_report();
 endfunction
 
 // Bound on a request's response time under fences: (R + 1) * Q * W cycles, with
-// R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1 restarts, Q = 9 and W = 28 * (L + 4), where L is the
-// memory's longest read latency
+// R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1 restarts, Q = 9 and W = (35 + 4) * (L + 4), where L is
+// the memory's longest read latency
 function automatic longint unsigned response_bound(int latency_max);
   longint unsigned restarts = longint'(GUARD_RESTARTS + NUM_CORES + 1) *
       longint'(GUARD_RESTARTS + NUM_CORES + 1) - 1;
