@@ -82,13 +82,20 @@ task automatic test_asid_domains();
   end
 endtask
 
-// (c) vsatp Bare then Sv48 with ASID 0: the G-stage-only entry must not be used
+// (c) vsatp Bare then Sv48 with ASID 0: the G-stage-only entry must not be used; +stage_modes=sv57
+// runs it with Sv57 over Sv57x4
 task automatic test_vsatp_bare_to_paged();
   guest_t g;
   longint unsigned va = 64'h0000_0001_1000_0000;
+  string modes;
   int id;
   if (HYP_EN == 0) return;
-  g = guest_new(PT_SV48, PT_SV48X4, 0, 3);
+  if ($value$plusargs("stage_modes=%s", modes) && modes == "sv57") begin
+    $display("[%0d] vsatp_bare_to_paged: Sv57 over Sv57x4", cycle);
+    g = guest_new(PT_SV57, PT_SV57X4, 0, 3);
+  end else begin
+    g = guest_new(PT_SV48, PT_SV48X4, 0, 3);
+  end
   void'(pt_map(g.gmode, g.groot, va, 64'h5_c100_0000, 0, PTE_GSTAGE, cycle));
   void'(guest_map(g, va, 64'h1_2200_0000, 0, PTE_LEAF_URWX, 64'h5_c200_0000, 0, PTE_GSTAGE));
   set_ctx(0, ctx_make(0, 0, pt_atp(g.gmode, g.groot, g.vmid)));
@@ -100,10 +107,10 @@ task automatic test_vsatp_bare_to_paged();
   end
   set_ctx(0, ctx_make(0, pt_atp(g.vsmode, g.vsroot, 0), pt_atp(g.gmode, g.groot, g.vmid)));
   translate(0, SIDE_D, va + 64'h10, ACC_LOAD, PRIV_U, 1, id);
-  expect_model(id, "(c) vsatp Sv48 ASID 0 (model)");
-  expect_ok(id, 64'h5_c200_0000, `DZ_SIZE_4K, 0, "(c) vsatp Sv48 ASID 0, load");
+  expect_model(id, "(c) vsatp paged ASID 0 (model)");
+  expect_ok(id, 64'h5_c200_0000, `DZ_SIZE_4K, 0, "(c) vsatp paged ASID 0, load");
   translate(0, SIDE_I, va + 64'h10, ACC_FETCH, PRIV_U, 1, id);
-  expect_ok(id, 64'h5_c200_0000, `DZ_SIZE_4K, 0, "(c) vsatp Sv48 ASID 0, fetch");
+  expect_ok(id, 64'h5_c200_0000, `DZ_SIZE_4K, 0, "(c) vsatp paged ASID 0, fetch");
   set_ctx(0, ctx_make(0, 0, pt_atp(g.gmode, g.groot, g.vmid)));
   translate(0, SIDE_D, va + 64'h18, ACC_LOAD, PRIV_S, 1, id);
   expect_ok(id, 64'h5_c100_0000, `DZ_SIZE_4K, 0, "(c) back to vsatp Bare");
@@ -191,15 +198,19 @@ task automatic starve_case(string what, longint unsigned va, longint unsigned pa
   guard_first = guard_seen_from(reqs[id].accept_cycle);
   $display(
       "[%0d] starve_guard: %s: %s after %0d fences, %0d walks of the miss, guard first seen at %0d (miss accepted at %0d)",
-      cycle, what, reqs[id].answered ? $sformatf("answered in %0d cycles", latency(id)) :
-      "unanswered", fences_sent, starts.size(), guard_first, reqs[id].accept_cycle);
-  foreach (starts[i]) $display("[%0d] starve_guard: walk %0d began at %0d", cycle, i + 1, starts[i]);
+      cycle, what, reqs[id].answered ? $sformatf("answered in %0d cycles", latency(id))
+      : "unanswered", fences_sent, starts.size(), guard_first, reqs[id].accept_cycle);
+  foreach (starts[i])
+    $display("[%0d] starve_guard: walk %0d began at %0d", cycle, i + 1, starts[i]);
 
   // Restarts are counted, not fences: the guard rises after the eighth restart and holds fences
   // off until the miss is answered
   check(reqs[id].answered, $sformatf(
         "(e) %s: request answered within %0d cycles while covering fences keep arriving (%0d sent)",
-        what, limit, fences_sent));
+        what,
+        limit,
+        fences_sent
+        ));
   check(starts.size() > 0 && restarts <= restart_limit, $sformatf(
         "(e) %s: miss restarted %0d times, at most %0d", what, restarts, restart_limit));
   check(restarts < GUARD_RESTARTS || guard_first != 0, $sformatf(
@@ -207,10 +218,14 @@ task automatic starve_case(string what, longint unsigned va, longint unsigned pa
   // A fence can mark a walk between its allocation and its root read, which restarts it without a
   // read the ports can see, so the eighth restart can come before the eighth root read but never
   // before the seventh
-  check(guard_first == 0 ||
-        (starts.size() >= GUARD_RESTARTS - 1 && guard_first > starts[GUARD_RESTARTS-2]), $sformatf(
-        "(e) %s: guard held fences off only after the seventh walk began (first seen at %0d)",
-        what, guard_first));
+  check(
+      guard_first == 0 ||
+        (starts.size() >= GUARD_RESTARTS - 1 && guard_first > starts[GUARD_RESTARTS-2]),
+      $sformatf(
+      "(e) %s: guard held fences off only after the seventh walk began (first seen at %0d)",
+      what,
+      guard_first
+      ));
   wait_req(id);
   if (reqs[id].answered) expect_ok(id, pa, `DZ_SIZE_4K, 0, {"(e) ", what, ": the answer"});
   wait_idle(200000);

@@ -55,7 +55,7 @@ module tb_top
   wire [        NUM_CORES*`DZ_PPN_W-1:0] m_irsp_ppn;
   wire [       NUM_CORES*`DZ_SIZE_W-1:0] m_irsp_size;
   wire [       NUM_CORES*`DZ_PBMT_W-1:0] m_irsp_pbmt;
-  wire [        NUM_CORES*`DZ_GPA_W-1:0] m_irsp_gpa;
+  wire [    NUM_CORES*`DZ_RSP_GPA_W-1:0] m_irsp_gpa;
   wire [                  NUM_CORES-1:0] m_irsp_implicit;
 
   // D-side requests and responses
@@ -72,7 +72,7 @@ module tb_top
   wire [        NUM_CORES*`DZ_PPN_W-1:0] m_drsp_ppn;
   wire [       NUM_CORES*`DZ_SIZE_W-1:0] m_drsp_size;
   wire [       NUM_CORES*`DZ_PBMT_W-1:0] m_drsp_pbmt;
-  wire [        NUM_CORES*`DZ_GPA_W-1:0] m_drsp_gpa;
+  wire [    NUM_CORES*`DZ_RSP_GPA_W-1:0] m_drsp_gpa;
   wire [                  NUM_CORES-1:0] m_drsp_implicit;
 
   // Context
@@ -211,7 +211,7 @@ module tb_top
         .irsp_ppn(m_irsp_ppn[c*`DZ_PPN_W+:`DZ_PPN_W]),
         .irsp_size(m_irsp_size[c*`DZ_SIZE_W+:`DZ_SIZE_W]),
         .irsp_pbmt(m_irsp_pbmt[c*`DZ_PBMT_W+:`DZ_PBMT_W]),
-        .irsp_gpa(m_irsp_gpa[c*`DZ_GPA_W+:`DZ_GPA_W]),
+        .irsp_gpa(m_irsp_gpa[c*`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W]),
         .irsp_implicit(m_irsp_implicit[c]),
         .dreq_valid(s_dreq_valid[c]),
         .dreq_ready(s_dreq_ready[c]),
@@ -226,7 +226,7 @@ module tb_top
         .drsp_ppn(m_drsp_ppn[c*`DZ_PPN_W+:`DZ_PPN_W]),
         .drsp_size(m_drsp_size[c*`DZ_SIZE_W+:`DZ_SIZE_W]),
         .drsp_pbmt(m_drsp_pbmt[c*`DZ_PBMT_W+:`DZ_PBMT_W]),
-        .drsp_gpa(m_drsp_gpa[c*`DZ_GPA_W+:`DZ_GPA_W]),
+        .drsp_gpa(m_drsp_gpa[c*`DZ_RSP_GPA_W+:`DZ_RSP_GPA_W]),
         .drsp_implicit(m_drsp_implicit[c]),
         .ctx_valid(s_ctx_valid[c]),
         .ctx_ready(s_ctx_ready[c]),
@@ -434,6 +434,7 @@ module tb_top
   `include "dz_tests_exact.svh"
   `include "dz_tests_step.svh"
   `include "dz_tests_meet.svh"
+  `include "dz_tests_sv57.svh"
 
   // Test selection
   string test_name;
@@ -463,7 +464,7 @@ module tb_top
 
   // Compile only the tests that the build names with a DZ_TEST_<name> define, one process each.
   // Each test is inlined into its own function, so a build that leaves a test out compiles far less.
-`define DZ_TEST(name) \
+  `define DZ_TEST(name) \
   initial begin \
     wait (test_started); \
     if (test_name == `"name`") begin \
@@ -670,6 +671,36 @@ module tb_top
 `endif
 `ifdef DZ_TEST_fence_meets_done
   `DZ_TEST(fence_meets_done)
+`endif
+`ifdef DZ_TEST_sv57_walk
+  `DZ_TEST(sv57_walk)
+`endif
+`ifdef DZ_TEST_sv57x4_full_walk
+  `DZ_TEST(sv57x4_full_walk)
+`endif
+`ifdef DZ_TEST_sv57x4_gfault_levels
+  `DZ_TEST(sv57x4_gfault_levels)
+`endif
+`ifdef DZ_TEST_gpa_above_range
+  `DZ_TEST(gpa_above_range)
+`endif
+`ifdef DZ_TEST_sv57x4_bare_key
+  `DZ_TEST(sv57x4_bare_key)
+`endif
+`ifdef DZ_TEST_sv57_misaligned_256t
+  `DZ_TEST(sv57_misaligned_256t)
+`endif
+`ifdef DZ_TEST_sv57_noncanonical
+  `DZ_TEST(sv57_noncanonical)
+`endif
+`ifdef DZ_TEST_sv57_ctx_switch
+  `DZ_TEST(sv57_ctx_switch)
+`endif
+`ifdef DZ_TEST_sv57_fences
+  `DZ_TEST(sv57_fences)
+`endif
+`ifdef DZ_TEST_sv57_walk_cache
+  `DZ_TEST(sv57_walk_cache)
 `endif
 
   // Watchdog
