@@ -196,6 +196,9 @@ every response with the scoreboard and compares the results it expects with the 
    * - ``top_vsatp_bare_to_paged``
      - vsatp changes from Bare to Sv48 with ASID 0, and the G-stage-only entry must not be used.
      - default, c1s1
+   * - ``top_vsatp_bare_to_paged_sv57x4``
+     - The same with Sv57 over Sv57x4 (``+stage_modes=sv57``).
+     - default, c1s1
    * - ``top_fence_waits_ad_update``
      - An AtomicCompare is delayed 200 cycles while an HFENCE.GVMA runs, and done must follow it.
      - default, c1s1
@@ -274,6 +277,85 @@ HFENCE.VVMA by address after a VS leaf remap and for HFENCE.GVMA by address afte
 remap, each on new tables under its own ASID and VMID. The request in flight must get exactly one
 response with either mapping, and requests on both sides of the requesting core and on the issuing
 core after done must get the new one.
+
+Sv57 and Sv57x4
+---------------
+
+These tests cover the five-level modes. Each compares the results it expects from its own page
+tables with the reference model, and the scoreboard checks every response. A test counts page-table
+reads from the AXI log of every slice, so "without a read" means that no AR was issued while the
+request was open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - What it does and checks
+     - Configurations
+   * - ``top_sv57_walk``
+     - Sv57 at V=0 with a leaf at every level, 256 TiB included, at the top of both halves of the
+       57-bit space and at a negative address. The first 4 KiB walk must make five reads and the
+       256 TiB walk one. Each page must then hit the D-side L1 in the next cycle without a read, and
+       the L2 within 8 cycles without a read from the I side and from core 1 in the same ASID
+       domain. A fence cannot clean an L1 alone, so these two paths stand in for an L2 hit after an
+       L1 invalidate.
+     - default, c1s1, c2s2, no_hyp
+   * - ``top_sv57x4_full_walk``
+     - An Sv57 walk of five reads and, with two-stage translation, an Sv57 over Sv57x4 walk whose
+       five VS tables and page each lie in their own 256 TiB of guest memory, so that it makes all
+       35 reads. Memory answers in 20 cycles. The largest gap from a read's R beat to the next AR of
+       the same walk must be at most 4 cycles, and the test prints it with the mean.
+     - default, c1s1, no_hyp
+   * - ``top_sv57x4_gfault_levels``
+     - A G-stage fault (invalid G leaf, G leaf without U, G leaf without R) on the guest page of each
+       of the five VS-stage PTE reads of an Sv57 over Sv57x4 walk, with the VS tables above bit 50
+       of guest memory, for every access type. Each must give a guest page fault with that PTE's
+       guest-physical address and the implicit flag, again when repeated.
+     - default, c1s1
+   * - ``top_gpa_above_range``
+     - V=1 with vsatp Bare and a VA with bits above the range of Sv39x4, Sv48x4 and Sv57x4 (bit 59
+       and bit 63 included), whose in-range bits are mapped: a guest page fault with the whole VA,
+       implicit clear, in the next cycle without a read. At Sv48x4 a VS leaf and a VS non-leaf PTE
+       that point above bit 50, with the truncated address mapped: a guest page fault with the whole
+       address. At Sv57x4 no PTE can point above the range, because a 44-bit PPN reaches 56 bits, so
+       the test uses the highest reachable addresses, mapped and unmapped.
+     - default, c1s1, no_hyp
+   * - ``top_sv57x4_bare_key``
+     - One VMID holds a G-stage-only entry and a VS-stage entry with ASID 0 for the same page
+       number, one low and one above bit 48, filled in both orders. Neither may serve the other from
+       the L1 or the L2, on either side or from core 1 of the same ASID domain.
+     - default, c1s1, c2s2
+   * - ``top_sv57_misaligned_256t``
+     - 256 TiB leaves with PPN bit 0 or bit 35 set at V=0, at the VS stage (page fault) and at the G
+       stage (guest page fault with the guest-physical address, also with vsatp Bare), beside aligned
+       ones that must translate with size 256 TiB, or the smaller size of the two stages.
+     - default, c1s1, no_hyp
+   * - ``top_sv57_noncanonical``
+     - Sv57 addresses whose bit 56 differs from one of bits 63:57, at V=0 and V=1: a page fault in
+       the next cycle without a read, while canonical addresses above the Sv48 range walk. With
+       vsatp Bare and Sv57x4 a guest-physical address with bit 58 set walks and one with bit 59 or
+       bit 63 set gets a guest page fault with the whole VA in the next cycle without a read.
+     - default, c1s1, no_hyp
+   * - ``top_sv57_ctx_switch``
+     - Context switches from Sv48 to Sv57 and back, and from Sv48 over Sv48x4 to Sv57 over Sv57x4
+       and back, with three misses in flight on each side, a request on each side in the update's
+       cycle and more after it. Each must complete under the context it was accepted with.
+     - default, c1s1, c2s2
+   * - ``top_sv57_fences``
+     - Single-page and range SFENCE.VMAs inside a 256 TiB page, at its last 4 KiB page, across its
+       end, at the top page of the 57-bit space and over the two top pages, each at three offsets
+       into a walk of a covered page that is in flight (from core 1 where there is one) beside an
+       unrelated walk. The covered leaves are remapped before the fence. After done every covered
+       page must return its new mapping on both sides, the unrelated walk its own page, and the
+       pages the interface specification keeps (section What a fence of a few pages removes) must
+       still hit the L1 in the next cycle without a read.
+     - default, c1s1, c2s2, no_hyp
+   * - ``top_sv57_walk_cache``
+     - A second Sv57 walk under the same level-4 prefix as the first, and walks sharing levels 4 and
+       3 and levels 4 to 2, must read fewer PTEs than the first walk's five. The same for the
+       guest-physical prefix of a G-stage-only Sv57x4 walk and for a nested walk.
+     - default, c1s1, no_hyp
 
 Protocol model counterexamples
 ------------------------------
@@ -645,6 +727,10 @@ bits, conflict sets and timing.
    * - ``sv48_global``
      - Sv48, ASID 3
      - A smaller copy of ``sv48`` with 24 global pages in the upper half of the address space.
+   * - ``sv57``
+     - Sv57, ASID 5
+     - The pages of ``sv48`` with a quarter of its 4 KiB pages, two 256 TiB pages, and a DECERR on
+       a non-leaf read at each of the four upper levels.
    * - ``sv48_over_sv48x4``
      - Sv48 over Sv48x4, ASID 1, VMID 5
      - 1,024 VS 4 KiB pages over G 4 KiB pages, conflict sets, VS 4 KiB pages over G 2 MiB, 1 GiB
@@ -661,8 +747,16 @@ bits, conflict sets and timing.
    * - ``vs_only``
      - Sv39, hgatp Bare, ASID 4
      - 128 4 KiB and four 2 MiB pages in host memory.
+   * - ``sv57_over_sv57x4``
+     - Sv57 over Sv57x4, ASID 5, VMID 8
+     - The pages of ``sv48_over_sv48x4`` with an eighth of its 4 KiB pages, VS 4 KiB pages over a G
+       256 TiB page, a VS 256 TiB page over G 512 GiB pages, and an SLVERR on a G-stage non-leaf
+       read at each of the four upper levels.
+   * - ``gstage_only_sv57x4``
+     - vsatp Bare, Sv57x4, VMID 9
+     - The pages of ``gstage_only`` and one 256 TiB page.
 
-A build without two-stage translation uses the first three spaces only. Requests go 40% to the
+A build without two-stage translation uses the four V=0 spaces only. Requests go 40% to the
 4 KiB pages, 25% to the conflict sets, 27% to superpages and the rest to the error and global
 pages, and 30% of them repeat the previous page so that the L1 also hits. Now and then a request
 changes privilege, uses M mode, flips the V bit or flips a high address bit. The conflict sets hold

@@ -7,9 +7,9 @@ localparam int POOL_SUPER = 2;
 localparam int POOL_MISC = 3;
 localparam int POOL_COUNT = 4;
 
-// Superpage regions are drawn by page size first (4K, 64K, 2M, 1G, 512G), so that a size with
-// few regions, such as 512G, is drawn as often as the others
-localparam int SIZE_CLASSES = 5;
+// Superpage regions are drawn by page size first (4K, 64K, 2M, 1G, 512G, 256T), so that a size
+// with few regions, such as 256T, is drawn as often as the others
+localparam int SIZE_CLASSES = 6;
 
 // One page of a space: where requests land and what fences name
 typedef struct {
@@ -149,14 +149,14 @@ localparam int MAP_G = 1;
 localparam int MAP_VS = 2;
 
 // Error kinds: on the leaf PTE, on the G leaf of the data, on the G leaf of the VS leaf table, and
-// on the G-stage non-leaf PTE of the data at level 1, 2 or 3 (ERROR_G_UPPER plus the level), and
-// on the single-stage or VS non-leaf PTE at level 1, 2 or 3 (ERROR_S1_UPPER plus the level)
+// on the G-stage non-leaf PTE of the data at level 1 to 4 (ERROR_G_UPPER plus the level), and
+// on the single-stage or VS non-leaf PTE at level 1 to 4 (ERROR_S1_UPPER plus the level)
 localparam int ERROR_NONE = 0;
 localparam int ERROR_LEAF = 1;
 localparam int ERROR_G_DATA = 2;
 localparam int ERROR_G_TABLE = 3;
 localparam int ERROR_G_UPPER = 3;
-localparam int ERROR_S1_UPPER = 6;
+localparam int ERROR_S1_UPPER = 7;
 
 // One mapping to make
 typedef struct {
@@ -230,7 +230,7 @@ function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, r
     end
   end
 
-  // Superpages: 64 KiB NAPOT, 2 MiB, 1 GiB and, in Sv48, 512 GiB
+  // Superpages: 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB in Sv48 and Sv57, and 256 TiB in Sv57
   for (int k = 0; k < 8; k++) begin
     m = map_make(
         MAP_HOST,
@@ -259,7 +259,7 @@ function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, r
                  2,
                  POOL_SUPER
                  ));
-  if (desc.mode == PT_SV48)
+  if (pt_levels(desc.mode) >= 4)
     for (int k = 0; k < 2; k++)
     maps.push_back(map_make(
                    MAP_HOST,
@@ -268,6 +268,12 @@ function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, r
                    3,
                    POOL_SUPER
                    ));
+  if (pt_levels(desc.mode) == 5)
+    for (int k = 0; k < 2; k++)
+    maps.push_back(
+        map_make(
+        MAP_HOST, (longint'(k + 1) << 48), (longint'(16 + 2 * desc.index + k) << 48), 4, POOL_SUPER
+        ));
 
   // Global pages in the upper half, mapped by no other space
   if (desc.globals)
@@ -293,10 +299,11 @@ function automatic void host_maps(space_desc_t desc, longint unsigned pa_base, r
   end
 
   // AXI errors on a non-leaf PTE read at each upper level, each under a table entry that no other
-  // mapping uses (a 2M region at level 1, a 1G region at level 2, a 512G region at level 3)
+  // mapping uses (a 2M region at level 1, a 1G region at level 2, a 512G region at level 3, a 256T
+  // region at level 4)
   for (int level = 1; level < pt_levels(desc.mode); level++) begin
     longint unsigned va = level == 1 ? 64'h5100_0000 : level == 2 ? 64'h8000_0000 :
-        64'h200_0000_0000;
+        level == 3 ? 64'h200_0000_0000 : 64'h00f0_0000_0000_0000;
     m = map_make(MAP_HOST, va, pa_base + 64'h5100_0000 + 64'h1000 * level, 0, POOL_MISC);
     m.agent = 1'b0;
     m.error = ERROR_S1_UPPER + level;
@@ -327,7 +334,7 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
     end
   end
 
-  // VS 4 KiB over G 2 MiB, 1 GiB and, in Sv48x4, 512 GiB
+  // VS 4 KiB over G 2 MiB, 1 GiB, 512 GiB in Sv48x4 and Sv57x4, and 256 TiB in Sv57x4
   for (int j = 0; j < 8; j++)
   maps.push_back(
       map_make(
@@ -342,13 +349,25 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
   maps.push_back(
       map_make(
       MAP_VS, 64'h1300_0000 + 64'h1000 * k, 64'h10_0000_0000 + 64'h200_3000 * k, 0, POOL_SUPER));
-  if (desc.gmode == PT_SV48X4) begin
+  if (pt_levels(desc.gmode) >= 4) begin
     maps.push_back(map_make(MAP_G, 64'h100_0000_0000, pa_base + 64'h100_0000_0000, 3, -1));
     for (int k = 0; k < 16; k++)
     maps.push_back(
         map_make(
         MAP_VS, 64'h1400_0000 + 64'h1000 * k, 64'h100_0000_0000 + 64'h1_2345_6000 * k, 0, POOL_SUPER
         ));
+  end
+  if (pt_levels(desc.gmode) == 5) begin
+    maps.push_back(map_make(MAP_G, 64'h0003_0000_0000_0000, longint'(32 + desc.index) << 48, 4, -1
+                   ));
+    for (int k = 0; k < 16; k++)
+    maps.push_back(map_make(
+                   MAP_VS,
+                   64'h1a00_0000 + 64'h1000 * k,
+                   64'h0003_0000_0000_0000 + 64'h123_4567_8000 * k,
+                   0,
+                   POOL_SUPER
+                   ));
   end
 
   // VS 2 MiB over G 4 KiB, with the first 32 granules mapped
@@ -377,8 +396,8 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
     maps.push_back(m);
   end
 
-  // VS 512 GiB over G 1 GiB, in Sv48 only, with the first two 1 GiB pages mapped
-  if (desc.mode == PT_SV48) begin
+  // VS 512 GiB over G 1 GiB, in Sv48 and Sv57, with the first two 1 GiB pages mapped
+  if (pt_levels(desc.mode) >= 4) begin
     longint unsigned gpa = 64'h180_0000_0000;
     for (int j = 0; j < 2; j++) begin
       m = map_make(MAP_G, gpa + 64'h4000_0000 * j, pa_base + gpa + 64'h4000_0000 * j, 2, -1);
@@ -387,6 +406,19 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
     end
     m = map_make(MAP_VS, 64'h80_0000_0000, gpa, 3, POOL_SUPER);
     m.reach = 64'h8000_0000;
+    maps.push_back(m);
+  end
+
+  // VS 256 TiB over G 512 GiB, in Sv57 only, with the first two 512 GiB pages mapped
+  if (pt_levels(desc.mode) == 5) begin
+    longint unsigned gpa = 64'h0002_0000_0000_0000;
+    for (int j = 0; j < 2; j++) begin
+      m = map_make(MAP_G, gpa + 64'h80_0000_0000 * j, pa_base + gpa + 64'h80_0000_0000 * j, 3, -1);
+      m.agent = j == 0;
+      maps.push_back(m);
+    end
+    m = map_make(MAP_VS, 64'h0001_0000_0000_0000, gpa, 4, POOL_SUPER);
+    m.reach = 64'h100_0000_0000;
     maps.push_back(m);
   end
 
@@ -435,8 +467,9 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
   // AXI errors on a G-stage non-leaf read of the data at each upper level, each in a G-stage
   // subtree of its own so that no other mapping reads the failing PTE
   for (int level = 1; level < pt_levels(desc.gmode); level++) begin
-    longint unsigned gpa = (desc.gmode == PT_SV48X4) ? 64'h200_0000_0000 + 64'h80_0000_0000 *
-        (level - 1) : 64'h1c0_0000_0000 + 64'h10_0000_0000 * (level - 1);
+    longint unsigned gpa = (desc.gmode == PT_SV39X4) ? 64'h1c0_0000_0000 + 64'h10_0000_0000 *
+        (level - 1) : level == 4 ? 64'h00f0_0000_0000_0000 : 64'h200_0000_0000 +
+        64'h80_0000_0000 * (level - 1);
     m = map_make(MAP_G, gpa, pa_base + gpa, 0, -1);
     m.agent = 1'b0;
     m.full_access = 1'b1;
@@ -449,7 +482,7 @@ function automatic void guest_maps(space_desc_t desc, longint unsigned pa_base, 
 endfunction
 
 // List the mappings of a G-stage-only space
-function automatic void gonly_maps(longint unsigned pa_base, ref map_t maps[$]);
+function automatic void gonly_maps(space_desc_t desc, longint unsigned pa_base, ref map_t maps[$]);
   map_t m;
   for (int k = 0; k < 256; k++)
   maps.push_back(
@@ -484,6 +517,9 @@ function automatic void gonly_maps(longint unsigned pa_base, ref map_t maps[$]);
                  2,
                  POOL_SUPER
                  ));
+  if (pt_levels(desc.gmode) == 5)
+    maps.push_back(map_make(
+                   MAP_G, 64'h0004_0000_0000_0000, longint'(48 + desc.index) << 48, 4, POOL_SUPER));
 endfunction
 
 // Build one space from its description
@@ -511,7 +547,7 @@ function automatic space_t space_new(space_desc_t desc);
     SPACE_GONLY: begin
       g.groot = pt_new_root(desc.gmode);
       sp.ctx  = ctx_make(0, 0, pt_atp(desc.gmode, g.groot, desc.vmid));
-      gonly_maps(pa_base, maps);
+      gonly_maps(desc, pa_base, maps);
     end
     SPACE_VSONLY: begin
       g.vsroot = pt_new_root(desc.mode);
@@ -569,10 +605,10 @@ function automatic space_t space_new(space_desc_t desc);
       ERROR_G_DATA: mem_set_error(pt_find(g.gmode, g.groot, m.out_addr, 0), MEM_RESP_DECERR);
       ERROR_G_TABLE:
       mem_set_error(pt_find(g.gmode, g.groot, pte_gpa & ~64'hfff, 0), MEM_RESP_SLVERR);
-      ERROR_G_UPPER + 1, ERROR_G_UPPER + 2, ERROR_G_UPPER + 3:
+      ERROR_G_UPPER + 1, ERROR_G_UPPER + 2, ERROR_G_UPPER + 3, ERROR_G_UPPER + 4:
       mem_set_error(pt_find(g.gmode, g.groot, m.out_addr, m.error - ERROR_G_UPPER),
                     MEM_RESP_SLVERR);
-      ERROR_S1_UPPER + 1, ERROR_S1_UPPER + 2, ERROR_S1_UPPER + 3:
+      ERROR_S1_UPPER + 1, ERROR_S1_UPPER + 2, ERROR_S1_UPPER + 3, ERROR_S1_UPPER + 4:
       mem_set_error(pt_find(g.vsmode, g.vsroot, m.in_addr, m.error - ERROR_S1_UPPER),
                     MEM_RESP_DECERR);
       default: ;
@@ -623,7 +659,7 @@ function automatic region_t pick_region(space_t sp);
   if (pool == POOL_SUPER) begin
     size_class = $urandom_range(SIZE_CLASSES - 1);
     for (int n = 0; n < SIZE_CLASSES && sp.super_by_size[size_class].size() == 0; n++)
-      size_class = (size_class + 1) % SIZE_CLASSES;
+    size_class = (size_class + 1) % SIZE_CLASSES;
     return sp.pool[POOL_SUPER][sp.super_by_size[size_class][$urandom_range(
         sp.super_by_size[size_class].size()-1
     )]];
@@ -802,7 +838,7 @@ endtask
 
 // Count answers by page size and fault, and check that every size was seen
 task automatic random_summary(int first_id);
-  int sizes[5];
+  int sizes[6];
   int faults[4];
   int virt_ok = 0;
   string line = "";
@@ -812,17 +848,17 @@ task automatic random_summary(int first_id);
     if (i < first_id || !reqs[i].answered) continue;
     faults[reqs[i].fault]++;
     if (reqs[i].fault == `DZ_FAULT_NONE) begin
-      if (reqs[i].size < 5) sizes[reqs[i].size]++;
+      if (reqs[i].size < 6) sizes[reqs[i].size]++;
       if (reqs[i].virt) virt_ok++;
     end
   end
-  $display("[%0d] random: translations by size 4K %0d, 64K %0d, 2M %0d, 1G %0d, 512G %0d", cycle,
-           sizes[0], sizes[1], sizes[2], sizes[3], sizes[4]);
+  $display("[%0d] random: translations by size 4K %0d, 64K %0d, 2M %0d, 1G %0d, 512G %0d, 256T %0d",
+           cycle, sizes[0], sizes[1], sizes[2], sizes[3], sizes[4], sizes[5]);
   $display("[%0d] random: faults none %0d, page %0d, access %0d, guest %0d; %0d V=1 translations",
            cycle, faults[0], faults[1], faults[2], faults[3], virt_ok);
   if (next_req_id - first_id >= 4000) begin
-    check(sizes[0] > 0 && sizes[2] > 0 && sizes[3] > 0 && sizes[4] > 0,
-          "random: 4K, 2M, 1G and 512G translations seen");
+    check(sizes[0] > 0 && sizes[2] > 0 && sizes[3] > 0 && sizes[4] > 0 && sizes[5] > 0,
+          "random: 4K, 2M, 1G, 512G and 256T translations seen");
     if (SVNAPOT_EN != 0) check(sizes[1] > 0, "random: 64K translations seen");
     if (HYP_EN != 0)
       check(virt_ok > 0 && faults[3] > 0, "random: V=1 translations and guest faults seen");
@@ -838,9 +874,9 @@ space_t random_spaces[$];
 
 function automatic string space_of(req_rec_t r);
   foreach (random_spaces[i])
-    if (random_spaces[i].ctx.satp == r.ctx.satp && random_spaces[i].ctx.vsatp == r.ctx.vsatp &&
+  if (random_spaces[i].ctx.satp == r.ctx.satp && random_spaces[i].ctx.vsatp == r.ctx.vsatp &&
         random_spaces[i].ctx.hgatp == r.ctx.hgatp)
-      return random_spaces[i].name;
+    return random_spaces[i].name;
   return "unknown";
 endfunction
 
@@ -882,8 +918,8 @@ function automatic void stuck_case(int id, longint unsigned window_end);
       "[%0d] stuck: request %0d, core %0d %s side, tag %0d, va %h, access %0d, priv %0d, V=%0d, space %s (satp %h vsatp %h hgatp %h), slice %0d, accepted at %0d, %s",
       cycle, id, r.core, r.side == SIDE_I ? "I" : "D", r.tag, r.va, r.access, r.priv, r.virt,
       space_of(r), r.ctx.satp, r.ctx.vsatp, r.ctx.hgatp, slice, r.accept_cycle,
-      r.answered ? $sformatf("answered at %0d after %0d cycles", r.rsp_cycle, latency(id)) :
-      $sformatf("unanswered after %0d cycles", window_end - r.accept_cycle));
+      r.answered ? $sformatf("answered at %0d after %0d cycles", r.rsp_cycle, latency(id))
+      : $sformatf("unanswered after %0d cycles", window_end - r.accept_cycle));
   $display("[%0d] stuck: request %0d expects (model at %0d) %s, walk of %0d PTE reads", cycle, id,
            window_end, rsp_string_ref(want), trace.words.size());
 
@@ -894,13 +930,15 @@ function automatic void stuck_case(int id, longint unsigned window_end);
     if (reqs[k].core == r.core && reqs[k].side == r.side) port_open++;
     if (slice_of(reqs[k].va) == slice) slice_open++;
   end
-  $display("[%0d] stuck: request %0d, at %0d its port had %0d requests accepted and open, its slice %0d",
-           cycle, id, window_end, port_open, slice_open);
+  $display(
+      "[%0d] stuck: request %0d, at %0d its port had %0d requests accepted and open, its slice %0d",
+      cycle, id, window_end, port_open, slice_open);
 
   // Fences accepted while it waited
   foreach (fences[f]) begin
     fence_rec_t rec = fences[f];
-    if (!rec.accepted || rec.accept_cycle < r.accept_cycle || rec.accept_cycle > window_end) continue;
+    if (!rec.accepted || rec.accept_cycle < r.accept_cycle || rec.accept_cycle > window_end)
+      continue;
     total++;
     if (int'(rec.accept_cycle - rec.present_cycle) > accept_wait_max)
       accept_wait_max = int'(rec.accept_cycle - rec.present_cycle);
@@ -917,9 +955,10 @@ function automatic void stuck_case(int id, longint unsigned window_end);
       rf.vmid = rec.fence.vmid;
       rf.vmid_all = rec.fence.vmid_all;
       if (ref_fence_covers(rf, req, ctx, build, trace)) covering_translation++;
-      $display("[%0d] stuck: request %0d, covering fence %0d of core %0d (%s) presented %0d accepted %0d done %0d",
-               cycle, id, f, rec.core, fence_kind(rec.fence), rec.present_cycle, rec.accept_cycle,
-               rec.done ? rec.done_cycle : 0);
+      $display(
+          "[%0d] stuck: request %0d, covering fence %0d of core %0d (%s) presented %0d accepted %0d done %0d",
+          cycle, id, f, rec.core, fence_kind(rec.fence), rec.present_cycle, rec.accept_cycle,
+          rec.done ? rec.done_cycle : 0);
     end
   end
   foreach (guard_spans[i]) begin
@@ -1016,6 +1055,7 @@ task automatic test_random();
   descs.push_back(space_desc(SPACE_HOST, "sv48", PT_SV48, PT_SV48X4, 1, 0, 0, wide_pages, 0));
   descs.push_back(space_desc(SPACE_HOST, "sv39", PT_SV39, PT_SV39X4, 2, 0, 1, wide_pages / 2, 0));
   descs.push_back(space_desc(SPACE_HOST, "sv48_global", PT_SV48, PT_SV48X4, 3, 0, 2, 64, 1));
+  descs.push_back(space_desc(SPACE_HOST, "sv57", PT_SV57, PT_SV57X4, 5, 0, 4, wide_pages / 4, 0));
   if (HYP_EN != 0) begin
     descs.push_back(space_desc(
                     SPACE_GUEST, "sv48_over_sv48x4", PT_SV48, PT_SV48X4, 1, 5, 0, wide_pages / 2, 0
@@ -1025,6 +1065,11 @@ task automatic test_random();
                     ));
     descs.push_back(space_desc(SPACE_GONLY, "gstage_only", PT_SV48, PT_SV48X4, 0, 7, 2, 0, 0));
     descs.push_back(space_desc(SPACE_VSONLY, "vs_only", PT_SV39, PT_SV39X4, 4, 0, 3, 128, 0));
+    descs.push_back(space_desc(
+                    SPACE_GUEST, "sv57_over_sv57x4", PT_SV57, PT_SV57X4, 5, 8, 4, wide_pages / 8, 0
+                    ));
+    descs.push_back(space_desc(SPACE_GONLY, "gstage_only_sv57x4", PT_SV57, PT_SV57X4, 0, 9, 5, 0, 0
+                    ));
   end
   foreach (descs[i]) spaces.push_back(space_new(descs[i]));
   random_spaces = spaces;
@@ -1078,7 +1123,7 @@ task automatic test_random();
   if (stuck_age > 0) begin
     int slow[$];
     foreach (reqs[id])
-      if (id >= first_id && reqs[id].answered && latency(id) >= stuck_age) slow.push_back(id);
+    if (id >= first_id && reqs[id].answered && latency(id) >= stuck_age) slow.push_back(id);
     slow.sort() with (-latency(item));
     $display("[%0d] stuck: %0d requests answered %0d or more cycles after acceptance", cycle,
              slow.size(), stuck_age);
