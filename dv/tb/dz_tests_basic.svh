@@ -632,13 +632,16 @@ task automatic test_apb();
   $display("[%0d] apb", cycle);
   build = 32'(NUM_CORES) | (32'(NUM_SLICES) << 4) | (32'(HYP_EN) << 8) | (32'(SVADU_EN) << 9) |
         (32'(SVNAPOT_EN) << 10) | (32'(PARITY_EN) << 11);
+
+  // Supported modes: Sv39, Sv48 and Sv57 always, their x4 forms with two-stage translation
+  build |= (32'h7 << 12) | ((HYP_EN != 0 ? 32'h7 : 32'h0) << 16);
   sizes = 32'(DTLB_ENTRIES) | (32'(ITLB_ENTRIES) << 8) | (32'(SP_ENTRIES) << 16) |
         (32'(MSHR_ENTRIES) << 24);
 
   // Compare with the values of the interface specification, section Configuration registers
   apb_expect(12'h000, 32'h445A_544C, '1, 0, "ID");
   apb_expect(12'h004, 32'h0001_0000, '1, 0, "VERSION");
-  apb_expect(`DZ_REG_BUILD, build, 32'hfff, 0, "BUILD");
+  apb_expect(`DZ_REG_BUILD, build, '1, 0, "BUILD");
   apb_expect(`DZ_REG_SIZES, sizes, '1, 0, "SIZES");
   apb_expect(`DZ_REG_CTRL, 32'h1, 32'h3, 0, "CTRL reset");
   apb_expect(`DZ_REG_STATUS, 32'h0, 32'hf1, 0, "STATUS idle");
