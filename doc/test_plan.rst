@@ -349,7 +349,10 @@ request was open.
        unrelated walk. The covered leaves are remapped before the fence. After done every covered
        page must return its new mapping on both sides, the unrelated walk its own page, and the
        pages the interface specification keeps (section What a fence of a few pages removes) must
-       still hit the L1 in the next cycle without a read.
+       still hit the L1 in the next cycle without a read. With two-stage translation a VS 256 TiB
+       leaf is remapped and fenced by an HFENCE.VVMA of another page inside it, and the top page of
+       the 59-bit guest-physical space by a single-page HFENCE.GVMA, and both sides must see the new
+       mapping after done.
      - default, c1s1, c2s2, no_hyp
    * - ``top_sv57_walk_cache``
      - A second Sv57 walk under the same level-4 prefix as the first, and walks sharing levels 4 and

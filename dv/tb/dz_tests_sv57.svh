@@ -894,8 +894,58 @@ task automatic test_sv57_fences();
                       stay_va, stay_pa, stay_size);
     end
   end
+  if (HYP_EN != 0) sv57_guest_fences();
   axi_log_on = 1'b0;
   bfm_defaults();
+endtask
+
+// HFENCE.VVMA of another page of a VS 256T leaf, and HFENCE.GVMA of the top Sv57x4 page
+task automatic sv57_guest_fences();
+  guest_t g = guest_new(PT_SV57, PT_SV57X4, corner_id(), corner_id());
+  longint unsigned va = 64'h0003_0000_0000_0000;
+  longint unsigned gpa_old = 64'h0004_0000_0000_0000;
+  longint unsigned gpa_new = 64'h0005_0000_0000_0000;
+  longint unsigned offset = 64'h0000_0012_3456_7000;
+  longint unsigned top_gpa = 64'h07ff_ffff_ffff_f000;
+  longint unsigned leaf_gpa;
+  longint unsigned top_pte;
+  int fid;
+  int id;
+
+  // VS 256T leaf over G 4K pages, remapped to other guest-physical memory
+  $display("[%0d] sv57_fences: HFENCE.VVMA of another page of a VS 256T leaf", cycle);
+  leaf_gpa =
+      pt_map_guest(g.vsmode, g.vsroot, g.gmode, g.groot, va, gpa_old, 4, PTE_LEAF_URWX, cycle);
+  void'(pt_map(g.gmode, g.groot, gpa_old + offset, 64'h3_7000_0000, 0, PTE_GSTAGE, cycle));
+  void'(pt_map(g.gmode, g.groot, gpa_new + offset, 64'h3_7000_1000, 0, PTE_GSTAGE, cycle));
+  set_ctx(0, guest_ctx(g));
+  for (int side = 0; side < 2; side++)
+    check_map(0, side, va + offset + 64'h8, side == SIDE_I ? ACC_FETCH : ACC_LOAD, PRIV_U, 1,
+              64'h3_7000_0000, `DZ_SIZE_4K, 0, "VS 256T leaf before the remap");
+  pt_guest_write(g.gmode, g.groot, leaf_gpa, pt_make_pte(gpa_new, PTE_LEAF_URWX), cycle);
+  do_fence(0, fence_make(`DZ_FENCE_HVVMA, va + 64'h0000_8000_0000_0000, 0, 1, g.asid, 0, g.vmid, 0),
+           fid);
+  for (int side = 0; side < 2; side++) begin
+    translate(0, side, va + offset + 64'h10, side == SIDE_I ? ACC_FETCH : ACC_LOAD, PRIV_U, 1, id);
+    expect_ok(id, 64'h3_7000_1000, `DZ_SIZE_4K, 0, "VS 256T leaf after the remap and HFENCE.VVMA");
+    expect_model(id, "VS 256T leaf after the remap and HFENCE.VVMA (model)");
+  end
+
+  // G-stage-only page at the top of the 59-bit guest-physical space
+  $display("[%0d] sv57_fences: HFENCE.GVMA of the top Sv57x4 page", cycle);
+  top_pte = pt_map(g.gmode, g.groot, top_gpa, 64'h3_7000_2000, 0, PTE_GSTAGE, cycle);
+  set_ctx(0, ctx_make(0, 0, pt_atp(g.gmode, g.groot, g.vmid)));
+  for (int side = 0; side < 2; side++)
+    check_map(0, side, top_gpa + 64'h18, side == SIDE_I ? ACC_FETCH : ACC_LOAD, PRIV_S, 1,
+              64'h3_7000_2000, `DZ_SIZE_4K, 0, "top guest-physical page before the remap");
+  mem_write(top_pte, pt_make_pte(64'h3_7000_3000, PTE_GSTAGE), cycle);
+  do_fence(0, fence_make(`DZ_FENCE_HGVMA, top_gpa, 0, 1, 0, 0, g.vmid, 0), fid);
+  for (int side = 0; side < 2; side++) begin
+    translate(0, side, top_gpa + 64'h20, side == SIDE_I ? ACC_FETCH : ACC_LOAD, PRIV_S, 1, id);
+    expect_ok(id, 64'h3_7000_3000, `DZ_SIZE_4K, 0,
+              "top guest-physical page after the remap and HFENCE.GVMA");
+    expect_model(id, "top guest-physical page after the remap and HFENCE.GVMA (model)");
+  end
 endtask
 
 // Level-4 walk-cache hits: a second walk under the same level-4 prefix reads fewer PTEs
