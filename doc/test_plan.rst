@@ -344,9 +344,10 @@ request was open.
      - default, c1s1, c2s2
    * - ``top_sv57_fences``
      - Single-page and range SFENCE.VMAs inside a 256 TiB page, at its last 4 KiB page, across its
-       end, at the top page of the 57-bit space and over the two top pages, each at three offsets
-       into a walk of a covered page that is in flight (from core 1 where there is one) beside an
-       unrelated walk. The covered leaves are remapped before the fence. After done every covered
+       end, at the top page of the 57-bit space, over the two top pages and over the top page and
+       page 0, which the range reaches by wrapping, each at three offsets into a walk of a covered
+       page that is in flight (from core 1 where there is one) beside an unrelated walk. The covered
+       leaves are remapped before the fence. After done every covered
        page must return its new mapping on both sides, the unrelated walk its own page, and the
        pages the interface specification keeps (section What a fence of a few pages removes) must
        still hit the L1 in the next cycle without a read. With two-stage translation a VS 256 TiB

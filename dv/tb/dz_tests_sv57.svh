@@ -741,7 +741,7 @@ task automatic test_sv57_fences();
   slow_memory(12);
   for (int s = 0; s < NUM_SLICES; s++) axi_cfg[s].read_early = 1'b1;
   axi_log_on = 1'b1;
-  for (int c = 0; c < 5; c++) begin
+  for (int c = 0; c < 6; c++) begin
     foreach (offsets[o]) begin
       longint unsigned root = pt_new_root(PT_SV57);
       int asid = corner_id();
@@ -762,6 +762,7 @@ task automatic test_sv57_fences();
       longint unsigned next_pte;
       longint unsigned top_pte;
       longint unsigned below_pte;
+      longint unsigned zero_pte;
       longint unsigned flight_va;
       fence_t fence;
       string what;
@@ -779,7 +780,18 @@ task automatic test_sv57_fences();
       void'(pt_map(
           PT_SV57, root, 64'h0000_0000_1009_0000, base + 64'h8000, 0, PTE_LEAF_RWX, cycle
       ));
-      warm_va = '{big_last, next, next_outside, top, below_top, top_half, other, outside_block};
+      zero_pte = pt_map(PT_SV57, root, 64'h0, base + 64'hc000, 0, PTE_LEAF_RWX, cycle);
+      warm_va = '{
+          big_last,
+          next,
+          next_outside,
+          top,
+          below_top,
+          top_half,
+          other,
+          outside_block,
+          64'h0
+      };
       warm_pa = '{
           64'h0010_0000_0000_0000 + (big_last - big),
           base + 64'h1000,
@@ -788,10 +800,12 @@ task automatic test_sv57_fences();
           base + 64'h4000,
           base + 64'h5000,
           base + 64'h6000,
-          base + 64'h7000
+          base + 64'h7000,
+          base + 64'hc000
       };
       warm_size = '{
           `DZ_SIZE_256T,
+          `DZ_SIZE_4K,
           `DZ_SIZE_4K,
           `DZ_SIZE_4K,
           `DZ_SIZE_4K,
@@ -867,7 +881,7 @@ task automatic test_sv57_fences();
           covered_size = '{`DZ_SIZE_4K};
           stay_va = '{below_top, top_half, outside_block, other};
         end
-        default: begin
+        4: begin
           what = "two pages at the top of the 57-bit space";
           fence = fence_make(`DZ_FENCE_SFENCE, below_top, 0, 2, asid, 0, 0, 0);
           pte_addrs = '{top_pte, below_pte};
@@ -877,6 +891,19 @@ task automatic test_sv57_fences();
           };
           covered_va = '{top, below_top};
           covered_pa = '{base + 64'ha000, base + 64'hb000};
+          covered_size = '{`DZ_SIZE_4K, `DZ_SIZE_4K};
+          stay_va = '{top_half, outside_block, other, big_last};
+        end
+        default: begin
+          what = "two pages from the top page, which wrap to page 0";
+          fence = fence_make(`DZ_FENCE_SFENCE, top, 0, 2, asid, 0, 0, 0);
+          pte_addrs = '{top_pte, zero_pte};
+          new_ptes = '{
+              pt_make_pte(base + 64'ha000, PTE_LEAF_RWX),
+              pt_make_pte(base + 64'hd000, PTE_LEAF_RWX)
+          };
+          covered_va = '{top, 64'h0};
+          covered_pa = '{base + 64'ha000, base + 64'hd000};
           covered_size = '{`DZ_SIZE_4K, `DZ_SIZE_4K};
           stay_va = '{top_half, outside_block, other, big_last};
         end
