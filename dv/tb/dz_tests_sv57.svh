@@ -48,10 +48,10 @@ task automatic walk_then_hits(longint unsigned va, longint unsigned pa, int size
   translate_counted(0, SIDE_I, va + 64'h10, ACC_FETCH, PRIV_S, 0, id, reads);
   expect_ok(id, pa, size, 0, {what, ", L2 hit from the I side"});
   expect_model(id, {what, ", L2 hit from the I side (model)"});
-  check(latency(id) <= 8 && reads == 0, $sformatf(
-        "%s: L2 hit from the I side answered after %0d cycles with %0d reads, expected at most 8 and 0",
+  check(present_latency(id) <= 8 && reads == 0, $sformatf(
+        "%s: L2 hit from the I side answered %0d cycles after presentation with %0d reads, expected at most 8 and 0",
         what,
-        latency(
+        present_latency(
             id
         ),
         reads
@@ -62,10 +62,10 @@ task automatic walk_then_hits(longint unsigned va, longint unsigned pa, int size
     set_ctx(1, ctx);
     translate_counted(1, SIDE_D, va + 64'h18, ACC_LOAD, PRIV_S, 0, id, reads);
     expect_ok(id, pa, size, 0, {what, ", L2 hit from core 1"});
-    check(latency(id) <= 8 && reads == 0, $sformatf(
-          "%s: L2 hit from core 1 answered after %0d cycles with %0d reads, expected at most 8 and 0",
+    check(present_latency(id) <= 8 && reads == 0, $sformatf(
+          "%s: L2 hit from core 1 answered %0d cycles after presentation with %0d reads, expected at most 8 and 0",
           what,
-          latency(
+          present_latency(
               id
           ),
           reads
