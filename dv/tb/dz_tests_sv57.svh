@@ -679,6 +679,10 @@ task automatic sv57_fence_case(
   // nothing with core 0, and an unrelated one
   issue(flight_core, SIDE_I, flight_va, ACC_FETCH, PRIV_S, 0, flight);
   issue(0, SIDE_D, fresh_va, ACC_LOAD, PRIV_S, 0, fresh);
+
+  // Remap only once both are accepted, since a request accepted after the remap and before done
+  // may still get the old page
+  while (!reqs[flight].accepted || !reqs[fresh].accepted) tick();
   tick(offset);
 
   // Remap, then fence
