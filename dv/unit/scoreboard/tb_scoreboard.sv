@@ -760,6 +760,31 @@ module tb_scoreboard;
     atomic_compare(ad_leaf, mem_read(ad_leaf), mem_read(ad_leaf) | PTE_A | PTE_D);
     expect_counts(0, 1, "update after a reset that discarded its request fails");
 
+    // Sv57: a 256 TiB leaf passes only at its own size
+    root = pt_new_root(PT_SV57);
+    void'(pt_map(
+        PT_SV57, root, 64'h0001_0000_0000_0000, 64'h0002_0000_0000_0000, 4, PTE_LEAF_RWX, cycle
+    ));
+    set_context(pt_atp(PT_SV57, root, 9));
+    request(50, 64'h0001_1234_5678_9008, ACC_LOAD, PRIV_S);
+    request(51, 64'h0001_1234_5678_9008, ACC_LOAD, PRIV_S);
+    respond(50, FAULT_NONE, 64'h0002_1234_5678_9, SIZE_256T);
+    respond(51, FAULT_NONE, 64'h0002_1234_5678_9, SIZE_512G);
+    expect_counts(1, 1, "Sv57 256 TiB leaf: size 5 passes, size 4 fails");
+
+    // A G-stage-only address above the Sv57x4 range is reported whole
+    groot = pt_new_root(PT_SV57X4);
+    void'(pt_map(PT_SV57X4, groot, 64'h3000, HOST_D, 0, PTE_GSTAGE, cycle));
+    set_context_nested(0, pt_atp(PT_SV57X4, groot, 64'(VMID)));
+    request_virt(52, 64'h0800_0000_0000_3008, ACC_LOAD);
+    request_virt(53, 64'h0800_0000_0000_3008, ACC_LOAD);
+    request_virt(54, 64'h0800_0000_0000_3008, ACC_LOAD);
+    respond_full(52, FAULT_GUEST, 0, SIZE_4K, 0, 64'h0800_0000_0000_3008, 0);
+    respond_full(53, FAULT_GUEST, 0, SIZE_4K, 0, 64'h0000_0000_0000_3008, 0);
+    respond_full(54, FAULT_NONE, HOST_D >> 12, SIZE_4K, 0, 0, 0);
+    expect_counts(1, 2,
+                  "GPA above Sv57x4: the whole address passes, a truncated one or a walk fails");
+
     // Outstanding at the end
     request(21, 64'h1234, ACC_LOAD, PRIV_S);
     request(21, 64'h1234, ACC_LOAD, PRIV_S);
