@@ -135,6 +135,12 @@ module dz_walker_chk #(
   ))
   else $error("walker: atomic request changed before acceptance");
 
+  // A marked walk presents no new atomic, first or retry
+  assert property (@(posedge clk) disable iff (rst) m_amo_valid && !$past(
+      m_amo_valid && !m_amo_ready
+  ) |-> !marked[m_amo_id])
+  else $error("walker: marked context %0d presented a new atomic", m_amo_id);
+
   // The slice takes no completion in a mark cycle, so a completion's mark is always registered
   assert property (@(posedge clk) disable iff (rst) s_mark_valid |-> !(m_done_valid && m_done_ready))
   else $error("walker: completion taken in a fence mark cycle");

@@ -71,6 +71,7 @@ module dz_l2_compare #(
     output wire                        m_mark_addr_all,
     output wire [       `DZ_VPN_W-1:4] m_mark_first,
     output wire [       `DZ_VPN_W-1:4] m_mark_last,
+    output wire [                31:0] m_mark_pages,
 
     // Stage-1 links
     output wire                   step_valid,
@@ -271,6 +272,7 @@ module dz_l2_compare #(
       .m_mark_addr_all     (m_mark_addr_all),
       .m_mark_first        (m_mark_first),
       .m_mark_last         (m_mark_last),
+      .m_mark_pages        (m_mark_pages),
       .is_fence            (is_fence),
       .filter_full         (filter_full),
       .fence_read          (fence_read),

@@ -41,6 +41,7 @@ module dz_l2_fence_op #(
     output wire                        m_mark_addr_all,
     output wire [       `DZ_VPN_W-1:4] m_mark_first,
     output wire [       `DZ_VPN_W-1:4] m_mark_last,
+    output wire [                31:0] m_mark_pages,
 
     // Step in stage 2
     input  wire                        is_fence,
@@ -90,6 +91,7 @@ module dz_l2_fence_op #(
   wire step_addr_all;
   wire [`DZ_VPN_W-1:4] step_block_first;
   wire [`DZ_VPN_W-1:4] step_block_last;
+  wire [3:0] step_last_offset;
   wire [`DZ_ASID_W-1:0] step_asid;
   wire step_asid_all;
   wire [`DZ_VMID_W-1:0] step_vmid;
@@ -132,6 +134,7 @@ module dz_l2_fence_op #(
       .m_step_addr_all   (step_addr_all),
       .m_step_block_first(step_block_first),
       .m_step_block_last (step_block_last),
+      .m_step_last_offset(step_last_offset),
       .m_step_asid       (step_asid),
       .m_step_asid_all   (step_asid_all),
       .m_step_vmid       (step_vmid),
@@ -166,6 +169,24 @@ module dz_l2_fence_op #(
   assign m_mark_addr_all = step_addr_all;
   assign m_mark_first = step_block_first;
   assign m_mark_last = step_block_last;
+
+  // Find the fence's pages in its first 16-page block, then in its last
+  // A range of at most 16 pages crosses a block boundary exactly when its last offset is below
+  // its first, and a range in one block gives both halves its pages.
+  wire [3:0] step_first_offset = step_vpn[3:0];
+  wire step_crossing = step_last_offset < step_first_offset;
+  reg [15:0] first_pages;
+  reg [15:0] last_pages;
+  integer page;
+  always @* begin
+    for (page = 0; page < 16; page = page + 1) begin
+      first_pages[page] = (page[3:0] >= step_first_offset) &&
+          (step_crossing || (page[3:0] <= step_last_offset));
+      last_pages[page] = (page[3:0] <= step_last_offset) &&
+          (step_crossing || (page[3:0] >= step_first_offset));
+    end
+  end
+  assign m_mark_pages = {last_pages, first_pages};
 
   // Decode the step in stage 2
   assign fence_read = is_fence && p2_read_reg;

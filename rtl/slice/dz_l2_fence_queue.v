@@ -38,6 +38,7 @@ module dz_l2_fence_queue #(
     output wire                        m_step_addr_all,
     output wire [       `DZ_VPN_W-1:4] m_step_block_first,
     output wire [       `DZ_VPN_W-1:4] m_step_block_last,
+    output wire [                 3:0] m_step_last_offset,
     output wire [      `DZ_ASID_W-1:0] m_step_asid,
     output wire                        m_step_asid_all,
     output wire [      `DZ_VMID_W-1:0] m_step_vmid,
@@ -59,6 +60,7 @@ module dz_l2_fence_queue #(
   reg addr_all_reg[0:DEPTH-1];
   reg single_reg[0:DEPTH-1];
   reg [BLOCK_W-1:0] block_last_reg[0:DEPTH-1];
+  reg [3:0] last_offset_reg[0:DEPTH-1];
   reg [`DZ_ASID_W-1:0] asid_reg[0:DEPTH-1];
   reg asid_all_reg[0:DEPTH-1];
   reg [`DZ_VMID_W-1:0] vmid_reg[0:DEPTH-1];
@@ -82,6 +84,7 @@ module dz_l2_fence_queue #(
   reg [`DZ_FENCE_TYPE_W-1:0] step_type_reg;
   reg step_addr_all_reg;
   reg [BLOCK_W-1:0] step_block_last_reg;
+  reg [3:0] step_last_offset_reg;
   reg [`DZ_ASID_W-1:0] step_asid_reg;
   reg step_asid_all_reg;
   reg [`DZ_VMID_W-1:0] step_vmid_reg;
@@ -92,6 +95,7 @@ module dz_l2_fence_queue #(
       {`DZ_FENCE_RANGE_W{1'b0}} : s_fence_range - 1'b1;
   wire block_carry = ({1'b0, s_fence_vpn[3:0]} + extra_pages) >= BLOCK_PAGES;
   wire [BLOCK_W-1:0] last_block = s_fence_vpn[`DZ_VPN_W-1:4] + {{BLOCK_W - 1{1'b0}}, block_carry};
+  wire [3:0] last_offset = s_fence_vpn[3:0] + extra_pages[3:0];
 
   // Classify head descriptor
   wire [DEPTH_W-1:0] head = head_reg[DEPTH_W-1:0];
@@ -144,6 +148,7 @@ module dz_l2_fence_queue #(
       addr_all_reg[tail_reg[DEPTH_W-1:0]] <= s_fence_addr_all;
       single_reg[tail_reg[DEPTH_W-1:0]] <= s_fence_range <= ONE_PAGE;
       block_last_reg[tail_reg[DEPTH_W-1:0]] <= last_block;
+      last_offset_reg[tail_reg[DEPTH_W-1:0]] <= last_offset;
       asid_reg[tail_reg[DEPTH_W-1:0]] <= s_fence_asid;
       asid_all_reg[tail_reg[DEPTH_W-1:0]] <= s_fence_asid_all;
       vmid_reg[tail_reg[DEPTH_W-1:0]] <= s_fence_vmid;
@@ -178,6 +183,7 @@ module dz_l2_fence_queue #(
       step_type_reg <= head_type;
       step_addr_all_reg <= addr_all_reg[head];
       step_block_last_reg <= block_last_reg[head];
+      step_last_offset_reg <= last_offset_reg[head];
       step_asid_reg <= asid_reg[head];
       step_asid_all_reg <= asid_all_reg[head];
       step_vmid_reg <= vmid_reg[head];
@@ -197,6 +203,7 @@ module dz_l2_fence_queue #(
   assign m_step_addr_all = step_addr_all_reg;
   assign m_step_block_first = step_vpn_reg[`DZ_VPN_W-1:4];
   assign m_step_block_last = step_block_last_reg;
+  assign m_step_last_offset = step_last_offset_reg;
   assign m_step_asid = step_asid_reg;
   assign m_step_asid_all = step_asid_all_reg;
   assign m_step_vmid = step_vmid_reg;

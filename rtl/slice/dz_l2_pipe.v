@@ -80,6 +80,7 @@ module dz_l2_pipe #(
     output wire                        m_mark_addr_all,
     output wire [       `DZ_VPN_W-1:4] m_mark_first,
     output wire [       `DZ_VPN_W-1:4] m_mark_last,
+    output wire [                31:0] m_mark_pages,
 
     // Walk completions
     input  wire                   s_done_valid,
@@ -404,6 +405,7 @@ module dz_l2_pipe #(
       .m_mark_addr_all(m_mark_addr_all),
       .m_mark_first(m_mark_first),
       .m_mark_last(m_mark_last),
+      .m_mark_pages(m_mark_pages),
       .step_valid(step_valid),
       .step_read(step_read),
       .step_set(step_set),

@@ -223,6 +223,7 @@ module dz_l2_slice #(
   wire mark_addr_all;
   wire [`DZ_VPN_W-1:4] mark_first;
   wire [`DZ_VPN_W-1:4] mark_last;
+  wire [31:0] mark_pages;
 
   // Sweep engine links
   wire sweep_valid;
@@ -314,6 +315,7 @@ module dz_l2_slice #(
       .m_mark_addr_all   (mark_addr_all),
       .m_mark_first      (mark_first),
       .m_mark_last       (mark_last),
+      .m_mark_pages      (mark_pages),
       .s_done_valid      (done_valid),
       .s_done_ready      (done_ready),
       .s_done_mshr       (done_mshr),
@@ -512,6 +514,7 @@ module dz_l2_slice #(
       .s_mark_addr_all   (mark_addr_all),
       .s_mark_first      (mark_first),
       .s_mark_last       (mark_last),
+      .s_mark_pages      (mark_pages),
       .s_mark_settle     (s_fence_settle),
       .m_axi_awvalid     (m_axi_awvalid),
       .m_axi_awready     (m_axi_awready),

@@ -97,6 +97,7 @@ module dz_walk_context #(
     output wire [`DZ_PA_W-1:0] read_addr,
     input  wire                atomic_fire,
     input  wire [         1:0] atomic_index,
+    input  wire [         3:0] atomic_held,
     output wire [`DZ_PA_W-1:0] atomic_addr,
     output wire [`DZ_XLEN-1:0] atomic_compare,
     output wire [`DZ_XLEN-1:0] atomic_swap,
@@ -122,9 +123,11 @@ module dz_walk_context #(
     input  wire                        s_mark_address,
     input  wire [       `DZ_VPN_W-1:4] s_mark_first,
     input  wire [       `DZ_VPN_W-1:4] s_mark_last,
+    input  wire [                31:0] s_mark_pages,
     input  wire [       ORDINAL_W-1:0] mark_count,
     input  wire [       ORDINAL_W-1:0] settle_count,
     input  wire [                 3:0] gpa_hit,
+    input  wire [                 3:0] gpa_cover,
     output reg  [                 3:0] mark_hit,
     output wire [                 3:0] marked,
     output reg                         settle_blocked,
@@ -172,6 +175,8 @@ module dz_walk_context #(
   reg [`DZ_WALK_EVENT_W-1:0] event_next[0:CONTEXTS-1];
   reg marked_reg[0:CONTEXTS-1];
   reg marked_next[0:CONTEXTS-1];
+  reg covered_reg[0:CONTEXTS-1];
+  reg covered_next[0:CONTEXTS-1];
   reg [ORDINAL_W-1:0] ordinal_reg[0:CONTEXTS-1];
   reg [ORDINAL_W-1:0] ordinal_next[0:CONTEXTS-1];
   reg s1_wait_reg[0:CONTEXTS-1];
@@ -180,8 +185,6 @@ module dz_walk_context #(
   reg leaf_known_next[0:CONTEXTS-1];
   reg leaf_hit_reg[0:CONTEXTS-1];
   reg leaf_hit_next[0:CONTEXTS-1];
-  reg [ORDINAL_W-1:0] leaf_ordinal_reg[0:CONTEXTS-1];
-  reg [ORDINAL_W-1:0] leaf_ordinal_next[0:CONTEXTS-1];
 
   // Walk request
   reg [MSHR_W-1:0] mshr_reg[0:CONTEXTS-1];
@@ -221,13 +224,17 @@ module dz_walk_context #(
   reg [`DZ_XLEN-1:0] swap_next[0:CONTEXTS-1];
 
   // Phase flags
+  // A marked walk issues no new atomic. One already presented stays until accepted, because a
+  // request holds until its handshake.
   reg [CONTEXTS-1:0] atomic_busy;
+  reg [CONTEXTS-1:0] atomic_dropped;
   always @* begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       idle[i] = (phase_reg[i] == PHASE_IDLE);
       queued[i] = (phase_reg[i] == PHASE_QUEUED);
       reading[i] = (phase_reg[i] == PHASE_READ);
-      updating[i] = (phase_reg[i] == PHASE_ATOMIC);
+      atomic_dropped[i] = (phase_reg[i] == PHASE_ATOMIC) && marked_reg[i] && !atomic_held[i];
+      updating[i] = (phase_reg[i] == PHASE_ATOMIC) && !atomic_dropped[i];
       finished[i] = (phase_reg[i] == PHASE_DONE);
       atomic_busy[i] = (phase_reg[i] == PHASE_ATOMIC) || (phase_reg[i] == PHASE_ATOMIC_WAIT);
     end
@@ -331,6 +338,9 @@ module dz_walk_context #(
   reg [CONTEXTS-1:0] fence_hit;
   reg [CONTEXTS-1:0] leaf_record;
   reg [CONTEXTS-1:0] leaf_return;
+  reg [CONTEXTS-1:0] leaf_exact;
+  reg [CONTEXTS-1:0] leaf_cover;
+  reg [CONTEXTS-1:0] cover_hit;
   wire mark_gvma = (s_mark_type == `DZ_FENCE_HGVMA);
   wire step_final = step_s1_leaf || (step_fault != `DZ_FAULT_NONE);
   always @* begin
@@ -369,6 +379,18 @@ module dz_walk_context #(
       leaf_return[i] = step_valid && (step_ctx == i[1:0]) && s1_wait_reg[i] &&
           (leaf_hit_reg[i] || leaf_record[i]) && step_final;
       mark_hit[i] = fence_hit[i] || leaf_return[i];
+
+      // Cover a walk with an atomic in flight by its known leaf at the leaf's size
+      // A 4 KiB leaf is compared by page, every larger leaf by its blocks. The walk's own page
+      // stands for its leaf.
+      leaf_exact[i] = (s1_level_reg[i] == 2'd0) && !s1_pte_reg[i][`DZ_PTE_N];
+      leaf_cover[i] = leaf_exact[i] ?
+          (((vpn_reg[i][`DZ_VPN_W-1:4] == s_mark_first) && s_mark_pages[{1'b0, vpn_reg[i][3:0]}]) ||
+           ((vpn_reg[i][`DZ_VPN_W-1:4] == s_mark_last) && s_mark_pages[{1'b1, vpn_reg[i][3:0]}])) :
+          page_hit[i];
+      cover_hit[i] = fence_hit[i] && atomic_busy[i] && (!s_mark_address ||
+          (mark_gvma ? (!context_g_paged || gpa_cover[i]) :
+           (!context_s1_paged || (leaf_known_reg[i] && leaf_cover[i]))));
     end
   end
 
@@ -382,13 +404,13 @@ module dz_walk_context #(
   // Read the held completion
   assign done_mshr = mshr_reg[done_index];
 
-  // Settle fences in order once their marked atomics have returned
+  // Settle fences in order once the atomics they cover have returned
   reg [ORDINAL_W-1:0] ordinal_distance;
   always @* begin
     settle_blocked = 1'b0;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       ordinal_distance = settle_count - ordinal_reg[i];
-      if (marked_reg[i] && atomic_busy[i] && !ordinal_distance[ORDINAL_W-1]) settle_blocked = 1'b1;
+      if (covered_reg[i] && atomic_busy[i] && !ordinal_distance[ORDINAL_W-1]) settle_blocked = 1'b1;
     end
   end
 
@@ -427,11 +449,11 @@ module dz_walk_context #(
       phase_next[i] = phase_reg[i];
       event_next[i] = event_reg[i];
       marked_next[i] = marked_reg[i];
+      covered_next[i] = covered_reg[i];
       ordinal_next[i] = ordinal_reg[i];
       s1_wait_next[i] = s1_wait_reg[i];
       leaf_known_next[i] = leaf_known_reg[i];
       leaf_hit_next[i] = leaf_hit_reg[i];
-      leaf_ordinal_next[i] = leaf_ordinal_reg[i];
       pte_next[i] = pte_reg[i];
       err_next[i] = err_reg[i];
       gstage_next[i] = gstage_reg[i];
@@ -451,6 +473,7 @@ module dz_walk_context #(
         phase_next[i] = PHASE_QUEUED;
         event_next[i] = `DZ_WALK_EVENT_START;
         marked_next[i] = 1'b0;
+        covered_next[i] = 1'b0;
         s1_wait_next[i] = 1'b0;
         leaf_known_next[i] = 1'b0;
         leaf_hit_next[i] = 1'b0;
@@ -537,6 +560,9 @@ module dz_walk_context #(
       if (read_fire && (read_index == i[1:0])) phase_next[i] = PHASE_READ_WAIT;
       if (atomic_fire && (atomic_index == i[1:0])) phase_next[i] = PHASE_ATOMIC_WAIT;
 
+      // Restart a marked walk whose atomic was never presented
+      if (atomic_dropped[i]) phase_next[i] = PHASE_QUEUED;
+
       // Capture PTE data
       if (s_rdrsp_valid && (s_rdrsp_id == i[1:0])) begin
         phase_next[i] = read_bypass ? PHASE_STEP : PHASE_QUEUED;
@@ -554,19 +580,20 @@ module dz_walk_context #(
       // Hold the first address fence that enters during a stage-1 read
       if (leaf_record[i] && !leaf_hit_reg[i] && !(step_valid && (step_ctx == i[1:0]))) begin
         leaf_hit_next[i] = 1'b1;
-        leaf_ordinal_next[i] = mark_count;
       end
 
-      // Record the first fence that marks the walk
-      if (mark_hit[i] && !marked_reg[i]) begin
-        marked_next[i]  = 1'b1;
-        ordinal_next[i] = (leaf_return[i] && leaf_hit_reg[i]) ? leaf_ordinal_reg[i] : mark_count;
+      // Record the first fence that marks the walk, and the first that covers its atomic
+      if (mark_hit[i]) marked_next[i] = 1'b1;
+      if (cover_hit[i] && !covered_reg[i]) begin
+        covered_next[i] = 1'b1;
+        ordinal_next[i] = mark_count;
       end
 
       // Release completion
       if (done_fire && (done_index == i[1:0])) begin
-        phase_next[i]  = PHASE_IDLE;
-        marked_next[i] = 1'b0;
+        phase_next[i]   = PHASE_IDLE;
+        marked_next[i]  = 1'b0;
+        covered_next[i] = 1'b0;
       end
     end
   end
@@ -591,6 +618,7 @@ module dz_walk_context #(
         phase_reg[i] <= PHASE_IDLE;
         event_reg[i] <= `DZ_WALK_EVENT_START;
         marked_reg[i] <= 1'b0;
+        covered_reg[i] <= 1'b0;
         s1_wait_reg[i] <= 1'b0;
         leaf_known_reg[i] <= 1'b0;
         leaf_hit_reg[i] <= 1'b0;
@@ -600,6 +628,7 @@ module dz_walk_context #(
         phase_reg[i] <= phase_next[i];
         event_reg[i] <= event_next[i];
         marked_reg[i] <= marked_next[i];
+        covered_reg[i] <= covered_next[i];
         s1_wait_reg[i] <= s1_wait_next[i];
         leaf_known_reg[i] <= leaf_known_next[i];
         leaf_hit_reg[i] <= leaf_hit_next[i];
@@ -607,7 +636,6 @@ module dz_walk_context #(
     end
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       ordinal_reg[i] <= ordinal_next[i];
-      leaf_ordinal_reg[i] <= leaf_ordinal_next[i];
       pte_reg[i] <= pte_next[i];
       err_reg[i] <= err_next[i];
       gstage_reg[i] <= gstage_next[i];

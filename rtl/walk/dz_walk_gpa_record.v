@@ -16,6 +16,7 @@ module dz_walk_gpa_record (
     input wire [     `DZ_WALK_ACTION_W-1:0] step_action,
     input wire [    `DZ_WALK_PURPOSE_W-1:0] step_purpose,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] step_block,
+    input wire [                       3:0] step_offset,
     input wire [                       1:0] step_s1_level,
     input wire                              step_g_sv48,
     input wire                              step_g_paged,
@@ -27,14 +28,17 @@ module dz_walk_gpa_record (
     // Walk cache results
     input wire [                       1:0] start_level,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] start_block,
+    input wire [                       3:0] start_offset,
     input wire                              ntlb_use,
     input wire [            `DZ_SIZE_W-1:0] ntlb_size,
     input wire [                       1:0] g_walk_level,
 
-    // Fence blocks of the entering fence
+    // Fence blocks and pages of the entering fence
     input  wire [`DZ_VPN_W-1:4] s_mark_first,
     input  wire [`DZ_VPN_W-1:4] s_mark_last,
-    output reg  [          3:0] gpa_hit
+    input  wire [         31:0] s_mark_pages,
+    output reg  [          3:0] gpa_hit,
+    output reg  [          3:0] gpa_cover
 );
 
   localparam integer CONTEXTS = 4;
@@ -69,6 +73,12 @@ module dz_walk_gpa_record (
   reg [1:0] slot_span_next[0:CONTEXTS-1][0:SLOTS-1];
   reg [1:0] slot_floor_reg[0:CONTEXTS-1][0:SLOTS-1];
   reg [1:0] slot_floor_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg [3:0] slot_offset_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg [3:0] slot_offset_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_exact_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_exact_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_floor_exact_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_floor_exact_next[0:CONTEXTS-1][0:SLOTS-1];
   reg [2:0] current_reg[0:CONTEXTS-1];
   reg [2:0] current_next[0:CONTEXTS-1];
 
@@ -105,6 +115,23 @@ module dz_walk_gpa_record (
     end
   endfunction
 
+  // Return 1 when a fence page meets a 4 KiB page, or a page at its span
+  function automatic page_covers;
+    input [BLOCK_W-1:0] block;
+    input [3:0] offset;
+    input exact;
+    input [1:0] span;
+    input [BLOCK_W-1:0] first;
+    input [BLOCK_W-1:0] last;
+    input [31:0] pages;
+    begin
+      if (exact)
+        page_covers = ((block == first) && pages[{1'b0, offset}]) ||
+            ((block == last) && pages[{1'b1, offset}]);
+      else page_covers = overlaps(block, span, first, last);
+    end
+  endfunction
+
   // Largest G-stage leaf of the walk's mode
   wire [1:0] mode_span = step_g_sv48 ? SPAN_512G : SPAN_1G;
   wire translate_step = step_valid && (step_action == `DZ_WALK_ACTION_TRANSLATE);
@@ -128,18 +155,44 @@ module dz_walk_gpa_record (
     end
   end
 
+  // Find the walks whose translated pages the fence covers at their G-stage leaf size
+  // A slot holds its 4 KiB page exactly once a 4 KiB leaf ends its translation.
+  always @* begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      gpa_cover[i] = translate_step && (step_ctx == i[1:0]) &&
+          overlaps(step_block, mode_span, s_mark_first, s_mark_last);
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (slot_valid_reg[i][s] && page_covers(
+                slot_block_reg[i][s],
+                slot_offset_reg[i][s],
+                slot_exact_reg[i][s],
+                slot_span_reg[i][s],
+                s_mark_first,
+                s_mark_last,
+                s_mark_pages
+            ))
+          gpa_cover[i] = 1'b1;
+      end
+    end
+  end
+
   // Next slot state
   reg [1:0] floor;
+  reg floor_exact;
   always @* begin
     floor = SPAN_BLOCK;
+    floor_exact = 1'b1;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       current_next[i] = current_reg[i];
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_valid_next[i][s] = slot_valid_reg[i][s];
-        slot_done_next[i][s]  = slot_done_reg[i][s];
+        slot_done_next[i][s] = slot_done_reg[i][s];
         slot_block_next[i][s] = slot_block_reg[i][s];
-        slot_span_next[i][s]  = slot_span_reg[i][s];
+        slot_span_next[i][s] = slot_span_reg[i][s];
         slot_floor_next[i][s] = slot_floor_reg[i][s];
+        slot_offset_next[i][s] = slot_offset_reg[i][s];
+        slot_exact_next[i][s] = slot_exact_reg[i][s];
+        slot_floor_exact_next[i][s] = slot_floor_exact_reg[i][s];
       end
 
       // Forget the pages of the previous walk
@@ -151,10 +204,13 @@ module dz_walk_gpa_record (
         // Record a VS-stage table taken from the stage-1 walk cache or the root
         if ((step_action == `DZ_WALK_ACTION_S1_START) && step_g_paged) begin
           slot_valid_next[i][start_slot] = 1'b1;
-          slot_done_next[i][start_slot]  = 1'b0;
+          slot_done_next[i][start_slot] = 1'b0;
           slot_block_next[i][start_slot] = start_block;
-          slot_span_next[i][start_slot]  = mode_span;
+          slot_span_next[i][start_slot] = mode_span;
           slot_floor_next[i][start_slot] = SPAN_BLOCK;
+          slot_offset_next[i][start_slot] = start_offset;
+          slot_exact_next[i][start_slot] = 1'b0;
+          slot_floor_exact_next[i][start_slot] = 1'b1;
         end
 
         // Record a page when its G-stage translation starts
@@ -170,6 +226,12 @@ module dz_walk_gpa_record (
           slot_floor_next[i][translate_slot] = floor;
           slot_span_next[i][translate_slot] = ntlb_use ? wider(floor, size_span(ntlb_size)) :
               wider(floor, g_walk_level);
+          floor_exact = !(slot_valid_reg[i][translate_slot] && slot_done_reg[i][translate_slot]) ||
+              slot_exact_reg[i][translate_slot];
+          slot_offset_next[i][translate_slot] = step_offset;
+          slot_floor_exact_next[i][translate_slot] = floor_exact;
+          slot_exact_next[i][translate_slot] = ntlb_use && (ntlb_size == `DZ_SIZE_4K) &&
+              (floor == SPAN_BLOCK) && floor_exact;
         end
 
         // Narrow the span as G-stage PTEs return
@@ -181,6 +243,9 @@ module dz_walk_gpa_record (
           slot_span_next[i][current_reg[i]] =
               wider(slot_floor_reg[i][current_reg[i]], size_span(step_g_size));
           slot_done_next[i][current_reg[i]] = 1'b1;
+          slot_exact_next[i][current_reg[i]] = (step_g_size == `DZ_SIZE_4K) &&
+              (slot_floor_reg[i][current_reg[i]] == SPAN_BLOCK) &&
+              slot_floor_exact_reg[i][current_reg[i]];
         end
       end
     end
@@ -198,8 +263,11 @@ module dz_walk_gpa_record (
           slot_done_reg[i][s]  <= slot_done_next[i][s];
         end
         slot_block_reg[i][s] <= slot_block_next[i][s];
-        slot_span_reg[i][s]  <= slot_span_next[i][s];
+        slot_span_reg[i][s] <= slot_span_next[i][s];
         slot_floor_reg[i][s] <= slot_floor_next[i][s];
+        slot_offset_reg[i][s] <= slot_offset_next[i][s];
+        slot_exact_reg[i][s] <= slot_exact_next[i][s];
+        slot_floor_exact_reg[i][s] <= slot_floor_exact_next[i][s];
       end
       if (rst) current_reg[i] <= 3'd0;
       else current_reg[i] <= current_next[i];

@@ -52,6 +52,7 @@ module dz_walker #(
     input  wire                        s_mark_address,
     input  wire [       `DZ_VPN_W-1:4] s_mark_first,
     input  wire [       `DZ_VPN_W-1:4] s_mark_last,
+    input  wire [                31:0] s_mark_pages,
     output wire                        s_mark_settle,
 
     // PTE reads
@@ -185,6 +186,7 @@ module dz_walker #(
 
   wire [1:0] read_index = read_lock_reg ? read_lock_index_reg : lowest(reading);
   wire [1:0] atomic_index = atomic_lock_reg ? atomic_lock_index_reg : lowest(updating);
+  wire [CONTEXTS-1:0] atomic_held = atomic_lock_reg ? (4'b0001 << atomic_lock_index_reg) : 4'b0000;
   wire [1:0] done_index = done_lock_reg ? done_lock_index_reg : lowest(finished);
 
   assign m_rd_valid = !rst && (|reading);
@@ -202,7 +204,7 @@ module dz_walker #(
   assign m_done_fill   = held_fill && !m_done_marked;
   wire done_fire = m_done_valid && m_done_ready;
 
-  // Settle fences in order once their marked atomics have returned
+  // Settle fences in order once the atomics they cover have returned
   assign s_mark_settle = !rst && (mark_count_reg != settle_count_reg) && !settle_blocked;
 
   // Step stage
@@ -432,6 +434,7 @@ module dz_walker #(
 
   // Guest-physical pages each walk has translated
   wire [CONTEXTS-1:0] gpa_hit;
+  wire [CONTEXTS-1:0] gpa_cover;
 
   dz_walk_gpa_record u_gpa_record (
       .clk          (clk),
@@ -443,6 +446,7 @@ module dz_walker #(
       .step_action  (step_action),
       .step_purpose (step_purpose),
       .step_block   (step_gpa[`DZ_GPA_W-1:`DZ_OFFSET_W+4]),
+      .step_offset  (step_gpa[`DZ_OFFSET_W+3:`DZ_OFFSET_W]),
       .step_s1_level(step_s1_level),
       .step_g_sv48  (step_g_sv48),
       .step_g_paged (step_g_paged),
@@ -452,12 +456,15 @@ module dz_walker #(
       .step_g_size  (step_g_size),
       .start_level  (start_level),
       .start_block  (start_addr[`DZ_GPA_W-1:`DZ_OFFSET_W+4]),
+      .start_offset (start_addr[`DZ_OFFSET_W+3:`DZ_OFFSET_W]),
       .ntlb_use     (ntlb_use),
       .ntlb_size    (ntlb_size),
       .g_walk_level (g_walk_level),
       .s_mark_first (s_mark_first),
       .s_mark_last  (s_mark_last),
-      .gpa_hit      (gpa_hit)
+      .s_mark_pages (s_mark_pages),
+      .gpa_hit      (gpa_hit),
+      .gpa_cover    (gpa_cover)
   );
 
   // Walk contexts
@@ -544,6 +551,7 @@ module dz_walker #(
       .read_addr      (m_rd_addr),
       .atomic_fire    (atomic_fire),
       .atomic_index   (atomic_index),
+      .atomic_held    (atomic_held),
       .atomic_addr    (m_amo_addr),
       .atomic_compare (m_amo_compare),
       .atomic_swap    (m_amo_swap),
@@ -565,9 +573,11 @@ module dz_walker #(
       .s_mark_address (s_mark_address),
       .s_mark_first   (s_mark_first),
       .s_mark_last    (s_mark_last),
+      .s_mark_pages   (s_mark_pages),
       .mark_count     (mark_count_reg),
       .settle_count   (settle_count_reg),
       .gpa_hit        (gpa_hit),
+      .gpa_cover      (gpa_cover),
       .mark_hit       (mark_hit),
       .marked         (marked),
       .settle_blocked (settle_blocked),

@@ -55,6 +55,7 @@ module tb_walker;
   logic s_mark_address = 1'b0;
   logic [`DZ_VPN_W-1:4] s_mark_first = '0;
   logic [`DZ_VPN_W-1:4] s_mark_last = '0;
+  logic [31:0] s_mark_pages = '0;
   wire s_mark_settle;
   wire m_rd_valid;
   logic m_rd_ready = 1'b0;
@@ -119,6 +120,7 @@ module tb_walker;
       .s_mark_address (s_mark_address),
       .s_mark_first   (s_mark_first),
       .s_mark_last    (s_mark_last),
+      .s_mark_pages   (s_mark_pages),
       .s_mark_settle  (s_mark_settle),
       .m_rd_valid     (m_rd_valid),
       .m_rd_ready     (m_rd_ready),
@@ -563,6 +565,15 @@ module tb_walker;
     s_mark_valid = 1'b0;
   endtask
 
+  // Pages of a fence range in its first 16-page block, then in its last
+  function automatic void range_pages(longint unsigned first_page, longint unsigned last_page);
+    s_mark_pages = '0;
+    for (longint unsigned page = first_page; page <= last_page; page++) begin
+      if ((page >> 4) == (first_page >> 4)) s_mark_pages[page[3:0]] = 1'b1;
+      if ((page >> 4) == (last_page >> 4)) s_mark_pages[16+page[3:0]] = 1'b1;
+    end
+  endfunction
+
   task automatic fence_all();
     fence(FENCE_SFENCE, 0, 1, 0, 1);
     if (HYP_EN != 0) fence(FENCE_HGVMA, 0, 1, 0, 1);
@@ -599,6 +610,7 @@ module tb_walker;
   endfunction
 
   `include "tb_walker_tests.svh"
+  `include "tb_walker_fence_ad.svh"
 
   // Main
   initial begin
@@ -617,6 +629,7 @@ module tb_walker;
     rst = 1'b0;
     repeat (2) @(negedge clk);
     run_tests(test);
+    run_fence_ad_tests(test);
     wait_all();
     repeat (10) @(negedge clk);
     foreach (overhead_count[kind]) begin

@@ -1178,6 +1178,7 @@ task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr,
   s_mark_address = 1'b1;
   s_mark_first = 34'(first_page >> 4);
   s_mark_last = 34'(last_page >> 4);
+  range_pages(first_page, last_page);
   marks_sent++;
   @(negedge clk);
   s_mark_valid   = 1'b0;
@@ -1398,6 +1399,7 @@ task automatic fence_range_at(int ftype, int asid, int vmid, longint unsigned ad
   s_mark_address = 1'b1;
   s_mark_first = first_page[37:4];
   s_mark_last = last_page[37:4];
+  range_pages(first_page, last_page);
   marks_sent++;
   @(negedge clk);
   s_mark_valid   = 1'b0;
