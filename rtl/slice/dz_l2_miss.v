@@ -117,6 +117,7 @@ module dz_l2_miss #(
     input  wire                        s_mark_addr_all,
     input  wire [       `DZ_VPN_W-1:4] s_mark_first,
     input  wire [       `DZ_VPN_W-1:4] s_mark_last,
+    input  wire [                31:0] s_mark_pages,
     output wire                        s_mark_settle,
 
     // AXI4 master with AtomicCompare
@@ -326,6 +327,7 @@ module dz_l2_miss #(
       .s_mark_address (s_mark_address),
       .s_mark_first   (s_mark_first),
       .s_mark_last    (s_mark_last),
+      .s_mark_pages   (s_mark_pages),
       .s_mark_settle  (s_mark_settle),
       .m_rd_valid     (rd_valid),
       .m_rd_ready     (rd_ready),

@@ -186,6 +186,7 @@ module tb_shootdown #(
   bit                  starve_traffic;
   bit                  starve_hold;
   bit                  starve_hold_slice;
+  bit                  settle_hold;
 
   task automatic clear_model();
     fresh_accepts = 0;
@@ -308,7 +309,11 @@ module tb_shootdown #(
           m_slice_ack[s] <= 1'b1;
           slice_acks[s]++;
         end
-        if (slice_settles[s] < slice_recv[s] && $urandom_range(1, 100) <= child_percent(s)) begin
+        if (!(settle_hold && s == 0) && slice_settles[s] < slice_recv[s] && $urandom_range(
+                1, 100
+            ) <= child_percent(
+                s
+            )) begin
           m_slice_settle[s] <= 1'b1;
           slice_settles[s]++;
         end
@@ -529,6 +534,7 @@ module tb_shootdown #(
     starve_traffic = 0;
     starve_hold = 0;
     starve_hold_slice = 0;
+    settle_hold = 0;
     issue_percent = 0;
     ack_percent = 100;
     lag_percent = 100;
@@ -553,6 +559,46 @@ module tb_shootdown #(
     $display("tb_shootdown: slowest of %0d simultaneous fences took %0d cycles (budget %0d)",
              NUM_CORES, worst, SINGLE_BUDGET + QUEUE_WAIT);
     check(worst <= SINGLE_BUDGET + QUEUE_WAIT, "simultaneous fences over budget");
+
+    // A slice that holds its settle holds only the done pulses
+    begin
+      int first_core;
+      int second_core;
+      int done_before;
+      longint released;
+      first_core  = NUM_CORES - 1;
+      second_core = 0;
+      done_before = done_count;
+      $display("tb_shootdown: settle held at slice 0 while phase 2 and drain go ahead");
+      settle_hold = 1;
+      @(posedge clk);
+      drive_address_fence(first_core, 64'h0000_0abc_d000);
+      repeat (3) @(posedge clk);
+      if (NUM_CORES > 1) drive_address_fence(second_core, 64'h0000_0abc_e000);
+      repeat (80) @(posedge clk);
+      #1;
+      check(slice_sent == done_before + ((NUM_CORES > 1) ? 2 : 1), "both fences reached phase 1");
+      check(l1_sent == slice_sent, $sformatf(
+            "phase 2 sent for %0d of %0d fences while settle is held",
+            l1_sent - done_before,
+            slice_sent - done_before
+            ));
+      check(drain_done == slice_sent, $sformatf(
+            "drain completed for %0d of %0d fences while settle is held",
+            drain_done - done_before,
+            slice_sent - done_before
+            ));
+      check(done_count == done_before && pending[first_core], "no done while settle is held");
+      released = cycle;
+      settle_hold = 0;
+      wait_idle(1000);
+      $display("tb_shootdown: done %0d cycles after the held settle was released",
+               accepted_at[first_core] + latency[first_core] - released);
+      check(accepted_at[first_core] + latency[first_core] > released,
+            "done follows the held settle");
+      check(accepted_at[first_core] + latency[first_core] <= released + 8,
+            "done within 8 cycles of the held settle");
+    end
 
     // Random delays
     $display("tb_shootdown: random traffic with random acknowledge delays");

@@ -13,7 +13,7 @@ always @(posedge clk) begin
     if (m_amo_valid && m_amo_ready) begin
       amo_busy[m_amo_id] = 1;
       amo_word[m_amo_id] = 64'(m_amo_addr) & ~64'h7;
-      if (!amo_fired.exists(64'(m_amo_addr) & ~64'h7)) amo_fired[64'(m_amo_addr) & ~64'h7] = 0;
+      if (!amo_fired.exists(64'(m_amo_addr) & ~64'h7)) amo_fired[64'(m_amo_addr)&~64'h7] = 0;
       amo_fired[64'(m_amo_addr)&~64'h7]++;
     end
   end
@@ -56,20 +56,24 @@ task automatic fence_during_compare(string name, int id, int ftype, int asid, in
   fence_range_at(ftype, asid, vmid, addr, pages, entered);
   if (covered) begin
     while (amo_busy[id]) begin
-      check(settles_seen == settles, $sformatf("%s: settle before the covered compare returned",
-                                               name));
+      check(settles_seen == settles, $sformatf(
+            "%s: settle before the covered compare returned", name));
       @(negedge clk);
     end
     repeat (3) @(negedge clk);
     check(settles_seen == settles + 1, $sformatf(
-          "%s: %0d settles within 3 cycles of the compare's response, expected 1", name,
-          settles_seen - settles));
+          "%s: %0d settles within 3 cycles of the compare's response, expected 1",
+          name,
+          settles_seen - settles
+          ));
   end else begin
     repeat (3) @(negedge clk);
     check(amo_busy[id], $sformatf("%s: the compare is still in flight", name));
     check(settles_seen == settles + 1, $sformatf(
-          "%s: %0d settles within 3 cycles of an uncovered fence, expected 1", name,
-          settles_seen - settles));
+          "%s: %0d settles within 3 cycles of an uncovered fence, expected 1",
+          name,
+          settles_seen - settles
+          ));
   end
   $display("tb_walker: %s: fence entered at cycle %0d, covered %0d, settled", name, entered,
            covered);
@@ -134,7 +138,8 @@ endtask
 // A guest whose VS leaf has D clear, with its VS tables behind one G-stage leaf
 task automatic guest_ad_setup(bit table_2m, int vmid, output ref_ctx_t g,
                               output longint unsigned gv, output longint unsigned leaf_gpa,
-                              output longint unsigned leaf_pa, output longint unsigned table_gpas[$]);
+                              output longint unsigned leaf_pa,
+                              output longint unsigned table_gpas[$]);
   longint unsigned groot = pt_new_root(PT_SV39X4);
   longint unsigned vsroot;
   longint unsigned data_gpa = 64'h0000_0000_7e80_3000;
@@ -142,15 +147,25 @@ task automatic guest_ad_setup(bit table_2m, int vmid, output ref_ctx_t g,
   gv = 64'h0000_0000_4a60_7000;
   if (table_2m) begin
     longint unsigned region = pt_alloc_guest(0, 64'h20_0000);
-    void'(pt_map(PT_SV39X4, groot, region, pt_alloc(64'h20_0000, 64'h20_0000), 1, PTE_GSTAGE,
-                 cycle));
+    void'(pt_map(
+        PT_SV39X4, groot, region, pt_alloc(64'h20_0000, 64'h20_0000), 1, PTE_GSTAGE, cycle
+    ));
   end else begin
     void'(pt_alloc_guest(0, 64'h1_0000));
   end
   vsroot = pt_new_guest_root(PT_SV39X4, groot, cycle);
   g = make_ctx(0, pt_atp(PT_SV39, vsroot, asid), pt_atp(PT_SV39X4, groot, vmid));
-  leaf_gpa = pt_map_guest(PT_SV39, vsroot, PT_SV39X4, groot, gv, data_gpa, 0,
-                          PTE_V | PTE_R | PTE_W | PTE_U | PTE_A, cycle);
+  leaf_gpa = pt_map_guest(
+      PT_SV39,
+      vsroot,
+      PT_SV39X4,
+      groot,
+      gv,
+      data_gpa,
+      0,
+      PTE_V | PTE_R | PTE_W | PTE_U | PTE_A,
+      cycle
+  );
   void'(pt_map(PT_SV39X4, groot, data_gpa, 64'h0000_0003_1a00_3000, 0, PTE_GSTAGE, cycle));
   leaf_pa = pt_gpa_to_pa(PT_SV39X4, groot, leaf_gpa);
   vs_pte_gpas(PT_SV39, vsroot, PT_SV39X4, groot, gv, table_gpas);
@@ -160,8 +175,8 @@ task automatic guest_ad_setup(bit table_2m, int vmid, output ref_ctx_t g,
     longint unsigned span;
     longint unsigned pte;
     g_leaf_page(PT_SV39X4, groot, table_gpas[index], base, span, pte);
-    check(span == ((table_2m && index + 1 < table_gpas.size()) ? 64'h20_0000 : 64'h1000),
-          $sformatf("guest page %0d has the G-stage leaf size the case needs", index));
+    check(span == ((table_2m && index + 1 < table_gpas.size()) ? 64'h20_0000 : 64'h1000), $sformatf(
+          "guest page %0d has the G-stage leaf size the case needs", index));
   end
 endtask
 
@@ -193,8 +208,9 @@ task automatic test_gvma_ad(bit table_2m);
   if (table_2m) begin
     // Another 4 KiB page of the 2 MiB leaf, in another 16-page block than every VS table
     longint unsigned target = (leaf_gpa & ~64'h1f_ffff) | 64'h1b_5000;
-    foreach (gpas[index]) check((gpas[index] >> 16) != (target >> 16),
-                                "the fenced page shares no 16-page block with the walk's pages");
+    foreach (gpas[index])
+    check((gpas[index] >> 16) != (target >> 16),
+          "the fenced page shares no 16-page block with the walk's pages");
     targets.push_back(target);
   end else begin
     // The VS leaf table's own page, then a page of its block that the walk never translates
@@ -347,7 +363,8 @@ task automatic test_fence_ad_mark_in_retry();
   check(settles_seen == settles + 1, "settle with no compare in flight");
   wait_walk(m);
   race_armed = 0;
-  check(compares_to(pte) == 1, $sformatf("%0d compares, expected 1 and no retry", compares_to(pte)));
+  check(compares_to(pte) == 1, $sformatf("%0d compares, expected 1 and no retry", compares_to(pte)
+        ));
   check(mem_read(pte) == race_data, "the PTE keeps the second agent's value");
   latency_min = 4;
   latency_max = 4;
