@@ -376,8 +376,9 @@ Each fence passes three phases.
 2. L1s. Once every slice has acknowledged, every L1 invalidates by match, records the fence in its
    unanswered miss slots whose page it can reach and acknowledges.
 3. Drain. Once every L1 has acknowledged, a drain request goes to every core. When every core has
-   acknowledged it, and every slice has reported that no A/D update of a walk marked by the fence is
-   still outstanding, the issuer gets its done pulse.
+   acknowledged it, and every slice has reported that no A/D update of a walk the fence covers is
+   still outstanding, the issuer gets its done pulse. The settle report holds only the done pulse,
+   so phase 2 and the drain never wait for an A/D update.
 
 An address-specific SFENCE.VMA or HFENCE.VVMA orders only leaf PTEs, so it marks a walk only
 through the stage-1 leaf that the walk reads (the VS-stage leaf at V=1). When such a fence enters
@@ -409,13 +410,39 @@ walk has read through. Whether it fills still follows the epoch rule below. Beca
 holds stage 1 alone, no completion enters in a mark cycle, and the walker presents a completion's mark
 from its register, so no fence input reaches the completion outputs in the same cycle.
 
-A marked walk fills neither the L2, the L1 nor the walk caches and starts no A/D update after the
-step that marks it. An AtomicCompare it had already queued is still sent, and the done pulse waits
-for its answer. A compare that software has made stale fails and writes nothing. The walk
-answers nobody. Its primary request replays its lookup as a nofill request, walks privately from the
+A marked walk fills neither the L2, the L1 nor the walk caches and issues no new AtomicCompare,
+neither a first one nor a retry after a lost compare. An AtomicCompare already presented to the
+memory port is still sent, because a request holds until it is accepted, and the walk waits for its
+answer. One that is queued but not yet presented is dropped, and the walk restarts at once. A
+compare that software has made stale fails and writes nothing. The walk answers nobody. Its primary request replays its lookup as a nofill request, walks privately from the
 root after the fence and is answered once, and its waiters replay as usual. A marked walk therefore
 never answers, and every answer of a slice is either a lookup or a walk that no earlier fence of its
 address space could mark. This covers a fence that lands between a walk's last PTE read and its fill.
+
+A fence that marks a walk with an AtomicCompare in flight also decides whether it covers the walk,
+and only a covered walk holds the slice's settle report. The walk's leaf is known by then, because
+a compare follows the leaf. For SFENCE.VMA and HFENCE.VVMA a walk is covered when the fence's page
+or range meets the stage-1 leaf (the VS-stage leaf at V=1) at the leaf's size, and a walk with no
+stage-1 walk (vsatp Bare) is covered by address space. For HFENCE.GVMA a walk is covered when the
+fence meets one of its recorded guest-physical pages at the size of that page's G-stage leaf, from
+memory or from the nested TLB, and a walk whose G stage is Bare is covered by VMID. A fence of all
+addresses covers every walk of the address spaces it names. Marking stays as broad as the 16-page
+blocks make it, since a marked walk only restarts.
+
+The slice sends the fence's pages with each mark, as two 16-bit masks of the pages it names in its
+first and its last aligned 16-page block. The fence queue keeps the offset of the last page for this,
+and a range in one block gives both masks its pages. A 4 KiB leaf is compared by its page against
+the masks, and every larger leaf, a 64 KiB NAPOT leaf included, against the blocks, which is exact at
+those sizes because every page of a block lies in the leaf. Each recorded guest-physical page keeps
+its offset in its block and a flag set when its translation ended in a 4 KiB G-stage leaf, and is
+compared the same way. A translation still in progress is compared at the largest leaf it can still
+return.
+
+Each walk context keeps a covered bit and the ordinal of the first fence that covered it, and the
+slice's settle count passes a fence only when no covered context of that or an earlier ordinal still
+has its AtomicCompare in flight. Settle reports therefore stay in fence order. A single-address
+fence is done at the later of 19 cycles plus the drain and the response of a covered AtomicCompare
+that was in flight when the fence reached the slice.
 
 Every miss also carries a request epoch, the number of phase-2 descriptors its L1 had applied when it
 sent the miss. Each slice counts the phase-1 operations that have entered its pipeline and keeps the

@@ -339,3 +339,61 @@ reviewed against the slice's stage-1 arbitration before it was built.
      - The walker checker in every top-level simulation, ``unit_walker_fence_marks`` and
        ``unit_walker_all_4`` (the unit testbench keeps the slice's rule), ``make formal``
        ``slice_fence``
+
+Release 1.1 review: fence precision under A/D updates
+-----------------------------------------------------
+
+With A/D updates in the load, a one-page fence waited for the AtomicCompares of every walk of its
+aligned 16-page block, because a slice reported settle only once every walk the fence marked had
+left its AtomicCompare phase. Release 1.1 lets the settle report wait only for walks the fence
+covers, stops a marked walk from issuing a new AtomicCompare and holds only the done pulse on the
+settle report. The plan was reviewed against the requirements before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - VMID 9 with ADUE set. A walk takes guest page G1 from the nested TLB (G-stage W and D set)
+       and reads a VS-stage leaf with D clear. The hypervisor clears G-stage W for G1 and issues an
+       HFENCE.GVMA of G1. A rule that covers only G-stage leaves read or updated by the walk leaves
+       it uncovered, the settle report goes, and its AtomicCompare sets D after done under the
+       revoked permission. In a variant G1 lies in a 2 MiB G-stage leaf and the fence names another
+       4 KiB page of it, which a 4 KiB match misses for marking too.
+     - High
+     - For HFENCE.GVMA a walk is covered by every guest-physical page whose G-stage translation it
+       started or used, from memory or from the nested TLB, at the size of that page's G-stage
+       leaf. Nested-TLB entries already held their leaf size in release 1.0, and marking used it,
+       so the variant was marked on the 1.0 RTL. Each recorded page now also keeps its 4 KiB
+       offset, and the same size-aware match decides coverage.
+     - ``top_gvma_ntlb_ad``, ``top_gvma_2m_other_page``, ``unit_walker_gvma_ntlb_ad`` (the page
+       of the VS leaf table, covered, and an untranslated page of its block, marked but not
+       covered), ``unit_walker_gvma_2m_other_page``, which passed on the 1.0 RTL as well
+   * - A walk is marked while it checks a PTE again after a lost compare, with nothing
+       outstanding, so the settle report goes and the walk issues its retry after done. Likewise a
+       walk marked before its leaf returns, judged on its own page as uncovered, reads a 2 MiB leaf
+       holding the fenced page and issues its first compare after done.
+     - High
+     - Once marked, a walk issues no new AtomicCompare, first or retry. A compare already
+       presented to the memory port is sent, because a request holds until accepted, and the
+       walk waits for it and restarts. One not yet presented is dropped and the walk restarts at
+       once. Coverage is decided for walks with a compare in flight, whose leaf is known.
+     - ``top_fence_ad_mark_before_compare``, ``top_fence_ad_mark_in_retry``,
+       ``unit_walker_fence_ad_mark_before_compare``, ``unit_walker_fence_ad_mark_in_retry``, the
+       walker checker's assertion that a marked walk presents no new atomic
+   * - A covered compare in flight at a memory latency of 40 cycles holds the settle report about
+       43 cycles after the fence reaches the slice. If the drain waited behind the settle report,
+       done would come at about 50 cycles plus drain against 32 plus drain.
+     - Medium
+     - The settle report holds only the done pulse. The sequencer already sent phase 2 on the
+       acknowledgements and the drain on the L1 acknowledgements alone, so only the settle rule
+       changed. A single-address fence is done at the later of 19 cycles plus drain and the
+       response of a covered compare in flight when it reached the slice.
+     - ``unit_shootdown_seed1`` to ``seed3`` (a held settle with phase 2 and the drain of two
+       fences completing), ``top_fence_ad_uncovered``, ``top_fence_ad_covered_4k``,
+       ``top_fence_ad_covered_super``, ``unit_walker_fence_ad_uncovered``,
+       ``unit_walker_fence_ad_covered_4k``, ``unit_walker_fence_ad_covered_super``,
+       ``make perf-live FILTER=top_perf_fence_serial_ad``
