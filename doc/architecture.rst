@@ -569,8 +569,8 @@ each of the at most ``NUM_CORES`` fences held when the guard takes hold.
 
 The order of the phases is unchanged by the tree. The sequencer sends phase 2 of a fence only after
 every slice hub has passed up its acknowledgement, which a hub does only after each of its slices has
-acknowledged. The drain and the done pulse wait in the same way for every L1 and every slice's settle
-report.
+acknowledged. The drain waits in the same way for every L1, and the done pulse for the drain and
+every slice's settle report.
 
 .. list-table:: Single-address fence, alone
    :header-rows: 1

@@ -470,14 +470,17 @@ When ``s_fence_done`` pulses:
 A fence covers a walk in flight when the fence's page or range meets the walk's translation in the
 address space the fence names. For SFENCE.VMA and HFENCE.VVMA that is the stage-1 leaf (the VS-stage
 leaf at V=1) at the leaf's size, and a walk with vsatp Bare is covered by its address space. For
-HFENCE.GVMA it is every guest-physical page whose G-stage translation the walk started or used,
-read from memory or taken from the nested TLB, at the size of that page's G-stage leaf, and a walk
-with hgatp Bare is covered by its VMID. A fence of all addresses covers every walk of its address
-spaces. Once a fence has reached the walk's slice, a walk it covers issues no AtomicCompare, neither
-a first one nor a retry after a lost compare. It waits for a compare it has already issued and
-walks again from the root. The done pulse waits for that compare, and for no AtomicCompare of a walk
-the fence does not cover. Phase 2 and the drain requests never wait for an AtomicCompare, so you can
-see a fence's drain request while a compare it covers is still in flight.
+HFENCE.GVMA it is every guest-physical page whose G-stage translation the walk started or used, read
+from memory or taken from the nested TLB, at the size of that page's G-stage leaf, and a walk with
+hgatp Bare is covered by its VMID. A fence of all addresses covers every walk of its address spaces.
+A walk that the fence covers through a leaf it read, or for HFENCE.GVMA a translation it started,
+before the fence reached the walk's slice issues no AtomicCompare from then on, neither a first one
+nor a retry after a lost compare. It waits for a compare it has already issued and walks again from
+the root. A walk that reads its leaf after that point sees the tables as the fence found them and
+goes on as usual. The done pulse waits for every compare of a covered walk in flight when the fence
+reached its slice, and for no AtomicCompare of a walk the fence does not cover. The L1 invalidations
+and the drain requests never wait for an AtomicCompare, so you can see a fence's drain request while
+a compare it covers is still in flight.
 
 Several fences of different cores can be in flight at once. The block sends the fences it holds to
 every L1 and slice as one stream, in an order it chooses, and every L1 and slice applies them in that
