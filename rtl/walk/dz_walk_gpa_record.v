@@ -73,14 +73,16 @@ module dz_walk_gpa_record (
   reg [1:0] slot_span_next[0:CONTEXTS-1][0:SLOTS-1];
   reg [1:0] slot_floor_reg[0:CONTEXTS-1][0:SLOTS-1];
   reg [1:0] slot_floor_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg [2:0] current_reg[0:CONTEXTS-1];
+  reg [2:0] current_next[0:CONTEXTS-1];
+
+  // Page offset in its block, and whether the page ended in a 4 KiB leaf
   reg [3:0] slot_offset_reg[0:CONTEXTS-1][0:SLOTS-1];
   reg [3:0] slot_offset_next[0:CONTEXTS-1][0:SLOTS-1];
   reg slot_exact_reg[0:CONTEXTS-1][0:SLOTS-1];
   reg slot_exact_next[0:CONTEXTS-1][0:SLOTS-1];
   reg slot_floor_exact_reg[0:CONTEXTS-1][0:SLOTS-1];
   reg slot_floor_exact_next[0:CONTEXTS-1][0:SLOTS-1];
-  reg [2:0] current_reg[0:CONTEXTS-1];
-  reg [2:0] current_next[0:CONTEXTS-1];
 
   // Take the larger of two spans
   function automatic [1:0] wider;
@@ -178,21 +180,16 @@ module dz_walk_gpa_record (
 
   // Next slot state
   reg [1:0] floor;
-  reg floor_exact;
   always @* begin
     floor = SPAN_BLOCK;
-    floor_exact = 1'b1;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       current_next[i] = current_reg[i];
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_valid_next[i][s] = slot_valid_reg[i][s];
-        slot_done_next[i][s] = slot_done_reg[i][s];
+        slot_done_next[i][s]  = slot_done_reg[i][s];
         slot_block_next[i][s] = slot_block_reg[i][s];
-        slot_span_next[i][s] = slot_span_reg[i][s];
+        slot_span_next[i][s]  = slot_span_reg[i][s];
         slot_floor_next[i][s] = slot_floor_reg[i][s];
-        slot_offset_next[i][s] = slot_offset_reg[i][s];
-        slot_exact_next[i][s] = slot_exact_reg[i][s];
-        slot_floor_exact_next[i][s] = slot_floor_exact_reg[i][s];
       end
 
       // Forget the pages of the previous walk
@@ -204,13 +201,10 @@ module dz_walk_gpa_record (
         // Record a VS-stage table taken from the stage-1 walk cache or the root
         if ((step_action == `DZ_WALK_ACTION_S1_START) && step_g_paged) begin
           slot_valid_next[i][start_slot] = 1'b1;
-          slot_done_next[i][start_slot] = 1'b0;
+          slot_done_next[i][start_slot]  = 1'b0;
           slot_block_next[i][start_slot] = start_block;
-          slot_span_next[i][start_slot] = mode_span;
+          slot_span_next[i][start_slot]  = mode_span;
           slot_floor_next[i][start_slot] = SPAN_BLOCK;
-          slot_offset_next[i][start_slot] = start_offset;
-          slot_exact_next[i][start_slot] = 1'b0;
-          slot_floor_exact_next[i][start_slot] = 1'b1;
         end
 
         // Record a page when its G-stage translation starts
@@ -226,12 +220,6 @@ module dz_walk_gpa_record (
           slot_floor_next[i][translate_slot] = floor;
           slot_span_next[i][translate_slot] = ntlb_use ? wider(floor, size_span(ntlb_size)) :
               wider(floor, g_walk_level);
-          floor_exact = !(slot_valid_reg[i][translate_slot] && slot_done_reg[i][translate_slot]) ||
-              slot_exact_reg[i][translate_slot];
-          slot_offset_next[i][translate_slot] = step_offset;
-          slot_floor_exact_next[i][translate_slot] = floor_exact;
-          slot_exact_next[i][translate_slot] = ntlb_use && (ntlb_size == `DZ_SIZE_4K) &&
-              (floor == SPAN_BLOCK) && floor_exact;
         end
 
         // Narrow the span as G-stage PTEs return
@@ -243,8 +231,43 @@ module dz_walk_gpa_record (
           slot_span_next[i][current_reg[i]] =
               wider(slot_floor_reg[i][current_reg[i]], size_span(step_g_size));
           slot_done_next[i][current_reg[i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Next page offsets and 4 KiB flags
+  // A slot translated again for an A/D update stays exact only if its earlier leaf was 4 KiB.
+  reg prior_done;
+  always @* begin
+    prior_done = 1'b0;
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        slot_offset_next[i][s] = slot_offset_reg[i][s];
+        slot_exact_next[i][s] = slot_exact_reg[i][s];
+        slot_floor_exact_next[i][s] = slot_floor_exact_reg[i][s];
+      end
+
+      if (step_valid && (step_ctx == i[1:0])) begin
+        // Take a VS-stage table from the stage-1 walk cache or the root
+        if ((step_action == `DZ_WALK_ACTION_S1_START) && step_g_paged) begin
+          slot_offset_next[i][start_slot] = start_offset;
+          slot_exact_next[i][start_slot] = 1'b0;
+          slot_floor_exact_next[i][start_slot] = 1'b1;
+        end
+
+        // Start a translation
+        if (step_action == `DZ_WALK_ACTION_TRANSLATE) begin
+          prior_done = slot_valid_reg[i][translate_slot] && slot_done_reg[i][translate_slot];
+          slot_offset_next[i][translate_slot] = step_offset;
+          slot_floor_exact_next[i][translate_slot] = !prior_done || slot_exact_reg[i][translate_slot];
+          slot_exact_next[i][translate_slot] = ntlb_use && (ntlb_size == `DZ_SIZE_4K) &&
+              (!prior_done || slot_exact_reg[i][translate_slot]);
+        end
+
+        // End a translation at its G-stage leaf
+        if (step_g_leaf) begin
           slot_exact_next[i][current_reg[i]] = (step_g_size == `DZ_SIZE_4K) &&
-              (slot_floor_reg[i][current_reg[i]] == SPAN_BLOCK) &&
               slot_floor_exact_reg[i][current_reg[i]];
         end
       end
@@ -263,14 +286,22 @@ module dz_walk_gpa_record (
           slot_done_reg[i][s]  <= slot_done_next[i][s];
         end
         slot_block_reg[i][s] <= slot_block_next[i][s];
-        slot_span_reg[i][s] <= slot_span_next[i][s];
+        slot_span_reg[i][s]  <= slot_span_next[i][s];
         slot_floor_reg[i][s] <= slot_floor_next[i][s];
+      end
+      if (rst) current_reg[i] <= 3'd0;
+      else current_reg[i] <= current_next[i];
+    end
+  end
+
+  // Offsets and flags, read only behind the slot's valid bit
+  always @(posedge clk) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
         slot_offset_reg[i][s] <= slot_offset_next[i][s];
         slot_exact_reg[i][s] <= slot_exact_next[i][s];
         slot_floor_exact_reg[i][s] <= slot_floor_exact_next[i][s];
       end
-      if (rst) current_reg[i] <= 3'd0;
-      else current_reg[i] <= current_next[i];
     end
   end
 

@@ -212,6 +212,7 @@ task automatic test_gvma_ad(bit table_2m);
     check((gpas[index] >> 16) != (target >> 16),
           "the fenced page shares no 16-page block with the walk's pages");
     targets.push_back(target);
+    targets.push_back(target);
   end else begin
     // The VS leaf table's own page, then a page of its block that the walk never translates
     targets.push_back(leaf_gpa & ~64'hfff);
@@ -231,16 +232,22 @@ task automatic test_gvma_ad(bit table_2m);
     int m;
     int id;
     int earlier;
-    string name = table_2m ?
-        "HFENCE.GVMA of another 4 KiB page of the 2 MiB G-stage leaf, D compare in flight" :
+    bit cold = table_2m && index == 1;
+    string name = table_2m ? (cold ?
+        "HFENCE.GVMA of another 4 KiB page of the 2 MiB G-stage leaf read from memory, D compare in flight" :
+        "HFENCE.GVMA of another 4 KiB page of the 2 MiB G-stage leaf, D compare in flight") :
         (covers[index] ? "HFENCE.GVMA of the nested-TLB page of the VS leaf, D compare in flight" :
          "HFENCE.GVMA of an untranslated page of that block, D compare in flight");
 
-    // Load the nested TLB and the stage-1 walk cache with a load walk
-    w = make_walk($sformatf("%s: load first", name), gv + 64'h88, ACC_LOAD, PRIV_U, 1, g);
-    w.exp_fault = FAULT_NONE;
-    w.exp_marked = 0;
-    run(w, take_mshr(), loaded);
+    // Load the nested TLB and the stage-1 walk cache with a load walk, or empty both
+    if (cold) begin
+      fence_all();
+    end else begin
+      w = make_walk($sformatf("%s: load first", name), gv + 64'h88, ACC_LOAD, PRIV_U, 1, g);
+      w.exp_fault = FAULT_NONE;
+      w.exp_marked = 0;
+      run(w, take_mshr(), loaded);
+    end
 
     // Store walk that updates D through the nested TLB's translation
     w = make_walk(name, gv + 64'h88, ACC_STORE, PRIV_U, 1, g);
