@@ -16,6 +16,7 @@ module dz_walk_gpa_record (
     input wire [     `DZ_WALK_ACTION_W-1:0] step_action,
     input wire [    `DZ_WALK_PURPOSE_W-1:0] step_purpose,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] step_block,
+    input wire [                       3:0] step_offset,
     input wire [           `DZ_LEVEL_W-1:0] step_s1_level,
     input wire                              step_g_sv48,
     input wire                              step_g_sv57,
@@ -28,14 +29,17 @@ module dz_walk_gpa_record (
     // Walk cache results
     input wire [           `DZ_LEVEL_W-1:0] start_level,
     input wire [`DZ_GPA_W-1:`DZ_OFFSET_W+4] start_block,
+    input wire [                       3:0] start_offset,
     input wire                              ntlb_use,
     input wire [            `DZ_SIZE_W-1:0] ntlb_size,
     input wire [           `DZ_LEVEL_W-1:0] g_walk_level,
 
-    // Fence blocks of the entering fence
+    // Fence blocks and pages of the entering fence
     input  wire [`DZ_VPN_W-1:4] s_mark_first,
     input  wire [`DZ_VPN_W-1:4] s_mark_last,
-    output reg  [          3:0] gpa_hit
+    input  wire [         31:0] s_mark_pages,
+    output reg  [          3:0] gpa_hit,
+    output reg  [          3:0] gpa_cover
 );
 
   localparam integer CONTEXTS = 4;
@@ -74,6 +78,14 @@ module dz_walk_gpa_record (
   reg [2:0] current_reg[0:CONTEXTS-1];
   reg [2:0] current_next[0:CONTEXTS-1];
 
+  // Page offset in its block, and whether the page ended in a 4 KiB leaf
+  reg [3:0] slot_offset_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg [3:0] slot_offset_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_exact_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_exact_next[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_floor_exact_reg[0:CONTEXTS-1][0:SLOTS-1];
+  reg slot_floor_exact_next[0:CONTEXTS-1][0:SLOTS-1];
+
   // Take the larger of two spans
   function automatic [2:0] wider;
     input [2:0] first;
@@ -108,6 +120,23 @@ module dz_walk_gpa_record (
     end
   endfunction
 
+  // Return 1 when a fence page meets a 4 KiB page, or a page at its span
+  function automatic page_covers;
+    input [BLOCK_W-1:0] block;
+    input [3:0] offset;
+    input exact;
+    input [2:0] span;
+    input [BLOCK_W-1:0] first;
+    input [BLOCK_W-1:0] last;
+    input [31:0] pages;
+    begin
+      if (exact)
+        page_covers = ((block == first) && pages[{1'b0, offset}]) ||
+            ((block == last) && pages[{1'b1, offset}]);
+      else page_covers = overlaps(block, span, first, last);
+    end
+  endfunction
+
   // Largest G-stage leaf of the walk's mode
   wire [2:0] mode_span = step_g_sv57 ? SPAN_256T : step_g_sv48 ? SPAN_512G : SPAN_1G;
   wire translate_step = step_valid && (step_action == `DZ_WALK_ACTION_TRANSLATE);
@@ -126,6 +155,27 @@ module dz_walk_gpa_record (
                 slot_block_reg[i][s], slot_span_reg[i][s], s_mark_first, s_mark_last
             ))
           gpa_hit[i] = 1'b1;
+      end
+    end
+  end
+
+  // Find the walks whose translated pages the fence covers at their G-stage leaf size
+  // A slot holds its 4 KiB page exactly once a 4 KiB leaf ends its translation.
+  always @* begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      gpa_cover[i] = translate_step && (step_ctx == i[1:0]) &&
+          overlaps(step_block, mode_span, s_mark_first, s_mark_last);
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (slot_valid_reg[i][s] && page_covers(
+                slot_block_reg[i][s],
+                slot_offset_reg[i][s],
+                slot_exact_reg[i][s],
+                slot_span_reg[i][s],
+                s_mark_first,
+                s_mark_last,
+                s_mark_pages
+            ))
+          gpa_cover[i] = 1'b1;
       end
     end
   end
@@ -188,6 +238,44 @@ module dz_walk_gpa_record (
     end
   end
 
+  // Next page offsets and 4 KiB flags
+  // A slot translated again for an A/D update stays exact only if its earlier leaf was 4 KiB.
+  reg prior_done;
+  always @* begin
+    prior_done = 1'b0;
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        slot_offset_next[i][s] = slot_offset_reg[i][s];
+        slot_exact_next[i][s] = slot_exact_reg[i][s];
+        slot_floor_exact_next[i][s] = slot_floor_exact_reg[i][s];
+      end
+
+      if (step_valid && (step_ctx == i[1:0])) begin
+        // Take a VS-stage table from the stage-1 walk cache or the root
+        if ((step_action == `DZ_WALK_ACTION_S1_START) && step_g_paged) begin
+          slot_offset_next[i][start_slot] = start_offset;
+          slot_exact_next[i][start_slot] = 1'b0;
+          slot_floor_exact_next[i][start_slot] = 1'b1;
+        end
+
+        // Start a translation
+        if (step_action == `DZ_WALK_ACTION_TRANSLATE) begin
+          prior_done = slot_valid_reg[i][translate_slot] && slot_done_reg[i][translate_slot];
+          slot_offset_next[i][translate_slot] = step_offset;
+          slot_floor_exact_next[i][translate_slot] = !prior_done || slot_exact_reg[i][translate_slot];
+          slot_exact_next[i][translate_slot] = ntlb_use && (ntlb_size == `DZ_SIZE_4K) &&
+              (!prior_done || slot_exact_reg[i][translate_slot]);
+        end
+
+        // End a translation at its G-stage leaf
+        if (step_g_leaf) begin
+          slot_exact_next[i][current_reg[i]] = (step_g_size == `DZ_SIZE_4K) &&
+              slot_floor_exact_reg[i][current_reg[i]];
+        end
+      end
+    end
+  end
+
   // Registers
   always @(posedge clk) begin
     for (i = 0; i < CONTEXTS; i = i + 1) begin
@@ -205,6 +293,17 @@ module dz_walk_gpa_record (
       end
       if (rst) current_reg[i] <= 3'd0;
       else current_reg[i] <= current_next[i];
+    end
+  end
+
+  // Offsets and flags, read only behind the slot's valid bit
+  always @(posedge clk) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        slot_offset_reg[i][s] <= slot_offset_next[i][s];
+        slot_exact_reg[i][s] <= slot_exact_next[i][s];
+        slot_floor_exact_reg[i][s] <= slot_floor_exact_next[i][s];
+      end
     end
   end
 

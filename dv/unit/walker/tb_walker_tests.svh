@@ -1179,6 +1179,7 @@ task automatic fence_range(int ftype, int asid, int vmid, longint unsigned addr,
   s_mark_address = 1'b1;
   s_mark_first = (`DZ_VPN_W - 4)'(first_page >> 4);
   s_mark_last = (`DZ_VPN_W - 4)'(last_page >> 4);
+  range_pages(first_page, last_page);
   marks_sent++;
   @(negedge clk);
   s_mark_valid   = 1'b0;
@@ -1399,6 +1400,7 @@ task automatic fence_range_at(int ftype, int asid, int vmid, longint unsigned ad
   s_mark_address = 1'b1;
   s_mark_first = first_page[`DZ_VPN_W-1:4];
   s_mark_last = last_page[`DZ_VPN_W-1:4];
+  range_pages(first_page, last_page);
   marks_sent++;
   @(negedge clk);
   s_mark_valid   = 1'b0;
