@@ -563,6 +563,16 @@ package dz_ref_pkg;
       if (needs_ad(pte, req.access)) begin
         if (!build.svadu_en || !adue) return rsp_fault(FAULT_PAGE, 0, 0);
 
+        // Record the leaf's page for fences when an update is looked for, before the G-stage
+        // update of the leaf's table page, which the walk makes with its leaf known
+        if (trace.target_on) begin
+          int unsigned leaf_size;
+          void'(leaf_address(pte, level, req.va, leaf_size));
+          trace.s1_known = 1;
+          trace.s1_span  = size_span(leaf_size);
+          trace.s1_base  = req.va & ~(trace.s1_span - 1);
+        end
+
         // Check the update as an implicit store at the G stage, by G-stage reads after the leaf
         // or by the leaf that mapped the table
         if (nested) begin
@@ -577,14 +587,7 @@ package dz_ref_pkg;
           end
         end
 
-        // Stop at the update looked for, with the leaf's page recorded for fences
-        if (trace.target_on) begin
-          int unsigned leaf_size;
-          void'(leaf_address(pte, level, req.va, leaf_size));
-          trace.s1_known = 1;
-          trace.s1_span  = size_span(leaf_size);
-          trace.s1_base  = req.va & ~(trace.s1_span - 1);
-        end
+        // Stop at the update looked for
         if (trace.take_update(pte_pa, pte, ad_value(pte, req.access)))
           return rsp_fault(FAULT_NONE, 0, 0);
         if (ad_update_fails(pte_pa)) return rsp_fault(FAULT_ACCESS, 0, 0);

@@ -167,10 +167,22 @@ module dz_scoreboard
     longint unsigned done;
   } fence_log_t;
 
-  // An AtomicCompare being sent: its address and the data beats that have come
+  // Last transaction of one AXI ID: its address, start, returned data and kind
+  typedef struct {
+    bit valid;
+    bit atomic;
+    longint unsigned addr;
+    longint unsigned start;
+    longint unsigned data;
+  } id_last_t;
+
+  // An AtomicCompare being sent: its address, ID, the transaction before it on that ID, and the
+  // data beats that have come
   typedef struct {
     longint unsigned addr;
     longint unsigned sent;
+    int id;
+    id_last_t previous;
   } update_address_t;
 
   typedef struct {
@@ -178,8 +190,25 @@ module dz_scoreboard
     longint unsigned sent;
   } update_beat_t;
 
+  // AtomicCompare of a walk, kept until its R beat and B response have both come
+  typedef struct {
+    int slice;
+    int id;
+    longint unsigned addr;
+    longint unsigned sent;
+    longint unsigned walk_point;
+    longint unsigned r_cycle;
+    longint unsigned b_cycle;
+    ref_req_t req;
+    ref_ctx_t ctx;
+    ref_trace trace;
+  } compare_log_t;
+
   // State
   pending_t pending[NUM_PORTS][int];
+  id_last_t id_last[NUM_SLICES][1<<`DZ_AXI_ID_W];
+  compare_log_t compares_open[$];
+  compare_log_t compares_closed[$];
   update_address_t update_addresses[NUM_SLICES][$];
   update_beat_t update_beats[NUM_SLICES][$];
   fence_log_t fences_open[NUM_CORES][$];
@@ -203,6 +232,10 @@ module dz_scoreboard
   int updates_checked;
   int candidate_max;
   int plan_max;
+  int compares_attributed;
+  int compares_unattributed;
+  int compares_covered;
+  int compares_leaf_unknown;
 
   // Last cycle of the latest reset, which empties every TLB
   longint unsigned reset_cycle = 0;
@@ -222,6 +255,10 @@ module dz_scoreboard
     updates_checked = 0;
     candidate_max = 0;
     plan_max = 0;
+    compares_attributed = 0;
+    compares_unattributed = 0;
+    compares_covered = 0;
+    compares_leaf_unknown = 0;
     build.hyp_en = HYP_EN != 0;
     build.svadu_en = SVADU_EN != 0;
     build.svnapot_en = SVNAPOT_EN != 0;
@@ -499,13 +536,152 @@ module dz_scoreboard
     return 1;
   endfunction
 
+  // Fence coverage of an AtomicCompare's walk
+  // The walk's translation is the one the reference model gives for the walk that makes the
+  // compare: its stage-1 or VS-stage leaf at the leaf's size, and every guest-physical page whose
+  // G-stage translation it started or used, at that G-stage leaf's size. An HFENCE.VVMA cannot be
+  // judged on a G-stage compare made before the walk's VS-stage leaf is known, so known is cleared.
+  function automatic bit compare_covered(ref_fence_t fence, compare_log_t entry, output bit known);
+    known = 1;
+    if (fence.ftype == FENCE_HVVMA && entry.req.virt && !entry.trace.s1bare &&
+        !entry.trace.s1_known) begin
+      known = 0;
+      return 0;
+    end
+    return ref_fence_covers(fence, entry.req, entry.ctx, build, entry.trace);
+  endfunction
+
+  // Keep an AtomicCompare for the fence rule, once a walk has been found that makes it
+  // The walk point is the start of the transaction before the compare on its AXI ID. Each walk
+  // context owns one ID and has one transaction outstanding, so that transaction belongs to the
+  // same walk, which was in flight from then on: a fence accepted at or after the walk point
+  // reaches the slice while the walk is in flight. A compare with no transaction before it since
+  // its request was accepted cannot be placed in time and is counted, not checked.
+  function automatic void record_compare(int slice, update_address_t address, pending_t walk,
+                                         ref_trace trace);
+    compare_log_t entry;
+    entry.slice = slice;
+    entry.id = address.id;
+    entry.addr = address.addr;
+    entry.sent = address.sent;
+    entry.r_cycle = 0;
+    entry.b_cycle = 0;
+    entry.req = walk.req;
+    entry.ctx = walk.ctx;
+    entry.trace = trace;
+    if (!address.previous.valid || address.previous.start < walk.accepted) begin
+      compares_unattributed++;
+      return;
+    end
+    entry.walk_point = address.previous.start;
+    compares_attributed++;
+
+    // A covering fence accepted at or after the walk point must not be done already
+    foreach (fences_done[i]) begin
+      bit known;
+      if (fences_done[i].accepted < entry.walk_point) continue;
+      if (compare_covered(fences_done[i].fence, entry, known))
+        note(0, $sformatf(
+             "core %0d fence type %0d accepted at %0d was done at %0d before the covered AtomicCompare of slice %0d ID %0d to %h sent at %0d, whose walk was in flight from %0d",
+             fences_done[i].core,
+             fences_done[i].fence.ftype,
+             fences_done[i].accepted,
+             fences_done[i].done,
+             slice,
+             entry.id,
+             entry.addr,
+             entry.sent,
+             entry.walk_point
+             ));
+    end
+    compares_open.push_back(entry);
+  endfunction
+
+  // Check a done pulse against every AtomicCompare still waiting for its R beat or B response
+  // Recent compares that have answered are counted where the fence was accepted while they were in
+  // flight and covers them, so a run shows how often the rule was exercised.
+  function automatic void check_done_after_compares(fence_log_t log);
+    foreach (compares_closed[k]) begin
+      bit known;
+      longint unsigned last = compares_closed[k].r_cycle > compares_closed[k].b_cycle ?
+          compares_closed[k].r_cycle : compares_closed[k].b_cycle;
+      if (log.accepted < compares_closed[k].walk_point || log.accepted > last) continue;
+      if (compare_covered(log.fence, compares_closed[k], known)) begin
+        compares_covered++;
+        note(1, "");
+      end
+    end
+    foreach (compares_open[k]) begin
+      bit known;
+      bit covered;
+      if (log.accepted < compares_open[k].walk_point) continue;
+      covered = compare_covered(log.fence, compares_open[k], known);
+      if (!known) compares_leaf_unknown++;
+      if (!covered) continue;
+      note(0, $sformatf(
+           "core %0d fence type %0d addr %h pages %0d accepted at %0d done at %0d before the R beat (%0d) and B response (%0d) of the covered AtomicCompare of slice %0d ID %0d to %h sent at %0d, whose walk was in flight from %0d",
+           log.core,
+           log.fence.ftype,
+           log.fence.addr,
+           log.fence.pages,
+           log.accepted,
+           cycle,
+           compares_open[k].r_cycle,
+           compares_open[k].b_cycle,
+           compares_open[k].slice,
+           compares_open[k].id,
+           compares_open[k].addr,
+           compares_open[k].sent,
+           compares_open[k].walk_point
+           ));
+    end
+  endfunction
+
+  // Follow every AXI ID's transactions, and close AtomicCompares on their R beat and B response
+  function automatic void take_axi_ids();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (m_axi_rvalid[s] && m_axi_rready[s]) begin
+        int id = int'(m_axi_rid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+        id_last[s][id].data = m_axi_rdata[s*`DZ_AXI_DATA_W+:`DZ_AXI_DATA_W];
+        foreach (compares_open[k])
+        if (compares_open[k].slice == s && compares_open[k].id == id &&
+              compares_open[k].r_cycle == 0)
+          compares_open[k].r_cycle = cycle;
+      end
+      if (m_axi_bvalid[s] && m_axi_bready[s]) begin
+        int id = int'(m_axi_bid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+        foreach (compares_open[k])
+        if (compares_open[k].slice == s && compares_open[k].id == id &&
+              compares_open[k].b_cycle == 0)
+          compares_open[k].b_cycle = cycle;
+      end
+      if (m_axi_arvalid[s] && m_axi_arready[s]) begin
+        int id = int'(m_axi_arid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+        id_last[s][id].valid  = 1;
+        id_last[s][id].atomic = 0;
+        id_last[s][id].addr   = 64'(m_axi_araddr[s*`DZ_PA_W+:`DZ_PA_W]);
+        id_last[s][id].start  = cycle;
+        id_last[s][id].data   = 0;
+      end
+    end
+    for (int k = compares_open.size() - 1; k >= 0; k--) begin
+      if (compares_open[k].r_cycle != 0 && compares_open[k].b_cycle != 0) begin
+        compares_closed.push_back(compares_open[k]);
+        compares_open.delete(k);
+      end
+    end
+    while (compares_closed.size() > 256) void'(compares_closed.pop_front());
+  endfunction
+
   // Check one AtomicCompare against the walks of every outstanding request
   // The walk read the PTE before the block sent the AtomicCompare, so its reads end the cycle
   // before. A fence done before then moves the window of every walk it covers, because a walk
   // that the fence marks starts no update after it. Predicted updates enter the memory history
   // through the memory model, and an update that no walk makes fails.
-  function automatic void check_update(int slice, longint unsigned addr, longint unsigned compare,
-                                       longint unsigned swap, longint unsigned sent);
+  function automatic void check_update(int slice, update_address_t address,
+                                       longint unsigned compare, longint unsigned swap,
+                                       longint unsigned sent);
+    longint unsigned addr = address.addr;
     ref_trace trace = new();
     string report = "";
     int walks = 0;
@@ -535,6 +711,7 @@ module dz_scoreboard
                     entry, none, base, sent, last, empty_plan, 1, trace, model
                 ))) begin
               note(1, "");
+              record_compare(slice, address, entry, trace);
               if (verbose)
                 $display(
                     "scoreboard: slice %0d AtomicCompare %h %h->%h ok for %s tag %0d",
@@ -556,6 +733,7 @@ module dz_scoreboard
                   entry, none, base, last, sent, pass == 1, pass == 2, trace, expected
               )) begin
             note(1, "");
+            record_compare(slice, address, entry, trace);
             if (verbose)
               $display(
                   "scoreboard: slice %0d AtomicCompare %h %h->%h ok for %s tag %0d by search",
@@ -597,7 +775,14 @@ module dz_scoreboard
         update_address_t address;
         address.addr = 64'(m_axi_awaddr[s*`DZ_PA_W+:`DZ_PA_W]);
         address.sent = cycle;
+        address.id = int'(m_axi_awid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+        address.previous = id_last[s][address.id];
         update_addresses[s].push_back(address);
+        id_last[s][address.id].valid  = 1;
+        id_last[s][address.id].atomic = 1;
+        id_last[s][address.id].addr   = address.addr;
+        id_last[s][address.id].start  = cycle;
+        id_last[s][address.id].data   = 0;
       end
       if (m_axi_wvalid[s] && m_axi_wready[s]) begin
         update_beat_t beat;
@@ -610,7 +795,7 @@ module dz_scoreboard
         update_beat_t compare_beat = update_beats[s].pop_front();
         update_beat_t swap_beat = update_beats[s].pop_front();
         longint unsigned sent = address.sent < compare_beat.sent ? address.sent : compare_beat.sent;
-        check_update(s, address.addr, compare_beat.data, swap_beat.data, sent);
+        check_update(s, address, compare_beat.data, swap_beat.data, sent);
       end
     end
   endfunction
@@ -733,7 +918,10 @@ module dz_scoreboard
       for (int s = 0; s < NUM_SLICES; s++) begin
         update_addresses[s].delete();
         update_beats[s].delete();
+        for (int i = 0; i < (1 << `DZ_AXI_ID_W); i++) id_last[s][i].valid = 0;
       end
+      compares_open.delete();
+      compares_closed.delete();
       for (int c = 0; c < NUM_CORES; c++) begin
         fences_open[c].delete();
         ctx_now[c] = '{default: 0};
@@ -741,6 +929,13 @@ module dz_scoreboard
     end else begin
       // Check AtomicCompares while the requests whose walks sent them are outstanding
       take_updates();
+
+      // Check done pulses before taking this cycle's R beats and B responses, so a done pulse
+      // in the cycle of a covered compare's response fails
+      for (int c = 0; c < NUM_CORES; c++)
+      if (s_fence_done[c] && fences_open[c].size() > 0)
+        check_done_after_compares(fences_open[c][0]);
+      take_axi_ids();
 
       // Check responses before taking requests of the same cycle
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -850,6 +1045,9 @@ module dz_scoreboard
     $display(
         "scoreboard: %0d requests, %0d responses, %0d local answers, %0d fences, %0d AtomicCompares, at most %0d walk candidates and %0d read plans",
         requests, responses, local_answers, fences_seen, updates_checked, candidate_max, plan_max);
+    $display(
+        "scoreboard: %0d AtomicCompares placed for the fence rule, %0d not placed (no transaction before them on their ID since their request), %0d covered by a fence accepted while in flight and answered before its done pulse, %0d fence checks left undecided for an unknown VS-stage leaf",
+        compares_attributed, compares_unattributed, compares_covered, compares_leaf_unknown);
     $display("scoreboard: %0d passed, %0d failed", passed, failed);
     return failed;
   endfunction
