@@ -214,6 +214,59 @@ every response with the scoreboard and compares the results it expects with the 
        meet a waiting completion at one offset at least. No cover point counts this yet. A walker
        cover point on a completion offered with ready low in a mark cycle would fit.
      - default, c1s1
+   * - ``top_fence_ad_uncovered``
+     - Reads take 20 cycles, and an AtomicCompare executes 40 cycles after its data, with its B
+       response 150 cycles after that. A load walks page P+1 of a 16-page block to a leaf with A
+       clear, and while its AtomicCompare is in flight P is remapped and fenced by a single-page
+       SFENCE.VMA. Done must come before the compare's R beat and B response and within 32 cycles
+       plus drain, the load must get its mapping, and every core must get P's new mapping after
+       done.
+     - default, c2s2
+   * - ``top_fence_ad_covered_4k``
+     - The same timing. Once the compare has set A, the walk's own 4 KiB page is remapped and
+       fenced. Done must follow the compare's R beat and B response, and come no later than 32
+       cycles plus drain after acceptance or 8 cycles after that response, whichever is later. A
+       response after done, and both sides of every core after done, must get the new mapping.
+     - default, c2s2
+   * - ``top_fence_ad_covered_super``
+     - As ``top_fence_ad_covered_4k`` with a 2 MiB leaf, fenced at a 4 KiB page of it in another
+       16-page block and, where there are two slices or more, another slice.
+     - default, c2s2
+   * - ``top_gvma_ntlb_ad``
+     - VMID 9 with ADUE set. A load warms the nested TLB with G1, the guest page that holds a VS leaf
+       table. A store then walks to a VS leaf in G1 with D clear, and must take G1 from the nested
+       TLB (no read of G1's G-stage leaf). While its AtomicCompare is held as above, G-stage W of G1
+       is cleared and G1 fenced by a single-page HFENCE.GVMA. Done must follow the compare's R beat
+       and B response. After done a store from every core to another page whose VS leaf in G1 has D
+       clear must take a guest page fault with that PTE's guest-physical address, and no
+       AtomicCompare of that leaf may be sent.
+     - default, c2s2
+   * - ``top_gvma_2m_other_page``
+     - A 2 MiB G-stage leaf holds a walk's VS leaf table G1, and two host blocks hold copies of the
+       table that name different data pages. A neighbour warms the walk caches and the nested TLB.
+       The walk must then take G1 from the nested TLB, and its VS leaf read takes 100 cycles. 1, 30
+       and 70 cycles after that read's address, the 2 MiB leaf is moved to the other host block and
+       another 4 KiB page of it is fenced by HFENCE.GVMA. A response after done must be the new
+       mapping, and both sides of every core must get it after done.
+     - default, c2s2
+   * - ``top_fence_ad_mark_before_compare``
+     - Reads take 40 cycles, and compares execute 10 cycles after their data. A calibration walk
+       gives the cycles from a leaf read's address to its R beat and from that beat to the
+       AtomicCompare. Each later walk loads a new page with A clear, and a single-page SFENCE.VMA of
+       it is accepted at every offset from 12 cycles before the leaf's R beat to 3 cycles after the
+       calibrated compare, checked against the AXI log and retried with the timing corrected. Every
+       compare of the walk that read the leaf before the fence must be sent before the fence's
+       drain request and answered before done, and the load must be answered by a walk that reads
+       the leaf after the fence. At some offset the fence must stop the compare that a fence one
+       cycle later lets out, which places the mark between the leaf's data and the compare.
+     - default, c2s2
+   * - ``top_fence_ad_mark_in_retry``
+     - As ``top_fence_ad_mark_before_compare``, but the PTE agent changes the leaf's page as the
+       first AtomicCompare is accepted, so it loses and the walk retries with the new PTE. The sweep
+       is timed from the first compare's R beat. Done must follow the first compare and any retry
+       of the fenced walk, the load must get the new page, and at some offset the fence must stop
+       the retry that a fence one cycle later lets out, with done within 32 cycles plus drain.
+     - default, c2s2
 
 Corner cases
 ------------
@@ -605,6 +658,21 @@ covering fence done before the AtomicCompare was sent moves the window of the wa
 response's, because a walk that the fence marks starts no update after it. A reset discards every
 request, so an AtomicCompare after it needs a request accepted since. An AtomicCompare that no walk
 makes fails, so the block's own writes enter the memory history only where the model predicts them.
+
+The scoreboard also checks that a fence's done pulse follows the R beat and the B response of every
+AtomicCompare of a walk that the fence covers (interface specification, section Fences). It follows
+the transactions of every AXI ID and takes the start of the transaction before an AtomicCompare on
+its ID as the point from which the compare's walk was in flight. Each walk context owns one ID and
+has one transaction outstanding, so that transaction is the same walk's. A fence accepted at or after
+that point reaches the slice while the walk is in flight, so when it covers the walk its done pulse
+must come after both responses, and it must not be done before the compare is sent. Coverage is
+judged by the reference model on the walk that makes the compare: its stage-1 or VS-stage leaf at the
+leaf's size, with ASID and VMID as the fence type requires, and for HFENCE.GVMA every
+guest-physical page whose G-stage translation the walk started or used, at its G-stage leaf's size.
+A fence accepted before that point is not judged, because the walk may have begun after the fence
+reached the slice. Two cases cannot be placed and are counted in the final report instead: an
+AtomicCompare with no transaction on its ID since its request was accepted, and an HFENCE.VVMA
+against a G-stage update made before the walk has its VS-stage leaf.
 
 The scoreboard's own test (``unit_scoreboard_directed``) drives its ports with hand-built page tables
 and edits, and takes its expected results from those tables. Besides the single-stage cases it

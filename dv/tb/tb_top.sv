@@ -434,6 +434,7 @@ module tb_top
   `include "dz_tests_exact.svh"
   `include "dz_tests_step.svh"
   `include "dz_tests_meet.svh"
+  `include "dz_tests_ad_fence.svh"
 
   // Test selection
   string test_name;
@@ -463,7 +464,7 @@ module tb_top
 
   // Compile only the tests that the build names with a DZ_TEST_<name> define, one process each.
   // Each test is inlined into its own function, so a build that leaves a test out compiles far less.
-`define DZ_TEST(name) \
+  `define DZ_TEST(name) \
   initial begin \
     wait (test_started); \
     if (test_name == `"name`") begin \
@@ -670,6 +671,27 @@ module tb_top
 `endif
 `ifdef DZ_TEST_fence_meets_done
   `DZ_TEST(fence_meets_done)
+`endif
+`ifdef DZ_TEST_fence_ad_uncovered
+  `DZ_TEST(fence_ad_uncovered)
+`endif
+`ifdef DZ_TEST_fence_ad_covered_4k
+  `DZ_TEST(fence_ad_covered_4k)
+`endif
+`ifdef DZ_TEST_fence_ad_covered_super
+  `DZ_TEST(fence_ad_covered_super)
+`endif
+`ifdef DZ_TEST_gvma_ntlb_ad
+  `DZ_TEST(gvma_ntlb_ad)
+`endif
+`ifdef DZ_TEST_gvma_2m_other_page
+  `DZ_TEST(gvma_2m_other_page)
+`endif
+`ifdef DZ_TEST_fence_ad_mark_before_compare
+  `DZ_TEST(fence_ad_mark_before_compare)
+`endif
+`ifdef DZ_TEST_fence_ad_mark_in_retry
+  `DZ_TEST(fence_ad_mark_in_retry)
 `endif
 
   // Watchdog
