@@ -606,10 +606,7 @@ module dz_scoreboard
       longint unsigned last = compares_closed[k].r_cycle > compares_closed[k].b_cycle ?
           compares_closed[k].r_cycle : compares_closed[k].b_cycle;
       if (log.accepted < compares_closed[k].walk_point || log.accepted > last) continue;
-      if (compare_covered(log.fence, compares_closed[k], known)) begin
-        compares_covered++;
-        note(1, "");
-      end
+      if (compare_covered(log.fence, compares_closed[k], known)) compares_covered++;
     end
     foreach (compares_open[k]) begin
       bit known;
@@ -637,6 +634,17 @@ module dz_scoreboard
     end
   endfunction
 
+  // Close the AtomicCompares of an ID that starts a new transaction
+  // An ID has one transaction outstanding, so its earlier compare has had both responses.
+  function automatic void close_compares_of(int slice, int id);
+    for (int k = compares_open.size() - 1; k >= 0; k--) begin
+      if (compares_open[k].slice == slice && compares_open[k].id == id) begin
+        compares_closed.push_back(compares_open[k]);
+        compares_open.delete(k);
+      end
+    end
+  endfunction
+
   // Follow every AXI ID's transactions, and close AtomicCompares on their R beat and B response
   function automatic void take_axi_ids();
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -657,6 +665,7 @@ module dz_scoreboard
       end
       if (m_axi_arvalid[s] && m_axi_arready[s]) begin
         int id = int'(m_axi_arid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
+        close_compares_of(s, id);
         id_last[s][id].valid  = 1;
         id_last[s][id].atomic = 0;
         id_last[s][id].addr   = 64'(m_axi_araddr[s*`DZ_PA_W+:`DZ_PA_W]);
@@ -777,6 +786,7 @@ module dz_scoreboard
         address.sent = cycle;
         address.id = int'(m_axi_awid[s*`DZ_AXI_ID_W+:`DZ_AXI_ID_W]);
         address.previous = id_last[s][address.id];
+        close_compares_of(s, address.id);
         update_addresses[s].push_back(address);
         id_last[s][address.id].valid  = 1;
         id_last[s][address.id].atomic = 1;
