@@ -258,7 +258,9 @@ every response with the scoreboard and compares the results it expects with the 
        compare of the walk that read the leaf before the fence must be sent before the fence's
        drain request and answered before done, and the load must be answered by a walk that reads
        the leaf after the fence. At some offset the fence must stop the compare that a fence one
-       cycle later lets out, which places the mark between the leaf's data and the compare.
+       cycle later lets out, which places the mark between the leaf's data and the compare. The
+       sweep runs on a 4 KiB leaf and again on a 2 MiB leaf fenced at another 4 KiB page of it in
+       another 16-page block.
      - default, c2s2
    * - ``top_fence_ad_mark_in_retry``
      - As ``top_fence_ad_mark_before_compare``, but the PTE agent changes the leaf's page as the
@@ -672,7 +674,10 @@ guest-physical page whose G-stage translation the walk started or used, at its G
 A fence accepted before that point is not judged, because the walk may have begun after the fence
 reached the slice. Two cases cannot be placed and are counted in the final report instead: an
 AtomicCompare with no transaction on its ID since its request was accepted, and an HFENCE.VVMA
-against a G-stage update made before the walk has its VS-stage leaf.
+against a G-stage update made before the walk has its VS-stage leaf. A compare also counts as
+answered once its ID starts another transaction. The final report gives how many compares were
+placed and how many covered compares answered before a done pulse of a fence accepted while they
+were in flight, so a run shows how often the rule was exercised.
 
 The scoreboard's own test (``unit_scoreboard_directed``) drives its ports with hand-built page tables
 and edits, and takes its expected results from those tables. Besides the single-stage cases it
