@@ -671,6 +671,8 @@ must come after both responses, and it must not be done before the compare is se
 judged by the reference model on the walk that makes the compare: its stage-1 or VS-stage leaf at the
 leaf's size, with ASID and VMID as the fence type requires, and for HFENCE.GVMA every
 guest-physical page whose G-stage translation the walk started or used, at its G-stage leaf's size.
+A walk with vsatp Bare is covered by an HFENCE.VVMA of its VMID and ASID, and a walk with hgatp
+Bare by an HFENCE.GVMA of its VMID.
 A fence accepted before that point is not judged, because the walk may have begun after the fence
 reached the slice. Two cases cannot be placed and are counted in the final report instead: an
 AtomicCompare with no transaction on its ID since its request was accepted, and an HFENCE.VVMA

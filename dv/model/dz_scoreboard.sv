@@ -536,15 +536,22 @@ module dz_scoreboard
     return 1;
   endfunction
 
-  // Fence coverage of an AtomicCompare's walk
+  // Fence coverage of an AtomicCompare's walk (interface specification, section Fences)
   // The walk's translation is the one the reference model gives for the walk that makes the
   // compare: its stage-1 or VS-stage leaf at the leaf's size, and every guest-physical page whose
-  // G-stage translation it started or used, at that G-stage leaf's size. An HFENCE.VVMA cannot be
-  // judged on a G-stage compare made before the walk's VS-stage leaf is known, so known is cleared.
+  // G-stage translation it started or used, at that G-stage leaf's size. A walk with vsatp Bare is
+  // covered by an HFENCE.VVMA of its VMID and ASID, and one with hgatp Bare by an HFENCE.GVMA of its
+  // VMID. An HFENCE.VVMA cannot be judged on a G-stage compare made before the walk's VS-stage leaf
+  // is known, so known is cleared.
   function automatic bit compare_covered(ref_fence_t fence, compare_log_t entry, output bit known);
+    bit virt = build.hyp_en && entry.req.virt;
+    bit vmid_same = fence.vmid == atp_vmid(entry.ctx.hgatp);
+    bit asid_same = fence.asid_all || fence.asid == atp_asid(entry.ctx.vsatp);
     known = 1;
-    if (fence.ftype == FENCE_HVVMA && entry.req.virt && !entry.trace.s1bare &&
-        !entry.trace.s1_known) begin
+    if (fence.ftype == FENCE_HVVMA && virt && entry.trace.s1bare) return vmid_same && asid_same;
+    if (fence.ftype == FENCE_HGVMA && virt && atp_mode(entry.ctx.hgatp) == MODE_BARE)
+      return fence.vmid_all || vmid_same;
+    if (fence.ftype == FENCE_HVVMA && virt && !entry.trace.s1_known) begin
       known = 0;
       return 0;
     end
