@@ -435,6 +435,7 @@ module tb_top
   `include "dz_tests_step.svh"
   `include "dz_tests_meet.svh"
   `include "dz_tests_sv57.svh"
+  `include "dz_tests_ad_fence.svh"
 
   // Test selection
   string test_name;
@@ -701,6 +702,27 @@ module tb_top
 `endif
 `ifdef DZ_TEST_sv57_walk_cache
   `DZ_TEST(sv57_walk_cache)
+`endif
+`ifdef DZ_TEST_fence_ad_uncovered
+  `DZ_TEST(fence_ad_uncovered)
+`endif
+`ifdef DZ_TEST_fence_ad_covered_4k
+  `DZ_TEST(fence_ad_covered_4k)
+`endif
+`ifdef DZ_TEST_fence_ad_covered_super
+  `DZ_TEST(fence_ad_covered_super)
+`endif
+`ifdef DZ_TEST_gvma_ntlb_ad
+  `DZ_TEST(gvma_ntlb_ad)
+`endif
+`ifdef DZ_TEST_gvma_2m_other_page
+  `DZ_TEST(gvma_2m_other_page)
+`endif
+`ifdef DZ_TEST_fence_ad_mark_before_compare
+  `DZ_TEST(fence_ad_mark_before_compare)
+`endif
+`ifdef DZ_TEST_fence_ad_mark_in_retry
+  `DZ_TEST(fence_ad_mark_in_retry)
 `endif
 
   // Watchdog
