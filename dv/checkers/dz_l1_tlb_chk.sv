@@ -163,19 +163,20 @@ module dz_l1_tlb_chk #(
   // The range is widened to the aligned 16-page blocks that hold its first and last page. A V=1
   // answer is compared at its VS-stage leaf size. HFENCE.GVMA, a fence of all addresses or of
   // more than 16 pages, and any fence against a fault reach every page of the address space.
-  function automatic logic reaches_page(fence_rec_t f, int k, logic [`DZ_FAULT_W-1:0] fault,
-                                        logic [`DZ_SIZE_W-1:0] size,
+  function automatic logic reaches_page(fence_rec_t f, logic virt, logic [`DZ_ASID_W-1:0] asid,
+                                        logic [`DZ_VMID_W-1:0] vmid, logic [`DZ_VPN_W-1:0] vpn,
+                                        logic [`DZ_FAULT_W-1:0] fault, logic [`DZ_SIZE_W-1:0] size,
                                         logic [`DZ_SIZE_W-1:0] s1_size);
     longint unsigned offset;
     longint unsigned first;
     longint unsigned last;
     longint unsigned base;
-    if (!space_of(f, slot_virt[k], slot_asid[k], slot_vmid[k])) return 1'b0;
+    if (!space_of(f, virt, asid, vmid)) return 1'b0;
     if ((f.kind == `DZ_FENCE_HGVMA) || f.addr_all || (f.range > `DZ_FENCE_RANGE_MAX) ||
         (fault != `DZ_FAULT_NONE)) begin
       return 1'b1;
     end
-    case (slot_virt[k] ? s1_size : size)
+    case (virt ? s1_size : size)
       `DZ_SIZE_4K: offset = 0;
       `DZ_SIZE_64K: offset = 64'hF;
       `DZ_SIZE_2M: offset = 64'h1FF;
@@ -185,35 +186,40 @@ module dz_l1_tlb_chk #(
     endcase
     first = longint'(f.vpn) & ~64'hF;
     last  = (longint'(f.vpn) + ((f.range == 0) ? 0 : longint'(f.range) - 1)) | 64'hF;
-    base  = longint'(slot_vpn[k]) & ~offset;
+    base  = longint'(vpn) & ~offset;
     return (base <= last) && ((base | offset) >= first);
   endfunction
 
   // A fence applied since the send that reaches the answer's page and postdates its epoch
-  function automatic logic outdated(int k, longint epoch, longint since,
-                                    logic [`DZ_FAULT_W-1:0] fault, logic [`DZ_SIZE_W-1:0] size,
-                                    logic [`DZ_SIZE_W-1:0] s1_size);
-    foreach (fences[i]) begin
-      if ((fences[i].index > since) && (fences[i].index > epoch) && reaches_page(
-              fences[i], k, fault, size, s1_size
+  // The log, the fence of this cycle and the slot's page come in as arguments, so that the
+  // always_comb blocks that call this wake on every one of them.
+  function automatic logic outdated(
+      fence_rec_t log[$], logic now_valid, fence_rec_t now, logic virt, logic [`DZ_ASID_W-1:0] asid,
+      logic [`DZ_VMID_W-1:0] vmid, logic [`DZ_VPN_W-1:0] vpn, longint epoch, longint since,
+      logic [`DZ_FAULT_W-1:0] fault, logic [`DZ_SIZE_W-1:0] size, logic [`DZ_SIZE_W-1:0] s1_size);
+    foreach (log[i]) begin
+      if ((log[i].index > since) && (log[i].index > epoch) && reaches_page(
+              log[i], virt, asid, vmid, vpn, fault, size, s1_size
           )) begin
         return 1'b1;
       end
     end
-    return fence_valid && (fence_index > epoch) && reaches_page(fence_now, k, fault, size, s1_size);
+    return now_valid && (now.index > epoch) && reaches_page(
+        now, virt, asid, vmid, vpn, fault, size, s1_size
+    );
   endfunction
 
   // Recorded index without wrap: the latest count that equals it modulo the range
-  function automatic longint unwrap_need(logic [`DZ_EPOCH_W-1:0] need);
-    return fence_index - longint'((fence_index[`DZ_EPOCH_W-1:0] - need) & (EPOCHS - 1));
+  function automatic longint unwrap_need(longint index, logic [`DZ_EPOCH_W-1:0] need);
+    return index - longint'((index[`DZ_EPOCH_W-1:0] - need) & (EPOCHS - 1));
   endfunction
 
   // Answer epoch without wrap: the latest count no further ahead of this L1 than the stream holds
   // An answer is stamped in the cycle it leaves its slice, so it is never a whole range behind,
   // however many fences passed while its miss waited.
-  function automatic longint unwrap_answer(logic [`DZ_EPOCH_W-1:0] epoch);
+  function automatic longint unwrap_answer(longint count, logic [`DZ_EPOCH_W-1:0] epoch);
     longint anchor;
-    anchor = fence_count + STREAM_MAX;
+    anchor = count + STREAM_MAX;
     return anchor - longint'((anchor[`DZ_EPOCH_W-1:0] - epoch) & (EPOCHS - 1));
   endfunction
 
@@ -245,12 +251,12 @@ module dz_l1_tlb_chk #(
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (s_ret_valid[s]) begin
         k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
-        epoch = unwrap_answer(s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        epoch = unwrap_answer(fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
         if (epoch < send_epoch[k]) window_ok = 1'b0;
         if (slot_covered[k] && !within_half(epoch, fence_index)) epochs_ok = 1'b0;
         for (int c = 0; c < CLASSES; c++) begin
           if (slot_fenced[k][c] && !within_half(
-                  epoch, unwrap_need(slot_need[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W])
+                  epoch, unwrap_need(fence_index, slot_need[k][c*`DZ_EPOCH_W+:`DZ_EPOCH_W])
               )) begin
             epochs_ok = 1'b0;
           end
@@ -267,8 +273,8 @@ module dz_l1_tlb_chk #(
   end
 
   // Check that the log holds every fence after an epoch and a send
-  function automatic logic log_holds(longint epoch, longint since);
-    return (fences.size() < FENCE_LOG) || (fences[0].index <= ((epoch > since) ? epoch : since) + 1);
+  function automatic logic log_holds(fence_rec_t log[$], longint epoch, longint since);
+    return (log.size() < FENCE_LOG) || (log[0].index <= ((epoch > since) ? epoch : since) + 1);
   endfunction
 
   // Check that an answer is at or after every fence since its send that reaches its page, and
@@ -282,16 +288,34 @@ module dz_l1_tlb_chk #(
     log_ok     = 1'b1;
     if (answer_valid) begin
       k = int'(answer_slot);
-      answer_ok = !outdated(k, answer_epoch[k], send_index[k], answer_fault[k], answer_size[k],
-                            answer_leaf[k]);
-      log_ok = log_ok && log_holds(answer_epoch[k], send_index[k]);
+      answer_ok = !outdated(
+        fences,
+        fence_valid,
+        fence_now,
+        slot_virt[k],
+        slot_asid[k],
+        slot_vmid[k],
+        slot_vpn[k],
+        answer_epoch[k],
+        send_index[k],
+        answer_fault[k],
+        answer_size[k],
+        answer_leaf[k]
+      );
+      log_ok = log_ok && log_holds(fences, answer_epoch[k], send_index[k]);
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (s_ret_valid[s]) begin
         k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
-        epoch = unwrap_answer(s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        epoch = unwrap_answer(fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
         if ((slot_state_next[k] == SLOT_WAIT) && !outdated(
-                k,
+                fences,
+                fence_valid,
+                fence_now,
+                slot_virt[k],
+                slot_asid[k],
+                slot_vmid[k],
+                slot_vpn[k],
                 epoch,
                 send_index[k],
                 s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W],
@@ -300,17 +324,28 @@ module dz_l1_tlb_chk #(
             )) begin
           restart_ok = 1'b0;
         end
-        log_ok = log_ok && log_holds(epoch, send_index[k]);
+        log_ok = log_ok && log_holds(fences, epoch, send_index[k]);
       end
     end
     for (k = 0; k < SLOTS; k++) begin
       if ((slot_state_reg[k] == SLOT_RETURNED) && (slot_state_next[k] == SLOT_WAIT)) begin
         if (!outdated(
-                k, answer_epoch[k], send_index[k], answer_fault[k], answer_size[k], answer_leaf[k]
+                fences,
+                fence_valid,
+                fence_now,
+                slot_virt[k],
+                slot_asid[k],
+                slot_vmid[k],
+                slot_vpn[k],
+                answer_epoch[k],
+                send_index[k],
+                answer_fault[k],
+                answer_size[k],
+                answer_leaf[k]
             )) begin
           restart_ok = 1'b0;
         end
-        log_ok = log_ok && log_holds(answer_epoch[k], send_index[k]);
+        log_ok = log_ok && log_holds(fences, answer_epoch[k], send_index[k]);
       end
     end
   end
@@ -342,7 +377,7 @@ module dz_l1_tlb_chk #(
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (s_ret_valid[s]) begin
           answer_epoch[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= unwrap_answer(
-              s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]
+              fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]
           );
           answer_fault[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <=
               s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W];
@@ -442,8 +477,11 @@ module dz_l1_tlb_chk #(
   always @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
       valid_after_reg[i] <= entry_valid[i] && !entry_rule(i);
-      apart_reg[i] <= entry_valid[i] &&
-          ((longint'(fence_vpn) & ~entry_offset(i)) != (longint'(entry_vpn[i]) & ~entry_offset(i)));
+      apart_reg[i] <= entry_valid[i] && ((longint'(fence_vpn) & ~entry_offset(
+          i
+      )) != (longint'(entry_vpn[i]) & ~entry_offset(
+          i
+      )));
     end
   end
 

@@ -56,49 +56,59 @@ module dz_req_net_chk #(
     return int'(id[ENTRY_W-1:1]) * DEPTH + int'(id[0]);
   endfunction
 
-  function automatic int slice_of(input int port);
-    return int'(s_miss_slice[port*`DZ_SLICE_W+:`DZ_SLICE_W]);
+  // Each rule takes what it reads as arguments, so the block that calls it wakes on all of them
+  function automatic int slice_of(input logic [NUM_PORTS*`DZ_SLICE_W-1:0] slices, input int port);
+    return int'(slices[port*`DZ_SLICE_W+:`DZ_SLICE_W]);
   endfunction
 
-  function automatic int occupancy(input int slice, input int port);
+  function automatic int occupancy(input bit valid[ENTRIES], input int port);
     int count = 0;
-    for (int index = 0; index < DEPTH; index++) count += int'(ref_valid[slice][port*DEPTH+index]);
+    for (int index = 0; index < DEPTH; index++) count += int'(valid[port*DEPTH+index]);
     return count;
   endfunction
 
-  function automatic bit eligible(input int slice, input int entry);
-    return ref_valid[slice][entry] && !ref_inflight[slice][entry] && !ref_waiting[slice][entry];
+  function automatic bit eligible(input bit valid, input bit inflight, input bit waiting);
+    return valid && !inflight && !waiting;
   endfunction
 
-  function automatic bit any_eligible(input int slice);
+  function automatic bit any_eligible(input bit valid[ENTRIES], input bit inflight[ENTRIES],
+                                      input bit waiting[ENTRIES]);
     bit found = 0;
-    for (int entry = 0; entry < ENTRIES; entry++) found |= eligible(slice, entry);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      found |= eligible(valid[entry], inflight[entry], waiting[entry]);
+    end
     return found;
   endfunction
 
-  function automatic longint oldest_age(input int slice);
+  function automatic longint oldest_age(input bit valid[ENTRIES], input bit inflight[ENTRIES],
+                                        input bit waiting[ENTRIES], input longint age[ENTRIES]);
     longint oldest = -1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (eligible(slice, entry) && (oldest < 0 || ref_age[slice][entry] < oldest)) begin
-        oldest = ref_age[slice][entry];
+      if (eligible(
+              valid[entry], inflight[entry], waiting[entry]
+          ) && (oldest < 0 || age[entry] < oldest)) begin
+        oldest = age[entry];
       end
     end
     return oldest;
   endfunction
 
-  function automatic bit pick_matches(input int slice);
-    int picked = entry_of(m_req_entry[slice*ENTRY_W+:ENTRY_W]);
-    if (m_req_valid[slice] != any_eligible(slice)) return 0;
-    if (!m_req_valid[slice]) return 1;
-    if (picked >= ENTRIES || !eligible(slice, picked)) return 0;
-    if (ref_age[slice][picked] != oldest_age(slice)) return 0;
-    return m_req_port[slice*`DZ_PORT_W+:`DZ_PORT_W] == m_req_entry[slice*ENTRY_W+1+:`DZ_PORT_W];
+  function automatic bit pick_matches(input bit req_valid, input logic [ENTRY_W-1:0] req_entry,
+                                      input logic [`DZ_PORT_W-1:0] req_port,
+                                      input bit valid[ENTRIES], input bit inflight[ENTRIES],
+                                      input bit waiting[ENTRIES], input longint age[ENTRIES]);
+    int picked = entry_of(req_entry);
+    if (req_valid != any_eligible(valid, inflight, waiting)) return 0;
+    if (!req_valid) return 1;
+    if (picked >= ENTRIES || !eligible(valid[picked], inflight[picked], waiting[picked])) return 0;
+    if (age[picked] != oldest_age(valid, inflight, waiting, age)) return 0;
+    return req_port == req_entry[1+:`DZ_PORT_W];
   endfunction
 
   function automatic bit disposition_ok(input bit valid, input logic [ENTRY_W-1:0] id,
-                                        input int slice);
+                                        input bit inflight[ENTRIES]);
     int entry = entry_of(id);
-    return !valid || (entry < ENTRIES && ref_inflight[slice][entry]);
+    return !valid || (entry < ENTRIES && inflight[entry]);
   endfunction
 
   // Evaluate the rules against the reference
@@ -111,17 +121,17 @@ module dz_req_net_chk #(
     return_ok  = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (s_miss_valid[port] && (slice_of(
-              port
+              s_miss_slice, port
           ) >= NUM_SLICES || !s_miss_credit[port*NUM_SLICES+slice_of(
-              port
+              s_miss_slice, port
           )])) begin
         enqueue_ok = 1'b0;
       end
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         if (occupancy(
-                slice, port
+                ref_valid[slice], port
             ) > DEPTH || s_miss_credit[port*NUM_SLICES+slice] != (occupancy(
-                slice, port
+                ref_valid[slice], port
             ) < DEPTH)) begin
           credit_ok = 1'b0;
         end
@@ -132,13 +142,25 @@ module dz_req_net_chk #(
       end
     end
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      if (!pick_matches(slice)) pick_ok = 1'b0;
+      if (!pick_matches(
+              m_req_valid[slice],
+              m_req_entry[slice*ENTRY_W+:ENTRY_W],
+              m_req_port[slice*`DZ_PORT_W+:`DZ_PORT_W],
+              ref_valid[slice],
+              ref_inflight[slice],
+              ref_waiting[slice],
+              ref_age[slice]
+          )) begin
+        pick_ok = 1'b0;
+      end
       if (!disposition_ok(
-              s_release_valid[slice], s_release_entry[slice*ENTRY_W+:ENTRY_W], slice
+              s_release_valid[slice], s_release_entry[slice*ENTRY_W+:ENTRY_W], ref_inflight[slice]
           )) begin
         release_ok = 1'b0;
       end
-      if (!disposition_ok(s_retry_valid[slice], s_retry_entry[slice*ENTRY_W+:ENTRY_W], slice)) begin
+      if (!disposition_ok(
+              s_retry_valid[slice], s_retry_entry[slice*ENTRY_W+:ENTRY_W], ref_inflight[slice]
+          )) begin
         retry_ok = 1'b0;
       end
       if (s_retry_valid[slice] && s_release_valid[slice] &&
@@ -183,7 +205,7 @@ module dz_req_net_chk #(
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (s_miss_valid[port]) begin
-          automatic int slice = slice_of(port);
+          automatic int slice = slice_of(s_miss_slice, port);
           automatic bit placed = 0;
           for (int index = 0; index < DEPTH; index++) begin
             if (!placed && !ref_valid[slice][port*DEPTH+index]) begin

@@ -303,5 +303,4 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| in the bound checkers, several `always_comb` blocks call functions that read module signals outside their arguments (in the L1 checker `unwrap_need`, `unwrap_answer`, `outdated` and `log_holds`, in the request network checker `slice_of`, `occupancy`, `pick_matches` and `disposition_ok`), and Verilator does not always evaluate such a block again when only those signals change | the L1 checker's fence rule did this: at the no_hyp build, `top_reset_first_cycle` at seed 2 failed `a_fence_clears_by_rule` because an entry refilled one cycle before a fence was judged by the page it held before. That rule is now evaluated at the clock edge, and the run passes. The other blocks have not been rewritten, so a check of theirs can use a value one change old. No failure in any test list has been traced to them |
 | no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | every simulation build keeps tasks and functions as calls, so a test shows the fault only where it changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function takes what it reads as arguments, which was checked by hand, and no check in the project enforces it |
