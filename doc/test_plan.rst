@@ -1680,3 +1680,10 @@ sensitive to the arguments of the tasks and functions it calls, but not to what 
 when only that signal changes, in an event-driven simulator and in a call that Verilator keeps,
 while synthesis builds the logic from everything the body reads. Simulation and the netlist would
 then disagree.
+
+The bound checkers in ``dv/checkers/`` follow the same rule. An ``always_comb`` block there calls
+only functions that take what they read as arguments, the checker's own fence log and reference
+arrays included. A rule that needs more of the module's state than it can pass is evaluated at the
+clock edge instead, as the L1 checker's fence rule is. An ``always_comb`` block should also wake on
+what its functions read, but a build that keeps the call as a call can evaluate the block before
+such a signal has settled, so a check would use a value one change old.
