@@ -1044,6 +1044,16 @@ group's first presentation and its last done. The run also counts the L2 hits th
 with ready low before acceptance, and checks that the wait the probe saw at each L2 hit's L1 port
 equals the one the core model recorded. The breakdown itself only prints.
 
+The live runs with ``+hit_probe`` also break down every L2 hit that takes more than 14 cycles
+counted from presentation, which is how the figure counts. The probe splits each request's wait for
+acceptance by what held ready low in each cycle: a full holding register, an answer cycle of the L1,
+a fence in that cycle, or another reason. Those waits and each segment's loss against its shortest
+length are added up, and the largest is named as the cause (``hit_present_slow`` and
+``hit_present_cause``). For a request that waited for a full holding register the run names what
+the four miss slots held when it was presented, and counts the occupants whose own requests saw an
+AtomicCompare to their leaf (``hit_present_held_behind``). ``hit_present_ingress`` gives what the
+slice took while those requests waited in ingress. This breakdown only prints as well.
+
 Cover points
 ------------
 

@@ -22,6 +22,7 @@ module dz_hit_l1_probe #(
     input logic            [           NUM_SLICES-1:0] s_ret_valid,
     input logic            [NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
     input logic                                        answer_valid,
+    input logic                                        hold_full,
     input logic            [                      1:0] answer_slot,
     input logic            [                      1:0] slot_state_reg [4],
     input logic            [                      1:0] slot_state_next[4],
@@ -38,6 +39,7 @@ module dz_hit_l1_probe #(
   episode_t closing;
   bit answered_reg = 1'b0;
   int waited = 0;
+  int why[WAIT_KINDS];
 
   initial begin
     port = port_of($sformatf("%m"));
@@ -48,14 +50,21 @@ module dz_hit_l1_probe #(
     if (rst || !on() || port < 0) begin
       answered_reg <= 1'b0;
       waited <= 0;
+      for (int w = 0; w < WAIT_KINDS; w++) why[w] = 0;
     end else begin
 
-      // Count the cycles a presented request waits for ready
+      // Count the cycles a presented request waits for ready, by what held ready low
       if (s_req_valid && s_req_ready) begin
         present_wait[key(port, int'(s_req_tag), longint'(cycle))] = waited;
+        present_why[key(port, int'(s_req_tag), longint'(cycle))]  = why;
         waited <= 0;
+        for (int w = 0; w < WAIT_KINDS; w++) why[w] = 0;
       end else if (s_req_valid) begin
         waited <= waited + 1;
+        if (hold_full) why[WAIT_HOLD]++;
+        else if (answer_valid) why[WAIT_ANSWER]++;
+        else if (fence_valid) why[WAIT_FENCE]++;
+        else why[WAIT_OTHER]++;
       end
 
       // Close the episode answered in the cycle before, under the tag of its response
@@ -132,6 +141,7 @@ bind dz_l1_tlb dz_hit_l1_probe #(
     .s_ret_valid(s_ret_valid),
     .s_ret_slot(s_ret_slot),
     .answer_valid(answer_valid),
+    .hold_full(hold_full),
     .answer_slot(slots.answer_slot),
     .slot_state_reg(slots.slot_state_reg),
     .slot_state_next(slots.slot_state_next),

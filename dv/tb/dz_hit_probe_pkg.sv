@@ -58,8 +58,16 @@ package dz_hit_probe_pkg;
   byte took[SLICES][RING];
   int mismatches = 0;
 
+  // Why ready was low while a request was presented
+  localparam int WAIT_HOLD = 0;
+  localparam int WAIT_ANSWER = 1;
+  localparam int WAIT_FENCE = 2;
+  localparam int WAIT_OTHER = 3;
+  localparam int WAIT_KINDS = 4;
+
   // Request presented with ready low: cycles waited, by port and acceptance cycle
   int present_wait[longint];
+  int present_why[longint][WAIT_KINDS];
 
   function automatic bit on();
     if (!enabled_read) begin

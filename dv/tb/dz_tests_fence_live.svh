@@ -97,6 +97,9 @@ longint unsigned live_issue_cycles[LK_KINDS][$];
 // PTE reads by address, and reads in flight, from the AXI read channels
 live_read_t live_reads[longint unsigned][$];
 longint unsigned live_read_addr[MAX_SLICES][4];
+
+// AtomicCompares by address, as the cycles of their write addresses
+longint unsigned live_atomics[longint unsigned][$];
 longint unsigned live_read_start[MAX_SLICES][4];
 bit live_read_open[MAX_SLICES][4];
 bit live_atomic_open[MAX_SLICES][4];
@@ -146,6 +149,8 @@ always @(posedge clk) begin
           live_read_start[s][id] = cycle;
           live_read_open[s][id] = 1'b1;
         end
+        if (m_axi_awvalid[s] && m_axi_awready[s])
+          live_atomics[64'(m_axi_awaddr[s*`DZ_PA_W+:`DZ_PA_W])].push_back(cycle);
       end
     end
   end
@@ -289,6 +294,7 @@ task automatic live_setup(bit cold_only);
   live_measured.delete();
   live_rewarm_cycles.delete();
   live_reads.delete();
+  live_atomics.delete();
   live_log_reads = 1'b1;
   live_report_start();
   if (!$value$plusargs("live_fences=%d", live_fence_count)) live_fence_count = 100;
@@ -730,7 +736,10 @@ function automatic void live_load_report();
   check(l1_hits[1] * 20 <= total[1], $sformatf(
         "fence_live: at most 5%% of the stated load hits its L1 (%0d of %0d)", l1_hits[1], total[1]));
   live_l2_by_kind();
-  if (dz_hit_probe_pkg::on()) live_hit_breakdown();
+  if (dz_hit_probe_pkg::on()) begin
+    live_hit_breakdown();
+    live_present_breakdown();
+  end
 endfunction
 
 function automatic int live_rewarm_max();
