@@ -1237,6 +1237,16 @@ group's first presentation and its last done. The run also counts the L2 hits th
 with ready low before acceptance, and checks that the wait the probe saw at each L2 hit's L1 port
 equals the one the core model recorded. The breakdown itself only prints.
 
+The live runs with ``+hit_probe`` also break down every L2 hit that takes more than 14 cycles
+counted from presentation, which is how the figure counts. The probe splits each request's wait for
+acceptance by what held ready low in each cycle: a full holding register, an answer cycle of the L1,
+a fence in that cycle, or another reason. Those waits and each segment's loss against its shortest
+length are added up, and the largest is named as the cause (``hit_present_slow`` and
+``hit_present_cause``). For a request that waited for a full holding register the run names what
+the four miss slots held when it was presented, and counts the occupants whose own requests saw an
+AtomicCompare to their leaf (``hit_present_held_behind``). ``hit_present_ingress`` gives what the
+slice took while those requests waited in ingress. This breakdown only prints as well.
+
 Cover points
 ------------
 
@@ -1877,3 +1887,10 @@ sensitive to the arguments of the tasks and functions it calls, but not to what 
 when only that signal changes, in an event-driven simulator and in a call that Verilator keeps,
 while synthesis builds the logic from everything the body reads. Simulation and the netlist would
 then disagree.
+
+The bound checkers in ``dv/checkers/`` follow the same rule. An ``always_comb`` block there calls
+only functions that take what they read as arguments, the checker's own fence log and reference
+arrays included. A rule that needs more of the module's state than it can pass is evaluated at the
+clock edge instead, as the L1 checker's fence rule is. An ``always_comb`` block should also wake on
+what its functions read, but a build that keeps the call as a call can evaluate the block before
+such a signal has settled, so a check would use a value one change old.
