@@ -384,7 +384,7 @@ module dz_walk_context #(
       // Cover a walk with an atomic in flight by its known leaf at the leaf's size
       // A 4 KiB leaf is compared by page, every larger leaf by its blocks. The walk's own page
       // stands for its leaf.
-      leaf_exact[i] = (s1_level_reg[i] == 2'd0) && !s1_pte_reg[i][`DZ_PTE_N];
+      leaf_exact[i] = (s1_level_reg[i] == {`DZ_LEVEL_W{1'b0}}) && !s1_pte_reg[i][`DZ_PTE_N];
       leaf_cover[i] = leaf_exact[i] ?
           (((vpn_reg[i][`DZ_VPN_W-1:4] == s_mark_first) && s_mark_pages[{1'b0, vpn_reg[i][3:0]}]) ||
            ((vpn_reg[i][`DZ_VPN_W-1:4] == s_mark_last) && s_mark_pages[{1'b1, vpn_reg[i][3:0]}])) :
