@@ -439,12 +439,12 @@ walk reads its next PTE after the fence. A G-stage-only walk (vsatp Bare) is mar
 An address-specific HFENCE.GVMA marks a walk only if the walk has started the G-stage translation of a
 guest-physical page that the fence's blocks meet. A walk records each guest-physical address when its
 translation starts (a nested-TLB lookup, a G-stage walk, or a stage-1 walk-cache hit that yields a
-table's guest-physical address), in one of five slots, one for each VS-stage table level and one for
-the final address, and keeps them until it completes. A slot is compared at the size of its G-stage
-leaf once that leaf is read, and before then at the largest page the G stage can still return. A
-nested-TLB hit is compared at the leaf size the entry holds. A translation that starts in the cycle
-the fence enters is compared at once. A walk whose G stage is Bare is marked by VMID. A fence of all
-addresses marks every walk of the address spaces it covers.
+table's guest-physical address), in one of six slots, one for each of the five VS-stage table levels
+of Sv57 and one for the final address, and keeps them until it completes. A slot is compared at
+the size of its G-stage leaf once that leaf is read, and before then at the largest page the G stage
+can still return. A nested-TLB hit is compared at the leaf size the entry holds. A translation that
+starts in the cycle the fence enters is compared at once. A walk whose G stage is Bare is marked by
+VMID. A fence of all addresses marks every walk of the address spaces it covers.
 
 A walk completion waiting to enter is marked by an address SFENCE.VMA or HFENCE.VVMA when the fence's
 blocks overlap its leaf page (its VS-stage leaf at V=1), and by an address HFENCE.GVMA when they meet

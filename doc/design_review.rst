@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work, by working concrete
 cases through it. A second review and the protocol models added further cases, and a review of the
-RTL against the interface specification added the last seven. Every case below is
+RTL against the interface specification added the last seven. Every case of the first table is
 fixed in the architecture. The last column names the ``make test`` test (``top_`` for the top
 level, ``unit_`` for a unit testbench), the ``make model`` configuration or the flow target that
 covers the case.
@@ -397,3 +397,54 @@ settle report. The plan was reviewed against the requirements before it was buil
        ``top_fence_ad_covered_super``, ``unit_walker_fence_ad_uncovered``,
        ``unit_walker_fence_ad_covered_4k``, ``unit_walker_fence_ad_covered_super``,
        ``make perf-live FILTER=top_perf_fence_serial_ad``
+
+Release 1.1 review: Sv57 and Sv57x4
+-----------------------------------
+
+The plan for Sv57 and Sv57x4 was reviewed in the same way before it was built. Two cases below are
+fixed and one needs no change. The slow L2 hits behind full miss slots are not fixed, and the README
+lists the missed L2-hit figures among its known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - Sv57x4 walks of 35 reads hold all four miss slots of an L1 port, and a later request that
+       would hit the L2 waits in the holding register for hundreds of cycles. With one miss in ten
+       walking, a port has all four slots held by walks about a quarter of the time.
+     - Medium
+     - None built. The slow hits are traced first. The candidate sends a miss that waits in the
+       holding register to the L2 as a probe that takes no MSHR and starts no walk, and writes its
+       answer into the holding register, so L2 hits pass walks while the L1 keeps four miss slots.
+     - ``make perf-live FILTER=top_perf_fence_burst_single`` and
+       ``make perf-live FILTER=top_perf_fence_serial_ad`` (the L2-hit figures counted from
+       presentation, after bursts of fences and with A/D updates), and the same runs with
+       ``+hit_probe``, which name what the four slots held. The live load uses Sv48 and Sv48x4, so
+       it has no Sv57x4 walk.
+   * - V=1 with vsatp Bare, hgatp Sv57x4 (or Sv48x4) and VA 0x0800_0000_0000_3000. A guest page
+       fault that reports only bits 58:0 of the guest-physical address (49:0 in release 1.0) gives
+       htval an in-range address that is wrong. A VS-stage PTE whose PPN points above the G-stage
+       range is reported the same way.
+     - Medium
+     - The response carries the whole 64-bit guest-physical address. At Sv57x4 no PTE can point
+       above the range, because a 44-bit PPN reaches only 56 bits.
+     - ``top_gpa_above_range`` at Sv39x4, Sv48x4 and Sv57x4, ``unit_l1_tlb_seed1`` (case
+       ``sv57_local``), ``unit_walker_sv57x4`` (a VS table above the Sv48x4 range), and the
+       ``make isa`` cases above each G-stage range, whose htval Spike reports
+   * - The plan named a G-stage fault on any of the five VS-stage non-leaf reads, but a five-level
+       walk makes four non-leaf reads and one leaf read.
+     - Low
+     - The rule names all five VS-stage PTE reads. Each gives a guest page fault with that PTE's
+       guest-physical address and the implicit flag.
+     - ``top_sv57x4_gfault_levels``, ``unit_walker_sv57x4``, the ``make isa`` cases with a G-stage
+       fault on each VS-stage read, and the cover point ``cg_walk_vs_guest_fault.level``
+   * - A G-stage-only entry of guest-physical page 0x80002 and a VS-stage entry of VA 0x8000_2000
+       with ASID 0 in the same VMID appear to share one key.
+     - None
+     - None needed. Entries already carry the stage-1 Bare bit and the ASID domain in their key and
+       in MSHR merging, and the word budget of the set array includes that bit.
+     - ``top_sv57x4_bare_key``, ``top_vsatp_bare_to_paged_sv57x4``

@@ -54,11 +54,72 @@ Unit tests
        while one refused miss waits, and checks that none of them takes an MSHR first and that the
        refused miss is answered within the bound of the interface specification. ``parity_ways``
        corrupts two ways of one set and expects one event that reports two failing ways.
+       ``sp_256t``, ``sp_random``, ``history_256t``, ``high_tag``, ``top_fences`` and
+       ``high_merge`` test 47-bit pages and 256 TiB entries. ``sp_256t`` drives the superpage array
+       alone against a model of its own, with 256 TiB fills, hits and overlaps at the top of the
+       space and on the high VPN bits, fills in consecutive cycles, single-page, range and wrapping
+       fences, and an HFENCE.VVMA that meets a combined entry at its 256 TiB VS-stage size.
+       ``sp_random`` adds random fills, fences and lookups over pages that include the top of the
+       space. ``history_256t`` has the fence history judge completions of 256 TiB and smaller leaves
+       against fences at the top of the space, at the last page of a 256 TiB page and on the high
+       VPN bits. ``high_tag`` fills 4 KiB pages with every VPN bit above bit 37 set beside a low page
+       of the same set. A flip of a tag bit together with its parity bit must make the page miss
+       without a parity error, and a flip of any bit of the 256x34 macro alone must give one parity
+       error and a walk. ``top_fences`` applies single-page, range, wrapping and ASID fences at the
+       top of the space to 4 KiB entries and superpages, and ``high_merge`` checks that misses to
+       pages that differ only in VPN bit 40 walk separately and that equal pages merge.
    * - ``dv/unit/walker``
      - ``dz_walker``
      - ``unit_walker_single``, ``malformed``, ``permissions``, ``napot``, ``updates``, ``nested``,
        ``guest``, ``caches``, ``marks``, ``reset``, ``random_1`` to ``random_3``, ``all_4``,
-       ``concurrent``, ``cache_roots``, ``cache_fences`` and ``fence_marks``
+       ``concurrent``, ``cache_roots``, ``cache_fences``, ``fence_marks``, ``sv57``, ``sv57x4``,
+       ``fence_ad_uncovered``, ``fence_ad_covered_4k``, ``fence_ad_covered_super``,
+       ``gvma_ntlb_ad``, ``gvma_2m_other_page``, ``fence_ad_mark_before_compare`` and
+       ``fence_ad_mark_in_retry``.
+
+       ``sv57`` and ``sv57x4`` take their expected results from the translation rules of the RISC-V
+       privileged architecture, applied to the tables that the testbench builds. ``sv57`` walks to a
+       leaf at every level for every access, and a 4 KiB walk with no walk-cache entry must make five
+       reads. It places a misaligned leaf at every superpage level and a 256 TiB leaf with PPN bit
+       35 set, and makes the root PTE invalid and the root read fail with an AXI error. A walk under
+       a cached level-4 entry must read four PTEs and one with another VPN[4] five, entries of an
+       Sv39 walk on the same root and ASID must never serve an Sv57 walk, and a walk after its ASID's
+       fence must read a new level-3 table. An SFENCE.VMA of another page of a 256 TiB leaf during
+       that leaf's read must mark the walk, and one of the next 256 TiB page must not. The same holds
+       for HFENCE.GVMA at a 256 TiB G-stage leaf, and at the 256 TiB G-stage leaf that holds every
+       VS-stage table of a nested walk.
+
+       ``sv57x4`` walks G-stage-only Sv57x4 leaves at every level with 59-bit guest-physical
+       addresses. A walk under a cached level-4 G-stage entry must read four PTEs, a page in the
+       nested TLB none and a page that differs in bit 58 five. It places a misaligned G-stage leaf at
+       every superpage level, makes the G-stage root PTE invalid and the G-stage root read fail, and
+       checks that entries of an Sv39x4 walk on the same root and VMID never serve an Sv57x4 walk. A
+       nested Sv57 over Sv57x4 walk must make 35 reads, with at most 4 cycles of the walker's own
+       between a read's data and the next read, and a warm walk one read. 256 TiB VS-stage leaves
+       over a 256 TiB and a 4 KiB G-stage leaf must report the smaller size. A G-stage fault on each
+       of the five VS-stage PTE reads, and on the leaf table's page when the stage-1 cache gives its
+       address after its nested-TLB entry was fenced, must give a guest page fault with that PTE's
+       guest-physical address and the implicit flag. A VS-stage table pointer above the Sv48x4
+       range must give the whole guest-physical address.
+
+       The seven fence tests run on 40-cycle memory and watch the slice's settle report while an
+       AtomicCompare is in flight. ``fence_ad_uncovered``, ``fence_ad_covered_4k`` and
+       ``fence_ad_covered_super`` fence, during a walk's A compare, the next page of the walk's
+       16-page block, the walk's own 4 KiB page, and another page of its 2 MiB leaf in another block.
+       An uncovered fence must settle within 3 cycles with the compare still in flight, and a covered
+       one only after the compare's response and within 3 cycles of it. The walk must be marked when
+       the reference model's leaf meets the fence's blocks, and must make one compare.
+       ``gvma_ntlb_ad`` runs a store whose VS leaf table's guest page comes from the nested TLB, with
+       a D compare in flight, and fences that page (covered) and an untranslated page of its block
+       (marked, not covered) by HFENCE.GVMA. ``gvma_2m_other_page`` fences another 4 KiB page of the
+       2 MiB G-stage leaf that holds the VS tables, outside every table's 16-page block, with the
+       leaf taken from the nested TLB and again read from memory, and the fence must cover the walk.
+       ``fence_ad_mark_before_compare`` fences a page during the leaf read of a walk that needs A,
+       which must then make no compare, and then marks a walk whose compare waits while another
+       walk's compare holds the channel. The slice must settle within 3 cycles, and the marked walk
+       must never send its compare. ``fence_ad_mark_in_retry`` fences a walk while it checks its PTE
+       again after a lost compare. The slice must settle with no compare in flight, and the walk
+       must make no retry.
    * - ``dv/unit/mem_port``
      - ``dz_mem_port``
      - ``unit_mem_port_seed1`` to ``seed3``
@@ -67,7 +128,10 @@ Unit tests
      - ``unit_sweep_seed1`` to ``seed3``
    * - ``dv/unit/shootdown``
      - ``dz_shootdown`` with the fence tree
-     - ``unit_shootdown_seed1`` to ``seed3``
+     - ``unit_shootdown_seed1`` to ``seed3``. Among their cases, slice 0 holds its settle report
+       while two fences pass. Phase 2 and the drain of both must complete, no done pulse may come
+       while the settle is held, and the first fence's done must follow the release within 8
+       cycles.
    * - ``dv/unit/ctrl``
      - ``dz_ctrl``
      - ``unit_ctrl_seed1`` to ``seed3``
@@ -1066,9 +1130,9 @@ guard figures are a report, not a target.
 Every live run checks the longest response time of any request against the interface
 specification's bound on a request's response time under fences (section Response time under
 fences). The bound is computed in one testbench function, ``response_bound``, as (R + 1) * Q * W cycles with
-R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1, STARVE_LIMIT = 8, Q = 9 and W = 28 * (L + 4), where L is
+R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1, STARVE_LIMIT = 8, Q = 9 and W = 39 * (L + 4), where L is
 the largest read latency given to the memory models in the run (70 cycles in these runs). That is
-5,389,272 cycles at eight cores and 2,256,408 at two. The log names the slowest request's port,
+7,506,486 cycles at eight cores and 3,142,854 at two. The log names the slowest request's port,
 address space and page, and a request still open at the end fails the check. A request left
 unanswered for 20,000 cycles is still reported by the scoreboard as a hang, long before this bound.
 
@@ -1272,13 +1336,13 @@ is no longer short fails it.
      - Goal per bin
      - Sampled in
    * - ``cg_walk_leaf.size_by_stage_by_access``
-     - leaf page size (4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB) by stage (single-stage, VS, G) by access
-       (fetch, load, store or AMO), 45 bins
+     - leaf page size (4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB, 256 TiB) by stage (single-stage, VS, G)
+       by access (fetch, load, store or AMO), 54 bins
      - 1
      - ``dz_walker``, at a walk step that completes without a fault
    * - ``cg_walk_fault.kind_by_level_by_stage``
      - page fault at stage 1, access fault at stage 1 or G, guest-page fault at G, each at levels 0 to
-       3, 16 bins
+       4, 20 bins
      - 1
      - ``dz_walk_step``, at a walk step that completes with a fault
    * - ``cg_fence_form.kind_by_form``
@@ -1307,6 +1371,19 @@ is no longer short fails it.
        TLB, 3 bins
      - 10
      - ``dz_walker``
+   * - ``cg_walk_cache_level.level4``
+     - a walk that starts from a level-4 entry of the stage-1 non-leaf cache or of the G-stage
+       non-leaf cache, 2 bins
+     - 1
+     - ``dz_walker``
+   * - ``cg_walk_reads.reads``
+     - a completed walk that made 35 PTE reads, the full Sv57 over Sv57x4 walk
+     - 1
+     - ``dz_walker``, at each completed walk
+   * - ``cg_walk_vs_guest_fault.level``
+     - a G-stage fault on a VS-stage PTE read, by the level of that PTE, levels 0 to 4, 5 bins
+     - 1
+     - ``dz_walker``, at a walk step that completes with a guest page fault and the implicit flag
    * - ``cg_walk_axi_error.purpose``
      - an AXI error on a single-stage PTE read, a VS PTE read, a G-stage read for a VS PTE address,
        for an A/D update address or for the final address, and on an A/D update, 6 bins
@@ -1341,6 +1418,10 @@ is no longer short fails it.
      - an L1 hit on a 256 TiB page
      - 1
      - ``dz_l1_tlb``, at each lookup that hits
+   * - ``cg_sp_array_hit.hit_256t``
+     - a superpage array hit on a 256 TiB page
+     - 1
+     - ``dz_sp_array``
 
 Verilator does not return covergroup figures to the simulation, so the check reads them from the
 merged coverage file.
