@@ -192,8 +192,9 @@ Translation responses
      - The guest page fault was taken on an implicit access (a VS-stage PTE read or A/D update).
 
 The physical address of the access is ``{m_?rsp_ppn, va[11:0]}``. At V=1 the page size is the smaller
-of the VS-stage and G-stage leaf sizes. The memory type is the leaf's PBMT field, and at V=1 a non-zero
-G-stage PBMT overrides the VS-stage one, as Svpbmt specifies. On a guest page fault on the explicit
+of the VS-stage and G-stage leaf sizes. The memory type is the leaf's PBMT field. At V=1 the two stages apply in
+turn, as Svpbmt specifies: a non-zero G-stage PBMT overrides the PMA, and a non-zero VS-stage PBMT
+then overrides the result. On a guest page fault on the explicit
 access, ``m_?rsp_gpa`` is the full guest-physical address of the access, offset included. On an
 implicit access it is the guest-physical address of the PTE that was being read or updated. Every bit
 of the address is given, including bits above the range of the hgatp mode, so htval can be written

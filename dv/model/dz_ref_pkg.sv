@@ -629,7 +629,7 @@ package dz_ref_pkg;
               ))
             return fault_rsp;
           if (g_size < final_size) final_size = g_size;
-          if (g_pbmt != 0) final_pbmt = g_pbmt;
+          if (final_pbmt == 0) final_pbmt = g_pbmt;
         end
         return rsp_ok(pa, final_size, final_pbmt);
       end

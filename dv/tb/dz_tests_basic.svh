@@ -483,8 +483,8 @@ task automatic test_pbmt();
     ));
     check_map(0, SIDE_D, va, ACC_LOAD, PRIV_U, 1, 64'h3_2000_0000, `DZ_SIZE_4K, 1,
               "VS NC over G PMA");
-    check_map(0, SIDE_D, va + 64'h1000, ACC_LOAD, PRIV_U, 1, 64'h3_2000_1000, `DZ_SIZE_4K, 2,
-              "G IO overrides VS NC");
+    check_map(0, SIDE_D, va + 64'h1000, ACC_LOAD, PRIV_U, 1, 64'h3_2000_1000, `DZ_SIZE_4K, 1,
+              "VS NC overrides G IO");
     check_map(0, SIDE_D, va + 64'h2000, ACC_LOAD, PRIV_U, 1, 64'h3_2000_2000, `DZ_SIZE_4K, 1,
               "G NC under VS PMA");
 

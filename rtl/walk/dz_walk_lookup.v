@@ -344,8 +344,8 @@ module dz_walk_lookup #(
   assign m_final_ppn = combine_g ? combine_g_ppn : s_s1_ppn;
   assign m_final_size = !combine_g ? s_s1_size :
       (!s_s1_present || (combine_g_size < s_s1_size)) ? combine_g_size : s_s1_size;
-  assign m_final_pbmt = (combine_g && (combine_g_pbmt != `DZ_PBMT_PMA)) ?
-      combine_g_pbmt : (s_s1_present ? s_s1_pbmt : `DZ_PBMT_PMA);
+  assign m_final_pbmt = (s_s1_present && (s_s1_pbmt != `DZ_PBMT_PMA)) ? s_s1_pbmt :
+      (combine_g ? combine_g_pbmt : `DZ_PBMT_PMA);
   assign m_final_perm = s_s1_present ? s_s1_perm : {`DZ_PERM_W{1'b1}};
   assign m_final_gperm = combine_g ? combine_g_gperm : {`DZ_GPERM_W{1'b1}};
   assign m_final_global = s_s1_present && s_s1_leaf_global;

@@ -285,8 +285,8 @@ module tb_ref_model;
         0
     ));
     void'(pt_map(PT_SV48X4, groot, 64'h2000_1000, 64'hC_1000_0000, 0, PTE_GSTAGE | PTE_PBMT_IO, 0));
-    expect_ok("2M over 4K, IO over NC", make_req(64'h60_1234, ACC_LOAD, PRIV_S, 1), ctx, build_full,
-              64'hC1_0000, SIZE_4K, 2);
+    expect_ok("2M over 4K, VS NC over G IO", make_req(64'h60_1234, ACC_LOAD, PRIV_S, 1), ctx,
+              build_full, 64'hC1_0000, SIZE_4K, 1);
     void'(pt_map(PT_SV48X4, groot, 64'h8000_0000, 64'h40_0000_0000, 2, PTE_GSTAGE, 0));
     void'(pt_map_guest(
         PT_SV48,
