@@ -438,12 +438,21 @@ module tb_l2_slice;
   longint unsigned alloc_at[int];
   string test_name = "";
 
+  // Stop after this many failed checks, because a broken slice that hangs every drain would
+  // otherwise run for far longer than its failures need
+  localparam int FAIL_LIMIT = 100;
+
   function automatic void pass_check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       $display("[%0d] %s: FAIL %s", cycle, test_name, what);
+      if (failed == FAIL_LIMIT) begin
+        $display("tb_l2_slice: %0d passed, %0d failed", passed + checks_passed,
+                 failed + checks_failed);
+        $fatal(1, "tb_l2_slice: stopped after %0d failed checks", FAIL_LIMIT);
+      end
     end
   endfunction
 
