@@ -7,7 +7,9 @@ yosys -import
 foreach lib $::env(DZ_GATE_LIBS) {
   read_liberty -ignore_miss_func -ignore_miss_dir $lib
 }
-read_verilog -lib $::env(DZ_GATE_RAM)
+foreach ram $::env(DZ_GATE_RAM) {
+  read_verilog -lib $ram
+}
 read_verilog $::env(DZ_GATE_NETLIST)
 hierarchy -check -top dz_top
 

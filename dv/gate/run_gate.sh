@@ -123,7 +123,7 @@ fi
 # Build the reset testbench in Icarus on one netlist, with the cell models as the platform ships them
 build_reset() {
   pin iverilog -g2012 -o "$2" -Irtl/include -s tb_gate_reset \
-    dv/gate/tb_gate_reset.v "$1" syn/fakeram_256x128.v \
+    dv/gate/tb_gate_reset.v "$1" syn/fakeram_256x128.v syn/fakeram7_256x34.v \
     "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v >"$3" 2>&1
 }
 
@@ -174,7 +174,7 @@ to_logic() {
   echo "gate: cells of $source to logic"
   local begin=$(date +%s)
   rm -f "$out"
-  DZ_GATE_LIBS="$gate_libs" DZ_GATE_RAM=syn/fakeram_256x128_blackbox.v DZ_GATE_NETLIST="$source" \
+  DZ_GATE_LIBS="$gate_libs" DZ_GATE_RAM="syn/fakeram_256x128_blackbox.v syn/fakeram7_256x34_blackbox.v" DZ_GATE_NETLIST="$source" \
     DZ_GATE_OUT="$out" pin yosys -q -l "${out%.v}.log" -c dv/gate/cells_to_logic.tcl \
     >/dev/null 2>&1 || { tail -5 "${out%.v}.log"; return 1; }
   echo "gate: conversion took $(($(date +%s) - begin)) s"
@@ -198,7 +198,7 @@ build_top() {
   # shellcheck disable=SC2086
   OPT_CXX=-O0 BUILD_JOBS=${GATE_JOBS:-4} pin scripts/build_sim.sh all "$dir" tb_top \
     "$bdir/files.f" $gargs $gate_defines --x-assign unique --x-initial unique -Wno-PINNOTFOUND --output-groups 0 \
-    "$source" syn/fakeram_256x128.v || return 1
+    "$source" syn/fakeram_256x128.v syn/fakeram7_256x34.v || return 1
   echo "gate: Verilator build took $(($(date +%s) - begin)) s"
 }
 
