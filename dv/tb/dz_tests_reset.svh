@@ -272,6 +272,31 @@ function automatic fence_t reset_fence(int core);
   endcase
 endfunction
 
+// Fence events since reset that a counter read with its setup phase in cycle setup sees. A fence
+// counts in the cycle after its acceptance, and fences accepted in one cycle, or while earlier ones
+// wait, count one per cycle in the cycles that follow. An event in cycle t is seen from setup t+2.
+function automatic longint unsigned reset_fences_counted(longint unsigned release_cycle,
+                                                         longint unsigned setup);
+  longint unsigned accepted[longint unsigned];
+  longint unsigned waiting = 0;
+  longint unsigned counted = 0;
+  foreach (fences[i])
+  if (fences[i].accepted && fences[i].accept_cycle > release_cycle) begin
+    if (!accepted.exists(fences[i].accept_cycle)) accepted[fences[i].accept_cycle] = 0;
+    accepted[fences[i].accept_cycle]++;
+  end
+
+  // Step through the cycles up to the last event the read sees
+  for (longint unsigned t = release_cycle + 1; t + 2 <= setup; t++) begin
+    if (waiting > 0) begin
+      counted++;
+      waiting--;
+    end
+    if (accepted.exists(t)) waiting += accepted[t];
+  end
+  return counted;
+endfunction
+
 // Check that each done pulse after a reset follows one drain acknowledge of every core per fence
 task automatic reset_check_drains(longint unsigned release_cycle);
   longint unsigned done_cycles[$];
@@ -321,6 +346,7 @@ task automatic reset_round(int round, int requests, space_t spaces[$], ref int o
   logic [11:0] apb_address;
   longint unsigned release_cycle;
   longint unsigned fences_after;
+  longint unsigned counter_setup;
   logic [31:0] data;
   bit error;
   string trigger_name = "PTE reads";
@@ -532,20 +558,21 @@ task automatic reset_round(int round, int requests, space_t spaces[$], ref int o
   apb_expect(SPEC_REG_CTRL, 32'h1, 32'h3, 1'b0, "reset_first_cycle: CTRL reset value");
   u_apb.read(SPEC_REG_COUNTER + 12'(8 * SPEC_COUNTER_FENCES), data, error);
   begin
-    longint unsigned low = 0;
-    longint unsigned high = 0;
-    foreach (fences[i]) begin
-      if (!fences[i].accepted || fences[i].accept_cycle <= release_cycle) continue;
-      if (fences[i].accept_cycle + 2 <= u_apb.setup_cycle) low++;
-      if (fences[i].accept_cycle <= u_apb.setup_cycle) high++;
-    end
-    fences_after = high;
-    check(!error && data >= low && data <= high, $sformatf(
-          "reset %0d: fence counter %0d, expected %0d to %0d fences accepted since reset",
+    string accepts = "";
+    longint unsigned expected = reset_fences_counted(release_cycle, u_apb.setup_cycle);
+    foreach (fences[i])
+    if (fences[i].accepted && fences[i].accept_cycle > release_cycle &&
+          fences[i].accept_cycle <= u_apb.setup_cycle)
+      accepts = {accepts, $sformatf(" %0d", fences[i].accept_cycle)};
+    fences_after  = expected;
+    counter_setup = u_apb.setup_cycle;
+    check(!error && data == expected, $sformatf(
+          "reset %0d: fence counter %0d read with its setup phase in cycle %0d, expected %0d (fences accepted since reset in cycles%s)",
           round,
           data,
-          low,
-          high
+          u_apb.setup_cycle,
+          expected,
+          accepts
           ));
   end
 
@@ -586,8 +613,8 @@ task automatic reset_round(int round, int requests, space_t spaces[$], ref int o
   reset_check_drains(release_cycle);
   axi_log_on = 1'b0;
   $display(
-      "[%0d] reset_first_cycle: reset %0d done, %0d first-cycle fences, %0d fences since reset by the counter, APB %s",
-      cycle, round, fence_ids.size(), fences_after, apb_name);
+      "[%0d] reset_first_cycle: reset %0d done, %0d first-cycle fences, %0d fences since reset by the counter read with its setup phase in cycle %0d, APB %s",
+      cycle, round, fence_ids.size(), fences_after, counter_setup, apb_name);
 endtask
 
 task automatic test_reset_first_cycle();
