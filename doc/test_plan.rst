@@ -245,7 +245,9 @@ every response with the scoreboard and compares the results it expects with the 
        follow one drain acknowledge of every core per fence. From each reset on, a core's k-th drain
        request must come after the k-th fence accepted since that reset, so no core gets more drain
        requests than fences accepted since reset. ``DOMAIN``, ``CTRL`` and ``VERSION`` must read
-       their reset values, and the fence counter must count from zero.
+       their reset values. The fence counter must read exactly the fences accepted since reset
+       whose count events the read can see, one event per cycle from the cycle after acceptance
+       and visible from the read whose setup phase is two cycles after the event.
      - default, c1s1, no_hyp
    * - ``top_fences``
      - SFENCE.VMA by address, by ranges of 12 and 40 pages, by ASID and for all, and with two-stage

@@ -27,23 +27,26 @@ across the cluster in bounded time.
 
 ## Release
 
-This is release 1.0 of Desenzano-TLB. The VERSION register (offset 0x004) reads 0x00010000, major
-version 1 and minor version 0, as rtl/include/dz_defs.vh and the register header sw/dz_tlb_regs.h
-give. No file of rtl/ has changed since commit 98e8c0d. The measured results below name the commit
-of each figure, and the known issues list every figure this release misses, with its best value,
-and every sign-off run it has not finished.
+The last release is 1.0, whose RTL is that of commit 98e8c0d. Since then the RTL has gained Sv57 and
+Sv57x4 and the fence precision under A/D updates described in the architecture document, and a
+fix to the order in which the two stages' Svpbmt types apply. These changes are not yet a release,
+so the VERSION register (offset 0x004) still reads 0x00010000, major version 1 and minor version 0,
+as rtl/include/dz_defs.vh and the register header sw/dz_tlb_regs.h give. The measured results below
+say which figures come from the release 1.0 RTL and which from the current RTL, and name the commit
+of each. The known issues list every figure that is missed, with its best value, and every sign-off
+run that has not been made on the current RTL.
 
 ## Features
 
 | feature | what is built |
 | --- | --- |
-| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB and 512 GiB pages, one-cycle hits back to back, four misses outstanding plus a holding register, hit-under-miss, one-cycle invalidate by match |
+| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB pages, one-cycle hits back to back, four misses outstanding plus a holding register, hit-under-miss, one-cycle invalidate by match |
 | request network | 16 ports to 4 slices, hashed slice select, two credited ingress entries per port and slice, oldest-first arbitration by age matrix |
-| L2 TLB | per slice 256 sets by 4 ways in single-port SRAM macros behind a wrapper, a 32-entry superpage array, parity that invalidates and forces a rewalk |
+| L2 TLB | per slice 256 sets by 4 ways in single-port SRAM macros behind a wrapper (a 256x128 and a 256x34 macro per way), a 32-entry superpage array, parity that invalidates and forces a rewalk |
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
-| walkers | four per slice on one datapath, Sv39, Sv48, Sv39x4 and Sv48x4 with the full nested walk, Svnapot, Svpbmt, Svadu by AtomicCompare with retry |
+| walkers | four per slice on one datapath, Sv39, Sv48 and Sv57, and Sv39x4, Sv48x4 and Sv57x4 with the full nested walk of up to 35 PTE reads, Svnapot, Svpbmt, Svadu by AtomicCompare with retry |
 | walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB, keyed by the roots they were read under |
-| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, sent as an ordered stream in three phases (slices, L1s, drain) over a registered hub tree, with A/D settle and a starvation guard, walks in flight stopped from filling by per-walk marks, single-page fences that clear only the L2 ways and L1 entries they cover, and ranges of up to 16 pages cleared in one step |
+| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, sent as an ordered stream in three phases (slices, L1s, drain) over a registered hub tree, with A/D settle that waits only for the AtomicCompares of walks a fence covers, a starvation guard, walks in flight stopped from filling by per-walk marks, single-page fences that clear only the L2 ways and L1 entries they cover, and ranges of up to 16 pages cleared in one step |
 | sweeps | per-slice set sweeps with a four-entry pending-invalidation filter |
 | control | per-core context registers with ASID domains, APB4 registers, counters, parity log, register header in sw/ |
 | build options | `HYP_EN`, `SVADU_EN`, `SVNAPOT_EN` and `PARITY_EN`, each removable |
@@ -86,7 +89,7 @@ and `make gate` also needs Icarus Verilog.
 | `make test` | every unit test and every top-level test of dv/tb/tests.txt, ending with `test: N passed, M failed` | no, CI runs `make coverage` instead |
 | `make coverage` | the same tests on coverage builds, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt | yes |
 | `make elab` | Yosys elaboration of the default build and of the reduced layout build, which must find no latch, combinational loop, undriven or multiply driven net | yes |
-| `make isa` | the reference model against Spike on 324 single-stage and two-stage cases | yes |
+| `make isa` | the reference model against Spike on 490 single-stage and two-stage cases, Sv57 and Sv57x4 included | yes |
 | `make formal` | the bounded SymbiYosys proofs of the L1 TLB and one L2 slice with their reachability covers | yes |
 | `make mutants` | the 30 rows of dv/mutants/mutants.tsv, for every unit whose unit tests passed in the last test run | yes |
 | `make rule-faults` | the deliberate one-line faults of dv/mutants/rule_faults.tsv, each removing one fence rule, applied alone to a copy of rtl/ and run against the top-level test that must fail on it (`ID=R001` runs one row) | no |
@@ -165,7 +168,7 @@ CI runs directed tests of normal translation, the registers, every corner case o
 requirements, the cases of the design review and the counterexamples of the protocol models, the
 latency measurements and shortened live fence runs at two cores and two slices. It also runs random
 tests at the default build, at one core and one slice and on each build with an option removed. The
-random test draws requests over seven address spaces with every page size in both stages, AXI
+random test draws requests over ten address spaces, Sv57 and Sv57x4 among them, with every page size in both stages, AXI
 errors, PTE edits racing AtomicCompares, APB traffic, fences and resets in mid-traffic. `make
 regress` runs more seeds, and `make perf-live` the full live fence runs at eight cores. The test plan
 lists every test, its knobs and its cover points.
