@@ -127,8 +127,8 @@ fail its stage.
 `make pnr` lays out the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because
 that build is 312,693 cells before placement. That build also reduces each L1 TLB to 8 entries and,
 per slice, the superpage array to 4 entries, the MSHRs to 4, the two non-leaf walk caches to 4
-entries each, the nested TLB to 8 and the filter to 2. The units are the L2 pipeline with its four
-set-array macros, the walker with its walk caches, the request network, the L1 TLB, the MSHR file,
+entries each, the nested TLB to 8 and the filter to 2. The units are the L2 pipeline with its eight
+set-array macros (four on the release 1.0 RTL), the walker with its walk caches, the request network, the L1 TLB, the MSHR file,
 the fence tree with the sequencer, the memory port, the control block and the sweep engine, each at
 its size in that build. All of them use syn/config.mk and syn/constraints.sdc, and
 scripts/flow_check.py checks each one. Three units are laid out at once (`PNR_JOBS`), each with one
@@ -192,62 +192,63 @@ test plan (sections Gate-level runs and Mutants) describes both.
 ## Measured results
 
 Simulation figures come from seed 1, and layout figures from the ASAP7 flow at 450 MHz (2,222 ps).
-Each row names the make target that measured it and, in the row or in the text below the table, the
-commit it was measured on. No file of rtl/ has changed since commit 98e8c0d, so every row measured
-on that commit or a later one (321ab00, 5ac8045, d7b1021, efdc543, d9a9509, c0cbb15, 7fdc633) is a figure of
-this release's RTL. The rows of `make test`, `make coverage` and `bash .ci/run` come from one run of
-`bash .ci/run` on commit c0cbb15, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds; the
-`make test` rows are the figures those tests printed there. Rows measured before commit 98e8c0d
-say which RTL they were measured on and whether it has changed since. A pre-placement path with
-less than 300 ps of setup slack at the slow corner is counted as failing, because wires and buffers
-are not in that figure.
+Each row names the make target that measured it, and its RTL column says whether it was measured on
+the release 1.0 RTL or on the current RTL, by the commit. The release 1.0 rows were measured on
+commit 98e8c0d or on a later commit with the same RTL (321ab00, 5ac8045, d7b1021, efdc543, d9a9509,
+c0cbb15, 7fdc633), or on the earlier commits that the text below the table names. The current RTL
+is that of commit 3680ad5. Later commits change only the reset test's fence counter check, the
+documents and this file, so the figures of commit 3680ad5 hold for them. The `make test`,
+`make coverage` and `bash .ci/run` rows of the current RTL come from one run of `bash .ci/run` on
+commit 4637b8d, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds. A
+pre-placement path with less than 300 ps of setup slack at the slow corner is counted as failing,
+because wires and buffers are not in that figure.
 
-| figure | target | measured | make target |
-| --- | --- | --- | --- |
-| L1 hit latency | the cycle after the request | 1 cycle | `make test FILTER=top_perf_l1` |
-| 32 back-to-back L1 hits, I and D | 32 cycles | 32 cycles | `make test FILTER=top_perf_l1` |
-| L1 hit with four misses outstanding | 1 cycle | 1 cycle | `make test FILTER=top_perf_hit_under_miss` |
-| L2 hit, unloaded | at most 8 cycles | 7 cycles | `make test FILTER=top_perf_l2` |
-| L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | `make test FILTER=top_perf_l2_load` |
-| walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles | `make test FILTER=top_perf_walk` |
-| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | `make test FILTER=top_perf_fence` |
-| a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 21 cycles at eight cores and four slices and at two cores and two slices | `make test FILTER=top_perf_fence_crossing` |
-| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 27 / 27 cycles | `make perf-live FILTER=top_perf_fence_burst_single` |
-| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | `make perf-live FILTER=top_perf_fence_burst_gpa` |
-| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | `make perf-live FILTER=top_perf_fence_serial_single` |
-| single-address fences of live pages, one at a time, same load with A/D updates (`+live_ad=25`), over 100 | at most 32 cycles | 53 / 20 cycles (missed) | `make perf-live FILTER=top_perf_fence_serial_ad` |
-| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 21 / 21 cycles | `make perf-live FILTER=top_perf_fence_serial_gpa` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide and VMID-wide, 27 / 26 for all-VMID HFENCE.GVMA | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for each | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
-| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 26 / 26 cycles | `make perf-live FILTER=top_perf_fence_b2b` |
-| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | `make perf-live FILTER=top_perf_fence_serial_single` |
-| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 33 cycles from presentation (missed), 19 from acceptance | `make perf-live FILTER=top_perf_fence_burst_single` |
-| L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 17 and 19 cycles from presentation (both missed), 13 and 13 from acceptance | `make perf-live FILTER=top_perf_fence_serial_ad` |
-| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it: single-page HFENCE.GVMA one at a time 643 / 538 cycles (refill 12), eight at once 441 / 289 (refill 25); one at a time: ASID-wide 147 / 91 (refill 2,533), VMID-wide 223 / 161 (8,329), all-VMID HFENCE.GVMA 1,062 / 511 (10,611); eight at once: ASID-wide 297 / 205 (4,425), VMID-wide 347 / 185 (9,684), all-VMID HFENCE.GVMA 355 / 232 (9,970); back-to-back ASID-wide 190 / 118 (4,274) | `make perf-live` |
-| starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | `make perf-live` |
-| longest response in the live runs | within the bound of the interface specification (5,389,272 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,568 cycles (a cold page of the guest after all-VMID HFENCE.GVMA fences one at a time); 951 with single-address fences and 1,019 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | `make perf-live` |
-| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | `make regress` |
-| Rumur protocol models | 16 configurations pass and each of 17 deliberate counterexamples is found | 33 passed, 0 failed (`model: 33 passed, 0 failed`), 817 s on commit d7b1021 beside a layout run | `make model` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | `make synth` |
-| one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | `make -C syn synth-slice` |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +573.7 / +809.0 ps, hold +21.4 / +2.8 ps, 312,693 cells and 8 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes on commit 98e8c0d, and the same figures in 6.5 minutes on commit efdc543 beside CI | `make -C syn synth-pnr` |
-| 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
-| 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 1,045 s on eight cores on commit c0cbb15, beside two single-thread layout runs, every stage passing (coverage 726 s with 198 of 199 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 413 s with 30 of 30 killed, formal 117 s with 10 of 10 proofs and covers passing, lint 132 s, elab 235 s, isa 93 s with 324 of 324 cases); 1,048 s on commit efdc543 with the same results; on two cores, 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | `bash .ci/run` |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,364 of 2,366) on commit c0cbb15 | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (630 of 632) on commit c0cbb15 | `make coverage` |
-| cover points of the test plan | every bin at its goal | 15 of 15 cover points complete on commit c0cbb15, none listed short | `make coverage` |
-| sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 172 port-to-port paths (worst +243.8 ps, `check_set` to `check_way_match`) and 1 from reset, 5 minutes, 1.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_sweep`) |
-| memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | `make pnr` (unit `dz_mem_port`) |
-| L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 7 from reset, 32 minutes with three OpenROAD threads, 8.2 GB, on commit 5ac8045 | `make pnr` (unit `dz_l1_tlb`) |
-| walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +42.3 / +498.5 ps, hold +28.5 / +12.6 ps, 44,790 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +125.8 ps) and 7 from reset, 140 minutes, 16.5 GB | `make pnr` (unit `dz_walker`) on commit 135fe48, resumed once from global routing (below) |
-| L2 pipeline of each slice of the reduced build with its four set-array macros, routed | no negative slack, no DRC violation | slice 0: setup +48.7 / +509.8 ps, hold +2.0 / +2.6 ps, 42,131 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +132.6 ps, `check_way_match` to `alloc_valid`) and 13 from reset, 60 minutes, 19.8 GB. Slice 1: setup +102.5 / +530.0 ps, hold +3.2 / +3.0 ps, 41,522 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +177.5 ps, `check_way_match` to `requeue_valid`) and 13 from reset, 61 minutes, 18.3 GB. Both on commit 5ac8045, one after the other, with four OpenROAD threads and no other layout beside them | `make pnr` (units `dz_l2_pipe_0` and `dz_l2_pipe_1`) |
-| request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +679.4 ps, `s_ret_port` to `m_ret_valid`) and 18 from reset, 56 minutes, 5.4 GB, on commit 5ac8045 | `make pnr` (unit `dz_req_net`) |
-| MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | `make pnr` (unit `dz_mshr`) |
-| control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 2 port-to-port paths (APB `psel` and `penable` to `pslverr`, worst +689.6 ps) and 39 from reset, 26 minutes, 3.1 GB, on commit 5ac8045 | `make pnr` (unit `dz_ctrl`) |
-| fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 12 from reset, 9 minutes, 1.4 GB, on commit 5ac8045 | `make pnr` (unit `dz_fence_tree`) |
-| reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit efdc543: `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must; 68 cell types proven equal to their models; SRAM model 531 passed, 0 failed; the planted netlist fault caught by the reset run (15 failed) and by `basic` (199,968 failed checks); Icarus build 86 s, netlist conversion 35 s, Verilator build 273 s, `random` 20 s | `make gate` |
+| figure | target | measured | RTL | make target |
+| --- | --- | --- | --- | --- |
+| L1 hit latency | the cycle after the request | 1 cycle | 4637b8d | `make test FILTER=top_perf_l1` |
+| 32 back-to-back L1 hits, I and D | 32 cycles | 32 cycles | 4637b8d | `make test FILTER=top_perf_l1` |
+| L1 hit with four misses outstanding | 1 cycle | 1 cycle | 4637b8d | `make test FILTER=top_perf_hit_under_miss` |
+| L2 hit, unloaded | at most 8 cycles | 7 cycles | 4637b8d | `make test FILTER=top_perf_l2` |
+| L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | 4637b8d | `make test FILTER=top_perf_l2_load` |
+| walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles; 4 cycles over the five reads of an Sv57 walk and the 35 reads of a nested Sv57x4 walk | 3680ad5 | `make test FILTER=top_perf_walk`, `make test FILTER=top_sv57x4_full_walk` |
+| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | 4637b8d | `make test FILTER=top_perf_fence` |
+| a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 21 cycles at eight cores and four slices, 20 at two cores and two slices | 4637b8d | `make test FILTER=top_perf_fence_crossing` |
+| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 26 / 26 cycles | 3680ad5 | `make perf-live FILTER=top_perf_fence_burst_single` |
+| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | 3680ad5 | `make perf-live FILTER=top_perf_fence_burst_gpa` |
+| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | 3680ad5 | `make perf-live FILTER=top_perf_fence_serial_single` |
+| single-address fences of live pages, one at a time, same load with A/D updates (`+live_ad=25`), over 100 | at most 32 cycles | 21 / 20 cycles | 3680ad5 | `make perf-live FILTER=top_perf_fence_serial_ad` |
+| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | 3680ad5 | `make perf-live FILTER=top_perf_fence_serial_gpa` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide, 28 / 27 for VMID-wide and 27 / 27 for all-VMID HFENCE.GVMA | 3680ad5 | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 21 / 21 cycles for ASID-wide, 20 / 20 for VMID-wide and 20 / 20 for all-VMID HFENCE.GVMA | 3680ad5 | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
+| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 26 / 26 cycles | 3680ad5 | `make perf-live FILTER=top_perf_fence_b2b` |
+| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | 4637b8d | `make test FILTER=top_perf_fence_b2b_c1s1` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | 3680ad5 | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 40 cycles from presentation (missed), 19 from acceptance | 3680ad5 | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 14 and 14 cycles from presentation, 12 and 12 from acceptance | 3680ad5 | `make perf-live FILTER=top_perf_fence_serial_ad` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it: single-page HFENCE.GVMA one at a time 624 / 494 cycles (refill 10), eight at once 358 / 236 (refill 18); one at a time: ASID-wide 160 / 89 (refill 2,547), VMID-wide 234 / 160 (8,169), all-VMID HFENCE.GVMA 692 / 465 (10,355); eight at once: ASID-wide 272 / 187 (4,431), VMID-wide 404 / 240 (9,428), all-VMID HFENCE.GVMA 328 / 210 (10,451); back-to-back ASID-wide 188 / 119 (4,443) | 3680ad5 | `make perf-live` |
+| starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | 3680ad5 | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,254 cycles (a working-set page of the guest after all-VMID HFENCE.GVMA fences one at a time); 963 with single-address fences and 1,025 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | 3680ad5 | `make perf-live` |
+| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | 1.0 | `make regress` |
+| Rumur protocol models | 16 configurations pass and each of 17 deliberate counterexamples is found | 33 passed, 0 failed (`model: 33 passed, 0 failed`), 817 s on commit d7b1021 beside a layout run | 1.0 | `make model` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | 1.0 | `make synth` |
+| one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +494.1 / +809.0 ps, hold +21.4 / +2.8 ps, 344,808 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 5.7 minutes on commit 3680ad5 beside `make synth` and `make perf-live` | 3680ad5 | `make -C syn synth-pnr` |
+| 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
+| 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | 1.0 | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
+| `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,336 s on eight cores on commit 4637b8d, beside `make perf-live` (three runs at a time) for its first 1,500 s and a `make synth` for its first 1,450 s, every stage passing (coverage 1,881 s with 254 of 255 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 687 s with 30 of 30 killed, formal 268 s with every proof and cover passing, lint 270 s, elab 633 s, isa 263 s with 490 of 490 cases); on release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | 4637b8d | `bash .ci/run` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,432 of 2,435) on commit 4637b8d | 4637b8d | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (654 of 656) on commit 4637b8d | 4637b8d | `make coverage` |
+| cover points of the test plan | every bin at its goal | 22 of 22 cover points complete on commit 4637b8d, none listed short | 4637b8d | `make coverage` |
+| sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 172 port-to-port paths (worst +243.8 ps, `check_set` to `check_way_match`) and 1 from reset, 5 minutes, 1.1 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_sweep`) |
+| memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mem_port`) |
+| L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 7 from reset, 32 minutes with three OpenROAD threads, 8.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_l1_tlb`) |
+| walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +42.3 / +498.5 ps, hold +28.5 / +12.6 ps, 44,790 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +125.8 ps) and 7 from reset, 140 minutes, 16.5 GB | 1.0 | `make pnr` (unit `dz_walker`) on commit 135fe48, resumed once from global routing (below) |
+| L2 pipeline of each slice of the reduced build with its four set-array macros, routed | no negative slack, no DRC violation | slice 0: setup +48.7 / +509.8 ps, hold +2.0 / +2.6 ps, 42,131 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +132.6 ps, `check_way_match` to `alloc_valid`) and 13 from reset, 60 minutes, 19.8 GB. Slice 1: setup +102.5 / +530.0 ps, hold +3.2 / +3.0 ps, 41,522 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +177.5 ps, `check_way_match` to `requeue_valid`) and 13 from reset, 61 minutes, 18.3 GB. Both on commit 5ac8045, one after the other, with four OpenROAD threads and no other layout beside them | 1.0 | `make pnr` (units `dz_l2_pipe_0` and `dz_l2_pipe_1`) |
+| request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +679.4 ps, `s_ret_port` to `m_ret_valid`) and 18 from reset, 56 minutes, 5.4 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_req_net`) |
+| MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mshr`) |
+| control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 2 port-to-port paths (APB `psel` and `penable` to `pslverr`, worst +689.6 ps) and 39 from reset, 26 minutes, 3.1 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_ctrl`) |
+| fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 12 from reset, 9 minutes, 1.4 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_fence_tree`) |
+| reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit efdc543: `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must; 68 cell types proven equal to their models; SRAM model 531 passed, 0 failed; the planted netlist fault caught by the reset run (15 failed) and by `basic` (199,968 failed checks); Icarus build 86 s, netlist conversion 35 s, Verilator build 273 s, `random` 20 s | 1.0 | `make gate` |
 
 The walker was laid out on commit 135fe48 with three OpenROAD threads up to global routing (41
 minutes of steps). Its first detailed routing was stopped after 27 minutes to free memory, and the
@@ -258,16 +259,13 @@ stopped route (8.4 GB) and simulation builds, and the kernel ended it at 14.9 GB
 so a pipeline must be routed with no other layout beside it.
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-commit 7fdc633, three runs at a time beside two layout runs. The build and set-up took 356 s and
-the 13 runs 915 s. All 13 runs ended and eleven pass. Their fence figures, L2-hit figures, longest
-responses and A/D counts are those of commit 321ab00, the first run on this release's RTL (the
-refill medians were not compared). `top_perf_fence_burst_single` fails only its L2-hit
-figure, and `top_perf_fence_serial_ad` fails its fence maximum and both of its L2-hit figures, which
-are listed below. The L2-hit figures count latency from presentation, as the interface specification does,
-and the figure from acceptance is given beside them. In the twelve runs without A/D updates, the
-fence figures, refill times, longest responses and L2-hit figures from acceptance that this table
-gave from commit d420fc3, before the walker change of commit 135fe48, came out the same. The
-regression row comes from commit d9a9509.
+commit 3680ad5, three runs at a time beside `make -C syn synth-pnr` and a `make synth` that was stopped before it
+finished, with a memory
+latency of 50 to 70 cycles. All 13 runs ended and twelve pass. `top_perf_fence_burst_single` fails
+only its L2-hit figure, which is listed below. `top_perf_fence_serial_ad`, which failed its fence
+maximum and both L2-hit figures on the release 1.0 RTL, now passes. The L2-hit figures count latency
+from presentation, as the interface specification does, and the figure from acceptance is given
+beside them. The regression row comes from commit d9a9509 on the release 1.0 RTL.
 
 The full-block row comes from `make synth` on commit 5f3071e, whose RTL holds the walker change of commit 135fe48, with three ABC processes at a time beside one layout run. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk results (+458.1 ps). On commit d420fc3, before the walker change, the same path had +473.8 ps. The reduced-build row comes from `make -C syn synth-pnr` on commit 98e8c0d, whose RTL is that of
 this release. Its worst path runs inside the walker, from a walk context's phase register to the
@@ -278,7 +276,7 @@ DTLB pre-placement row comes from the release before this one, before the L1's e
 releases, whose L1 and slice RTL this release has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from the same run of `bash .ci/run` on commit c0cbb15. The sweep filter's
+The coverage rows come from the same run of `bash .ci/run` on commit 4637b8d. The sweep filter's
 cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
 turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of
 `make gate` on commit efdc543 with `GATE_JOBS=2`, at lower priority beside the `bash .ci/run` of
@@ -289,21 +287,24 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 33 cycles counted from presentation and 19 from acceptance (`make perf-live FILTER=top_perf_fence_burst_single`), against 55 cycles from acceptance before single-page fences became exact; one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | broken down with `+hit_probe` (test plan, section Stress) on the eight-core run at seed 1, 74 of the 2,227 L2 hits after single-address fences took more than 14 cycles, and none of the 2,999 before the first fence. Every slice takes every single-page fence of a burst as a pipeline step that lookups cannot pass, so each slice took eight back-to-back fence steps in all 13 bursts. 47 slow hits (15 to 24 cycles) were accepted within six cycles of a burst and waited 5 to 12 cycles in ingress, 296 of their 354 extra cycles behind fence steps. 20 (15 to 157 cycles) waited in the holding register of a guest D side whose four miss slots held re-reads of remapped pages (54 of 88 slot occupancies), other L2 hits, walks of fenced pages and cold walks, and 6 (19 to 210 cycles) waited in an MSHR behind another walk of a guest page. At two cores and two slices a burst is only two steps per slice, which hides the first cause. Taking a single-page fence's pipeline step only in the slice its page hashes to, with the other slices doing its superpage, walk-mark, walk-cache and history work beside lookups, is expected to remove the 47 waits (16 cycles by these counts), which has not been tried; it is not built. The 74th slow hit was not assigned to a cause. This breakdown counts latency from acceptance and comes from commit d420fc3. On commit 321ab00, 72 of the 2,227 hits waited for acceptance, up to 131 cycles, which raises the figure from 19 to 33 cycles counted from presentation. The breakdown has not been repeated for the wait before acceptance |
-| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 147 to 1,062 cycles counted from presentation and 91 to 538 from acceptance (`make perf-live`); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,533 to 10,611 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 12 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
+| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 40 cycles counted from presentation and 19 from acceptance (`make perf-live FILTER=top_perf_fence_burst_single`, commit 3680ad5); one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check | the L2 hits that take more than 14 cycles were broken down from presentation with `+hit_probe` (test plan, section Stress) on the release 1.0 RTL at seed 1, where the figure was 33 cycles. 108 of the 2,227 L2 hits after single-address fences took more than 14 cycles. 32 of them mostly waited for ready because the side's holding register was full (1,103 cycles in 47 hits), 20 mostly waited in the holding register (1,116 cycles), 48 mostly waited in ingress (365 cycles, 300 of them behind fence steps, because every slice takes all eight single-page fence steps of a burst back to back), 6 waited in an MSHR behind another walk of their own guest page, fenced 125 to 860 cycles before (473 cycles), and 2 elsewhere. The holding register was full because the four miss slots were held by walks: 117 re-reads of remapped pages, 15 cold walks, 15 walks of fenced pages and 41 other L2 hits, none restarted by a fence. Taking each such hit's waits off, as an upper bound, gives 17 cycles with a lookup of the holding register's miss as a probe that takes no MSHR, and leaves only the 6 MSHR waits over 14 cycles when the single-page fence step is also taken only in the slice the page hashes to. Neither change is built. Sending again only the miss slots that a fence can cover would remove nothing, since no slow hit or slot occupant had been restarted by a fence. The breakdown has not been repeated on commit 3680ad5 |
+| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 160 to 692 cycles counted from presentation and 89 to 494 from acceptance (`make perf-live`, commit 3680ad5); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,547 to 10,451 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 10 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
 | `top_perf_fence_serial_c1s1` fails in `make test` and `make coverage` and is listed in dv/known_failing.txt, which lets CI pass with it: the fences meet their targets (20 cycles beyond drain) and every response passes its check, but the run fails its check that most misses of the stated load hit the L2 (646 of 1,438 do) | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice most of the load is measured while the working set refills. The L2-hit 99th percentile is 16 cycles after the single-address fences and 77 after the ASID-wide ones, reported without a target at one core |
 | a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the rule of the customer's requirements that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
-| the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard does not check that a fence's done pulse waits for the AtomicCompares of the walks it covers, which `top_fence_waits_ad_update` checks for one delayed AtomicCompare. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
-| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only the row `perf_fence_serial_ad` of `make perf-live` uses it, which fails three targets | without the option every leaf is built with A and D set, so the measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At seed 1 it made 69 AtomicCompares under the measured load (183 in the run, 50 lost, each checked by the scoreboard) and passes. At eight cores and seed 1, `top_perf_fence_serial_ad` made 442 AtomicCompares under the measured load, 113 of them lost (663 in the run, 160 lost, each checked by the scoreboard, and the block's counter reports the same 160), and every response passed its check. It fails its fence maximum and its two L2-hit figures, which the next two issues give |
-| with A/D updates in the load, single-address fences miss their 32 cycles beyond drain at eight cores and four slices at seed 1 (53 cycles, `make perf-live FILTER=top_perf_fence_serial_ad`) and at two cores and two slices on most seeds | at eight cores, fence 15 of `top_perf_fence_serial_ad`, from core 7, which runs the guest, was presented and accepted at cycle 15,025 and done at 15,096, 53 cycles beyond its 18-cycle drain, while the other 99 took 19 or 20 cycles (99th percentile 20). That run was not traced. `perf_fence_serial` with `+live_kind=single_address_fence +live_fences=30 +live_ad=25` on `c2s2` gives 28 cycles at seed 1 (the CI row) but 49, 55, 65 and 33 cycles at seeds 2 to 5, and `+live_kind=single_address_gvma_fence` gives 39 at seed 1. Every response and every AtomicCompare passes its check and no request waits past the time-out. With `+trace_fence` at seed 4, fence 25 (HFENCE.VVMA, accepted at cycle 15,924) was done at 15,995, 49 cycles after the last drain acknowledge and 58 after the last write response of an AtomicCompare, but 5 cycles after the read data of an AtomicCompare of another guest page. Fence 29 (accepted at 16,220) was done at 16,271, 5 cycles after the read data of an AtomicCompare whose write response had returned at 16,214, before the fence was accepted. The walk context's RTL gives the cause: an address SFENCE.VMA or HFENCE.VVMA marks a walk when the walk's stage-1 page meets the fence's aligned 16-page block (the same compare that lets a range of up to 16 pages clear in one step), and a slice reports settle only once every marked walk has left its AtomicCompare phase, which ends when the memory port returns the compare's response, after both its read data and its write response. So a one-page fence also waits for the AtomicCompares of walks of the other 15 pages of its block, which it does not cover. No data is wrong: the wait only lengthens. Recording in each walk context whether the fence covers the walk's own page, and letting settle wait only for covered walks, would remove the extra wait; it changes the walker and the L2 pipeline, whose layouts this release reports, so it is not built. The single-page HFENCE.GVMA case (39 cycles) has not been traced. The test plan's measured load builds its leaves with A and D set, so the figures of the measured rows are not affected |
-| with A/D updates in the load at eight cores, the L2-hit 99th percentile misses its 14 cycles before the first fence (17 cycles counted from presentation) and after single-address fences one at a time (19 cycles), both at seed 1 (`make perf-live FILTER=top_perf_fence_serial_ad`) | counted from acceptance both figures are 13 cycles, so the misses come from the wait for acceptance. 51 of the 2,964 L2 hits before the first fence waited for acceptance, up to 198 cycles, and 80 of the 6,862 after single-address fences, up to 86 cycles. Without A/D updates the same load gives 8 and 9 cycles. The run has not been repeated with `+hit_probe`, so what held those requests has not been found |
+| the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard checks that a fence's done pulse follows the R beat and B response of every AtomicCompare of a walk that the fence covers, but only for fences accepted after the transaction before that AtomicCompare on its AXI ID, because the start of a walk is not seen at the ports. It cannot place an AtomicCompare with no transaction on its ID since its request was accepted (5 of the 650 of `top_perf_fence_serial_ad`), nor judge an HFENCE.VVMA against a G-stage AtomicCompare made before the walk's VS-stage leaf is known, and it counts both in its report. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
+| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only the row `perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit 3680ad5, `top_perf_fence_serial_ad` made 430 AtomicCompares under the measured load, 101 of them lost (650 in the run, 150 lost, each checked by the scoreboard, and the block's counter reports the same 150), and meets its targets: 21 cycles beyond drain at most and an L2-hit 99th percentile of 14 cycles from presentation before the first fence and after the fences. Its L2-hit figures sit at the target, so another seed may miss it. The hit probe breakdown of the release 1.0 RTL, where these figures were 17 and 19 cycles, put most slow hits behind a full holding register whose miss slots held walks, as for the burst above |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
-| `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but `make -C syn pnr-check` has not passed over all ten in one folder: on commit 5ac8045 it gives 9 passed and 1 failed, the walker, which was not laid out there | every unit except the walker was laid out on commit 5ac8045, and each passes. The walker was laid out on commit 135fe48 and passed, and its RTL is unchanged since, but that folder was not kept. Laying out all ten one after another takes about six hours on this machine of 24 GB, because each pipeline needs 18 to 20 GB and the walker 16.5 GB in detailed routing, so none of the three can run beside another. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The pipeline holds its four set-array macros, so the RAM read data no longer enters it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
+| `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but `make -C syn pnr-check` has not passed over all ten in one folder: on commit 5ac8045 it gives 9 passed and 1 failed, the walker, which was not laid out there | every unit except the walker was laid out on commit 5ac8045, and each passes. The walker was laid out on commit 135fe48 and passed, and its RTL is unchanged since, but that folder was not kept. Laying out all ten one after another takes about six hours on this machine of 24 GB, because each pipeline needs 18 to 20 GB and the walker 16.5 GB in detailed routing, so none of the three can run beside another. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The release 1.0 pipeline holds its four set-array macros, so the RAM read data does not enter it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | paths run from an input port through logic to an output port in seven laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed) 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) and 40 in the request network (worst +679.4 ps routed, `s_ret_port` to `m_ret_valid`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | every simulation build keeps tasks and functions as calls, so a test shows the fault only where it changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function takes what it reads as arguments, which was checked by hand, and no check in the project enforces it |
+| the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), and the walker, the walk context and the slice pipeline changed for fence precision. The reduced build of the current RTL has been synthesized and timed before placement (`make -C syn synth-pnr` on commit 3680ad5), but `make synth` of the full block has not been run to its end on it: one run on commit 3680ad5 was stopped after 50 minutes, still mapping modules beside the live fence runs and CI, so the full-block row comes from the release 1.0 RTL. The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
+| the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
+| a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
+| one path of the HFENCE.GVMA coverage at 256 TiB G-stage leaves has no test that fails when it is broken: a G-stage translation that starts in the cycle of the fence, and the record of the VS-stage root table's page | changing that path's page size to 512 GiB by hand left every walker unit test passing. The other 256 TiB marking and coverage paths have directed unit tests |
+| the reference model does not force bits 1:0 of the hgatp root PPN to zero for the x4 modes, as RISC-V specifies | no test sets those bits, so no result depends on it |
