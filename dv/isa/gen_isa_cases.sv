@@ -571,6 +571,31 @@ module gen_isa_cases;
   endfunction
 
   // Random two-stage cases, each in its own 1 GiB slot of guest-virtual space
+  // Clear one permission or A/D bit of a G-stage leaf
+  function automatic void spoil_g_leaf(longint unsigned g_leaf);
+    case (draw(
+        5
+    ))
+      0: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_W, 0);
+      1: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_D, 0);
+      2: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_A, 0);
+      3: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_U, 0);
+      default: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_R, 0);
+    endcase
+  endfunction
+
+  // Draw status and enables, henvcfg bits only under their menvcfg bits
+  function automatic void random_status(ref ref_ctx_t ctx);
+    ctx.sum = draw(2) == 0;
+    ctx.mxr = draw(4) == 0;
+    ctx.vsum = draw(2) == 0;
+    ctx.vmxr = draw(4) == 0;
+    ctx.madue = draw(3) != 0;
+    ctx.hadue = ctx.madue && draw(3) != 0;
+    ctx.mpbmte = draw(4) != 0;
+    ctx.hpbmte = ctx.mpbmte && draw(4) != 0;
+  endfunction
+
   function automatic void random_guest_cases(int count);
     for (int i = 0; i < count; i++) begin
       bit sv39 = draw(2) == 0;
@@ -588,7 +613,6 @@ module gen_isa_cases;
       longint unsigned gpa;
       longint unsigned pa;
       longint unsigned leaf_gpa = 0;
-      longint unsigned g_leaf;
 
       // Guest-virtual and guest-physical addresses of the access
       if (g_only) begin
@@ -612,28 +636,9 @@ module gen_isa_cases;
       else void'(g_map(sv39, gpa & ~(g_span - 1), pa, g_span == 64'h1000 ? 0 : 1, g_bits));
 
       // Spoil the G-stage leaf of the VS leaf's table page now and then
-      if (leaf_gpa != 0 && draw(5) == 0) begin
-        g_leaf = g_leaf_of(sv39, leaf_gpa);
-        case (draw(
-            5
-        ))
-          0: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_W, 0);
-          1: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_D, 0);
-          2: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_A, 0);
-          3: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_U, 0);
-          default: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_R, 0);
-        endcase
-      end
+      if (leaf_gpa != 0 && draw(5) == 0) spoil_g_leaf(g_leaf_of(sv39, leaf_gpa));
 
-      // Random status and enables, henvcfg bits only under their menvcfg bits
-      ctx.sum = draw(2) == 0;
-      ctx.mxr = draw(4) == 0;
-      ctx.vsum = draw(2) == 0;
-      ctx.vmxr = draw(4) == 0;
-      ctx.madue = draw(3) != 0;
-      ctx.hadue = ctx.madue && draw(3) != 0;
-      ctx.mpbmte = draw(4) != 0;
-      ctx.hpbmte = ctx.mpbmte && draw(4) != 0;
+      random_status(ctx);
       add_guest_test(ctx, $sformatf(
                      "random guest %0d%s VS level %0d bits %h G span %h bits %h",
                      i,
@@ -1127,7 +1132,6 @@ module gen_isa_cases;
       longint unsigned vs_block;
       longint unsigned va;
       longint unsigned leaf_gpa = 0;
-      longint unsigned g_leaf;
 
       // G-stage leaf and the guest-physical address of the access
       if (g_level >= 3) pa = 64'h0;
@@ -1161,28 +1165,9 @@ module gen_isa_cases;
       end
 
       // Spoil the G-stage leaf of the VS leaf's table page now and then
-      if (leaf_gpa != 0 && draw(5) == 0) begin
-        g_leaf = walk57(1, groot57, leaf_gpa, 0);
-        case (draw(
-            5
-        ))
-          0: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_W, 0);
-          1: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_D, 0);
-          2: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_A, 0);
-          3: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_U, 0);
-          default: mem_write(g_leaf, mem_read(g_leaf) & ~PTE_R, 0);
-        endcase
-      end
+      if (leaf_gpa != 0 && draw(5) == 0) spoil_g_leaf(walk57(1, groot57, leaf_gpa, 0));
 
-      // Random status and enables, henvcfg bits only under their menvcfg bits
-      ctx.sum = draw(2) == 0;
-      ctx.mxr = draw(4) == 0;
-      ctx.vsum = draw(2) == 0;
-      ctx.vmxr = draw(4) == 0;
-      ctx.madue = draw(3) != 0;
-      ctx.hadue = ctx.madue && draw(3) != 0;
-      ctx.mpbmte = draw(4) != 0;
-      ctx.hpbmte = ctx.mpbmte && draw(4) != 0;
+      random_status(ctx);
       add_guest_test(ctx, $sformatf(
                      "random Sv57x4 %0d%s VS level %0d%s bits %h G level %0d%s bits %h",
                      i,
