@@ -197,7 +197,7 @@ the release 1.0 RTL or on the current RTL, by the commit. The release 1.0 rows w
 commit 98e8c0d or on a later commit with the same RTL (321ab00, 5ac8045, d7b1021, efdc543, d9a9509,
 c0cbb15, 7fdc633), or on the earlier commits that the text below the table names. The current RTL
 is that of commit 3680ad5. Later commits change only the reset test's fence counter check, the
-documents and this file, so the figures of commit 3680ad5 hold for them. The `make test`,
+layout of the Spike cross-check's generator (its cases are unchanged), the documents and this file, so the figures of commit 3680ad5 hold for them. The `make test`,
 `make coverage` and `bash .ci/run` rows of the current RTL come from one run of `bash .ci/run` on
 commit 4637b8d, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds. A
 pre-placement path with less than 300 ps of setup slack at the slow corner is counted as failing,
