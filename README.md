@@ -230,7 +230,7 @@ because wires and buffers are not in that figure.
 | longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,254 cycles (a working-set page of the guest after all-VMID HFENCE.GVMA fences one at a time); 963 with single-address fences and 1,025 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | 3680ad5 | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | 1.0 | `make regress` |
 | Rumur protocol models | 16 configurations pass and each of 17 deliberate counterexamples is found | 33 passed, 0 failed (`model: 33 passed, 0 failed`), 817 s on commit d7b1021 beside a layout run | 1.0 | `make model` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +458.1 / +809.0 ps, hold +21.4 / +2.8 ps, 2,070,350 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 28 minutes on commit 5f3071e | 1.0 | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +449.2 / +809.0 ps, hold +21.4 / +2.8 ps, 2,278,846 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 48 minutes on commit b0e0a9e | b0e0a9e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +494.1 / +809.0 ps, hold +21.4 / +2.8 ps, 344,808 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 5.7 minutes on commit 3680ad5 beside `make synth` and `make perf-live` | 3680ad5 | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
@@ -267,7 +267,7 @@ maximum and both L2-hit figures on the release 1.0 RTL, now passes. The L2-hit f
 from presentation, as the interface specification does, and the figure from acceptance is given
 beside them. The regression row comes from commit d9a9509 on the release 1.0 RTL.
 
-The full-block row comes from `make synth` on commit 5f3071e, whose RTL holds the walker change of commit 135fe48, with three ABC processes at a time beside one layout run. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk results (+458.1 ps). On commit d420fc3, before the walker change, the same path had +473.8 ps. The reduced-build row comes from `make -C syn synth-pnr` on commit 98e8c0d, whose RTL is that of
+The full-block row comes from `make synth` on commit b0e0a9e, three ABC processes at a time beside simulation builds and runs. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk result's page size (+449.2 ps). On release 1.0 (commit 5f3071e) the same path had +458.1 ps, with 2,070,350 cells and 16 macros. The reduced-build row comes from `make -C syn synth-pnr` on commit 98e8c0d, whose RTL is that of
 this release. Its worst path runs inside the walker, from a walk context's phase register to the
 next guest-physical address of the walk step (+573.7 ps), followed by the L2 pipeline's valid-bit
 read from the same register (+654.1 ps). Before the walker change of commit 135fe48 the same path
@@ -303,7 +303,7 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | every simulation build keeps tasks and functions as calls, so a test shows the fault only where it changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function takes what it reads as arguments, which was checked by hand, and no check in the project enforces it |
-| the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), and the walker, the walk context and the slice pipeline changed for fence precision. The reduced build of the current RTL has been synthesized and timed before placement (`make -C syn synth-pnr` on commit 3680ad5), but `make synth` of the full block has not been run to its end on it: one run on commit 3680ad5 was stopped after 50 minutes, still mapping modules beside the live fence runs and CI, so the full-block row comes from the release 1.0 RTL. The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
+| the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), and the walker, the walk context and the slice pipeline changed for fence precision. The full block and the reduced build of the current RTL have been synthesized and timed before placement (`make synth` on commit b0e0a9e, `make -C syn synth-pnr` on commit 3680ad5, whose rtl/ is the same). The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
 | one path of the HFENCE.GVMA coverage at 256 TiB G-stage leaves has no test that fails when it is broken: a G-stage translation that starts in the cycle of the fence, and the record of the VS-stage root table's page | changing that path's page size to 512 GiB by hand left every walker unit test passing. The other 256 TiB marking and coverage paths have directed unit tests |
