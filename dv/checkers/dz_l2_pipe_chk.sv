@@ -65,8 +65,13 @@ module dz_l2_pipe_chk #(
     input logic [       `DZ_VMID_W-1:0] s_fence_vmid,
     input logic                         s_fence_vmid_all,
     input logic                         step_valid,
+    input logic                         step_side,
     input logic [           STEP_W-1:0] step_word,
     input logic                         sel_fence,
+    input logic                         sel_fence_read,
+    input logic                         sel_req,
+    input logic                         alloc_write,
+    input logic [      `DZ_EPOCH_W-1:0] miss_distance,
     input logic                         history_enter,
     input logic [         SET_BITS-1:0] p2_set,
     input logic                         p2_sram,
@@ -93,7 +98,7 @@ module dz_l2_pipe_chk #(
       fences_in <= fences_in + int'(s_fence_valid);
       fences_acked <= fences_acked + int'(s_fence_ack);
       if (!s_sweep_valid || s_sweep_ready) sweep_wait <= 0;
-      else if (sram_read && !sel_fence) sweep_wait <= sweep_wait + 1;
+      else if (sram_read && !sel_fence_read) sweep_wait <= sweep_wait + 1;
     end
   end
 
@@ -139,13 +144,31 @@ module dz_l2_pipe_chk #(
       lookup_hit || (is_done && !p2_marked_reg)
   ));
 
-  // Answer epoch taken in stage 1, so at most the fence right behind it has entered since
+  // Answer epoch taken in stage 1, so at most the side step beside it and the fence right behind
+  // it have entered since
   logic [`DZ_EPOCH_W-1:0] epoch_lag;
   assign epoch_lag = epoch - m_ret_epoch;
   a_answer_epoch_lag :
-  assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> epoch_lag <= 1);
+  assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> epoch_lag <= 2);
   a_answer_epoch_stage :
   assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> m_ret_epoch == $past(epoch, 2));
+
+  // Answer epoch equals the acknowledgements sent before the answer
+  a_answer_epoch_acks :
+  assert property (@(posedge clk) disable iff (rst) m_ret_valid |->
+      m_ret_epoch == `DZ_EPOCH_W'(fences_acked));
+
+  // Request beside a side step is ordered before it
+  // Its answer leaves with the acknowledgement and its epoch does not count the fence, and a
+  // miss it leaves counts the fence among those after its request epoch.
+  a_side_answer_excludes_fence :
+  assert property (@(posedge clk) disable iff (rst) is_fence && lookup_hit |=>
+      m_ret_valid && s_fence_ack && (m_ret_epoch + 1'b1 == $past(
+      epoch
+  )));
+  a_side_miss_counts_fence :
+  assert property (@(posedge clk) disable iff (rst) is_fence && alloc_write |->
+      miss_distance != '0);
 
   // Fences acknowledged in order, never ahead
   a_ack_after_fence :
@@ -161,18 +184,28 @@ module dz_l2_pipe_chk #(
       !clear_range && !fence_read && !clear_all && !clear_splinter && !m_install_valid && !m_flush);
 
   // Fence step from the head register
+  // Only a side step enters a write cycle, and only a side step lets a new request in beside it.
   a_fence_outside_write_cycle :
-  assert property (@(posedge clk) disable iff (rst) sel_fence |-> !write_valid_reg);
+  assert property (@(posedge clk) disable iff (rst) sel_fence && !step_side |-> !write_valid_reg);
   a_fence_enters_when_free :
-  assert property (@(posedge clk) disable iff (rst) step_valid && !write_valid_reg |-> sel_fence);
+  assert property (@(posedge clk) disable iff (rst) step_valid && (step_side || !write_valid_reg)
+      |-> sel_fence);
   a_fence_step_alone :
-  assert property (@(posedge clk) disable iff (rst) step_valid |->
+  assert property (@(posedge clk) disable iff (rst) step_valid && !step_side |->
       !s_req_ready && !s_done_ready && !s_replay_ready && !s_sweep_ready);
+  a_side_step_request_only :
+  assert property (@(posedge clk) disable iff (rst) step_valid && step_side |->
+      !s_done_ready && !s_replay_ready && !s_sweep_ready);
+  a_side_step_shared_with_request :
+  assert property (@(posedge clk) disable iff (rst) sel_fence && sel_req |-> step_side &&
+      s_req_valid && s_req_ready && !write_valid_reg);
   a_head_held_in_write_cycle :
-  assert property (@(posedge clk) disable iff (rst) step_valid && write_valid_reg |=>
-      step_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) step_valid && !step_side && write_valid_reg
+      |=> step_valid && $stable(
       step_word
   ));
+  a_no_completion_in_mark_cycle :
+  assert property (@(posedge clk) disable iff (rst) m_mark_valid |-> !(s_done_valid && s_done_ready));
 
   // Marks, history entry and fence count only in the step's stage-1 cycle
   a_mark_is_stage1 :
@@ -252,7 +285,9 @@ module dz_l2_pipe_chk #(
   logic fence_set_wrong;
   logic fence_read_wrong;
   logic fence_valid_wrong;
+  logic fence_share_wrong;
   int fence_reads;
+  int fence_shared;
   int fence_ranges;
   int fence_ways_kept;
 
@@ -264,12 +299,14 @@ module dz_l2_pipe_chk #(
       fence_set_wrong <= 1'b0;
       fence_read_wrong <= 1'b0;
       fence_valid_wrong <= 1'b0;
+      fence_share_wrong <= 1'b0;
     end else begin
       expect_valid <= 1'b0;
       fence_extra <= 1'b0;
       fence_set_wrong <= 1'b0;
       fence_read_wrong <= 1'b0;
       fence_valid_wrong <= 1'b0;
+      fence_share_wrong <= 1'b0;
       if (is_fence) begin
         if (descs.size() == 0) begin
           fence_extra <= 1'b1;
@@ -287,7 +324,9 @@ module dz_l2_pipe_chk #(
           automatic logic read = acts && !flush && !sweep && single && own;
           automatic logic [3:0] parity_bad = 4'd0;
           automatic int set = set_of(d.vpn);
-          fence_read_wrong <= p2_sram != read;
+          automatic int shared_set = int'(p2_set);
+          fence_read_wrong  <= is_lookup ? fence_read : (p2_sram != read);
+          fence_share_wrong <= is_lookup && !(acts && !flush && !sweep && single && !own);
           if (acts && (flush || (sweep && m_flush))) next = '0;
 
           // Judge each way of a single page from the word the fence sees this cycle
@@ -304,6 +343,22 @@ module dz_l2_pipe_chk #(
                 next[set*4+w] = 1'b0;
               end else if (valid_array[set*4+w]) begin
                 fence_ways_kept++;
+              end
+            end
+          end
+
+          // Clear the ways that fail parity in the read of the request beside a side step
+          if (is_lookup) begin
+            fence_shared++;
+            fence_valid_wrong <= set_valid != valid_array[shared_set*4+:4];
+            for (int w = 0; w < 4; w++) begin
+              automatic
+              logic [RAM_W-1:0]
+              word = (ram_we[w] && (int'(ram_addr) == shared_set)) ?
+                  ram_wdata : ram_rdata[w*RAM_W+:RAM_W];
+              if (p2_sram && valid_array[shared_set*4+w] && word_parity_bad(word)) begin
+                parity_bad[w] = 1'b1;
+                next[shared_set*4+w] = 1'b0;
               end
             end
           end
@@ -351,8 +406,9 @@ module dz_l2_pipe_chk #(
   end
 
   final begin
-    $display("dz_l2_pipe_chk: %m %0d single-page fence reads, %0d range steps, %0d ways kept",
-             fence_reads, fence_ranges, fence_ways_kept);
+    $display(
+        "dz_l2_pipe_chk: %m %0d single-page fence reads, %0d range steps, %0d ways kept, %0d side steps beside a request",
+        fence_reads, fence_ranges, fence_ways_kept, fence_shared);
   end
 
   // Tag halves of the set-array words, shadowed from the macro write port
@@ -410,6 +466,8 @@ module dz_l2_pipe_chk #(
   assert property (@(posedge clk) disable iff (rst) !fence_extra);
   a_fence_reads_own_page :
   assert property (@(posedge clk) disable iff (rst) !fence_read_wrong);
+  a_fence_shares_as_side_step :
+  assert property (@(posedge clk) disable iff (rst) !fence_share_wrong);
   a_fence_read_set :
   assert property (@(posedge clk) disable iff (rst) !fence_set_wrong);
   a_fence_read_valid_bits :
@@ -440,7 +498,7 @@ bind dz_l2_pipe dz_l2_pipe_chk #(
     .SET_BITS  (SET_BITS),
     .TAG_W     (TAG_W),
     .RAM_W     (RAM_W),
-    .STEP_W    (SET_BITS + 2 * `DZ_VPN_W + `DZ_FENCE_TYPE_W + `DZ_ASID_W + `DZ_VMID_W + 4)
+    .STEP_W    (SET_BITS + 2 * `DZ_VPN_W + `DZ_FENCE_TYPE_W + `DZ_ASID_W + `DZ_VMID_W + 5)
 ) u_l2_pipe_chk (
     .write_valid_reg(write_valid),
     .is_lookup(u_compare.is_lookup),
@@ -457,8 +515,14 @@ bind dz_l2_pipe dz_l2_pipe_chk #(
     .fence_read(u_compare.fence_read),
     .clear_all(u_compare.clear_all),
     .clear_splinter(u_compare.clear_splinter),
+    .step_side(u_compare.u_fence_op.u_fence_queue.step_side_reg),
+    .sel_fence_read(u_issue.fence_read),
+    .sel_req(u_issue.sel_req),
+    .alloc_write(u_compare.alloc_write),
+    .miss_distance(u_compare.u_history.distance),
     .step_word({
       u_compare.u_fence_op.u_fence_queue.step_read_reg,
+      u_compare.u_fence_op.u_fence_queue.step_side_reg,
       u_compare.u_fence_op.u_fence_queue.step_range_reg,
       u_compare.u_fence_op.u_fence_queue.step_flush_all_reg,
       u_compare.u_fence_op.u_fence_queue.step_sweep_reg,

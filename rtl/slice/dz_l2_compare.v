@@ -76,6 +76,7 @@ module dz_l2_compare #(
     // Stage-1 links
     output wire                   step_valid,
     output wire                   step_read,
+    output wire                   step_side,
     output wire [   SET_BITS-1:0] step_set,
     output wire [  `DZ_VPN_W-1:0] step_vpn,
     input  wire                   sram_read,
@@ -193,7 +194,6 @@ module dz_l2_compare #(
 
   // Operations
   localparam integer OP_W = `DZ_L2_OP_W;
-  localparam [OP_W-1:0] OP_FENCE = `DZ_L2_OP_FENCE;
   localparam [OP_W-1:0] OP_DONE = `DZ_L2_OP_DONE;
   localparam [OP_W-1:0] OP_REPLAY = `DZ_L2_OP_REPLAY;
   localparam [OP_W-1:0] OP_REQ = `DZ_L2_OP_REQ;
@@ -232,7 +232,7 @@ module dz_l2_compare #(
   wire [`DZ_DOMAIN_W-1:0] key_domain = p2_ctx[`DZ_SNAP_DOMAIN_HI:`DZ_SNAP_DOMAIN_LO];
   wire [TAG_W-1:0] key_tag = p2_vpn[`DZ_VPN_W-1:TAG_LO];
 
-  wire is_fence = p2_valid && p2_op == OP_FENCE;
+  wire is_fence;
   wire is_done = p2_valid && p2_op == OP_DONE;
   wire is_replay = p2_valid && p2_op == OP_REPLAY;
   wire is_req = p2_valid && p2_op == OP_REQ;
@@ -260,6 +260,7 @@ module dz_l2_compare #(
       .step_valid          (step_valid),
       .write_cycle         (write_valid),
       .step_read           (step_read),
+      .step_side           (step_side),
       .step_set            (step_set),
       .step_vpn            (step_vpn),
       .m_mark_valid        (m_mark_valid),

@@ -23,10 +23,11 @@ module dz_l2_fence_op #(
     input wire [       `DZ_VMID_W-1:0] s_fence_vmid,
     input wire                         s_fence_vmid_all,
 
-    // Registered step, taken into stage 1 outside a fill's write cycle
+    // Registered step, taken into stage 1 outside a fill's write cycle unless it is a side step
     output wire                 step_valid,
     input  wire                 write_cycle,
     output wire                 step_read,
+    output wire                 step_side,
     output wire [ SET_BITS-1:0] step_set,
     output wire [`DZ_VPN_W-1:0] step_vpn,
 
@@ -44,7 +45,7 @@ module dz_l2_fence_op #(
     output wire [                31:0] m_mark_pages,
 
     // Step in stage 2
-    input  wire                        is_fence,
+    output wire                        is_fence,
     input  wire                        filter_full,
     output wire                        fence_read,
     output wire                        clear_range,
@@ -98,8 +99,10 @@ module dz_l2_fence_op #(
   wire step_vmid_all;
 
   // Take the step into stage 1 outside a fill's write cycle
-  // The step, its marks, its history entry and the fence count all wait together.
-  wire step_ready = !write_cycle;
+  // The step, its marks, its history entry and the fence count all wait together. A side step
+  // reads no macro and clears only flops, so it enters a write cycle too, alone, because no
+  // lookup can read the macros then.
+  wire step_ready = !write_cycle || step_side;
   wire step_enter = step_valid && step_ready && !rst;
 
   dz_l2_fence_queue #(
@@ -124,6 +127,7 @@ module dz_l2_fence_op #(
       .m_step_valid      (step_valid),
       .m_step_ready      (step_ready),
       .m_step_read       (step_read),
+      .m_step_side       (step_side),
       .m_step_range      (step_range),
       .m_step_set        (step_set),
       .m_step_vpn        (step_vpn),
@@ -142,6 +146,7 @@ module dz_l2_fence_op #(
   );
 
   // Stage-2 registers
+  reg p2_enter_reg;
   reg p2_read_reg;
   reg p2_range_reg;
   reg p2_flush_all_reg;
@@ -189,6 +194,9 @@ module dz_l2_fence_op #(
   assign m_mark_pages = {last_pages, first_pages};
 
   // Decode the step in stage 2
+  // A side step shares stage 2 with the request that entered beside it, so the stage-2 operation
+  // code does not name it.
+  assign is_fence = p2_enter_reg;
   assign fence_read = is_fence && p2_read_reg;
   assign clear_range = is_fence && p2_range_reg;
   assign range_first_set = dz_set_of({p2_block_first_reg, 4'd0}, NUM_SLICES, SET_BITS);
@@ -221,12 +229,14 @@ module dz_l2_fence_op #(
   // Stage-2 step decode
   always @(posedge clk) begin
     if (rst) begin
+      p2_enter_reg <= 1'b0;
       p2_read_reg <= 1'b0;
       p2_range_reg <= 1'b0;
       p2_flush_all_reg <= 1'b0;
       p2_sweep_reg <= 1'b0;
       p2_splinter_reg <= 1'b0;
     end else begin
+      p2_enter_reg <= step_enter;
       p2_read_reg <= step_read;
       p2_range_reg <= step_range;
       p2_flush_all_reg <= step_flush_all;

@@ -28,6 +28,7 @@ module dz_l2_fence_queue #(
     output wire                        m_step_valid,
     input  wire                        m_step_ready,
     output wire                        m_step_read,
+    output wire                        m_step_side,
     output wire                        m_step_range,
     output wire [        SET_BITS-1:0] m_step_set,
     output wire [       `DZ_VPN_W-1:0] m_step_vpn,
@@ -75,6 +76,7 @@ module dz_l2_fence_queue #(
   reg step_valid_reg;
   reg step_valid_next;
   reg step_read_reg;
+  reg step_side_reg;
   reg step_range_reg;
   reg step_flush_all_reg;
   reg step_sweep_reg;
@@ -157,17 +159,20 @@ module dz_l2_fence_queue #(
   end
 
   // Decode the head into the step register
-  // A single page is read and cleared by match only in the slice that holds it. A range of 2 to
-  // 16 pages clears its sets whole.
+  // A single page is read and cleared by match only in the slice that holds it. The other slices
+  // take it as a side step, which reads no macro and may share stage 1 with a new request. A range
+  // of 2 to 16 pages clears its sets whole.
   always @(posedge clk) begin
     if (rst) begin
       step_read_reg <= 1'b0;
+      step_side_reg <= 1'b0;
       step_range_reg <= 1'b0;
       step_flush_all_reg <= 1'b0;
       step_sweep_reg <= 1'b0;
       step_splinter_reg <= 1'b0;
     end else if (step_load) begin
       step_read_reg <= head_address && single_reg[head] && head_own_page;
+      step_side_reg <= head_address && single_reg[head] && !head_own_page;
       step_range_reg <= head_address && !single_reg[head];
       step_flush_all_reg <= head_acts && head_flush_all;
       step_sweep_reg <= head_sweep;
@@ -193,6 +198,7 @@ module dz_l2_fence_queue #(
 
   assign m_step_valid = step_valid_reg;
   assign m_step_read = step_read_reg;
+  assign m_step_side = step_side_reg;
   assign m_step_range = step_range_reg;
   assign m_step_set = step_set_reg;
   assign m_step_vpn = step_vpn_reg;

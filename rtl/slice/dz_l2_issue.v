@@ -14,6 +14,7 @@ module dz_l2_issue #(
     // Registered fence step and the fill written this cycle
     input wire                 step_valid,
     input wire                 step_read,
+    input wire                 step_side,
     input wire [ SET_BITS-1:0] step_set,
     input wire [`DZ_VPN_W-1:0] step_vpn,
     input wire                 step_mark,
@@ -152,19 +153,24 @@ module dz_l2_issue #(
   // nothing or waits out a write cycle.
   // A registered fence step holds stage 1 for itself, so in a fill's write cycle
   // stage 1 idles rather than let a younger operation pass the fence.
+  // A side step lets one new request in beside it, ordered before the fence. It
+  // takes no completion, replay or sweep read, and no request when a sweep is due.
   wire sweep_forced = s_sweep_valid && (sweep_wait_reg == SWEEP_WAIT_MAX);
   wire done_read = s_done_size == `DZ_SIZE_4K;
   wire done_sram = done_read && s_done_fill && !s_done_marked && !done_skip;
-  wire sel_fence = !rst && step_valid && !write_cycle;
+  wire sel_fence = !rst && step_valid && (!write_cycle || step_side);
+  wire side_open = !rst && step_valid && step_side && !write_cycle && !sweep_forced;
   wire sel_sweep_forced = !rst && !step_valid && !write_cycle && sweep_forced;
   wire op_open = !rst && !step_valid && !sel_sweep_forced;
   wire done_open = op_open && (!write_cycle || !done_read);
   wire sel_done = done_open && s_done_valid;
   wire lookup_open = op_open && !s_done_valid && !write_cycle;
   wire sel_replay = lookup_open && s_replay_valid;
-  wire req_open = lookup_open && !s_replay_valid;
+  wire queue_open = lookup_open && !s_replay_valid;
+  wire req_open = queue_open || side_open;
   wire sel_req = req_open && s_req_valid;
-  wire sel_sweep = sel_sweep_forced || (req_open && !s_req_valid && s_sweep_valid);
+  wire sel_sweep = sel_sweep_forced || (queue_open && !s_req_valid && s_sweep_valid);
+  wire fence_alone = sel_fence && !sel_req;
   wire fence_read = sel_fence && step_read;
   assign sram_read = fence_read || (sel_done && done_read) || sel_replay || sel_req || sel_sweep;
   wire sram_use = fence_read || (sel_done && done_sram) || sel_replay || sel_req || sel_sweep;
@@ -217,13 +223,10 @@ module dz_l2_issue #(
       s1_ctx = s_replay_ctx;
       s1_nofill = s_replay_nofill;
     end
-    if (sel_fence) begin
-      s1_op  = OP_FENCE;
-      s1_vpn = step_vpn;
-    end else if (sel_sweep) begin
-      s1_op = OP_SWEEP;
-    end
-    if (sel_fence) s1_set = step_set;
+    if (fence_read) s1_vpn = step_vpn;
+    if (fence_alone) s1_op = OP_FENCE;
+    else if (sel_sweep) s1_op = OP_SWEEP;
+    if (fence_read) s1_set = step_set;
     else if (sel_sweep) s1_set = s_sweep_set;
     else s1_set = dz_set_of(s1_vpn, NUM_SLICES, SET_BITS);
   end
@@ -267,8 +270,9 @@ module dz_l2_issue #(
   end
 
   // Stamp every operation with the fences that entered ahead of it
-  // A fence takes stage 1 alone and marks walks there, so a completion taken here can no longer
-  // be marked, and a fence entering later clears nothing that this lookup reads.
+  // A fence marks walks in its stage-1 cycle and takes no completion there, so a completion taken
+  // here can no longer be marked. A fence entering later, or a side step entering beside this
+  // request, clears nothing that the request reads.
   always @(posedge clk) begin
     p2_stamp_reg <= epoch_reg;
   end

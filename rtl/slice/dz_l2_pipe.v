@@ -206,6 +206,7 @@ module dz_l2_pipe #(
   // Stage-1 links
   wire step_valid;
   wire step_read;
+  wire step_side;
   wire [SET_BITS-1:0] step_set;
   wire [`DZ_VPN_W-1:0] step_vpn;
   wire [`DZ_EPOCH_W-1:0] epoch;
@@ -255,6 +256,7 @@ module dz_l2_pipe #(
       .rst            (rst),
       .step_valid     (step_valid),
       .step_read      (step_read),
+      .step_side      (step_side),
       .step_set       (step_set),
       .step_vpn       (step_vpn),
       .step_mark      (m_mark_valid),
@@ -408,6 +410,7 @@ module dz_l2_pipe #(
       .m_mark_pages(m_mark_pages),
       .step_valid(step_valid),
       .step_read(step_read),
+      .step_side(step_side),
       .step_set(step_set),
       .step_vpn(step_vpn),
       .sram_read(sram_read),

@@ -855,6 +855,7 @@ module tb_l2_slice;
 
   `include "tests_sp_array.svh"
   `include "tests_l2_slice.svh"
+  `include "tests_fence_step.svh"
 
   // Cycle watchdog
   initial begin
@@ -880,6 +881,7 @@ module tb_l2_slice;
     rst <= 1'b0;
     @(posedge clk);
     run_tests(only);
+    run_fence_step_tests(only);
     repeat (10) @(posedge clk);
     failed += checks_failed;
     $display("tb_l2_slice: %0d passed, %0d failed", passed + checks_passed, failed);
