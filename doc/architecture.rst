@@ -282,9 +282,11 @@ The pipeline takes one operation per cycle from, in priority order, fence operat
 completions, MSHR replays, new requests and sweep reads. Its stages are arbitration and set read, way
 compare with parity and filter check, and permission check with response. Fence operations come from
 the fence head register, which holds the next descriptor of the slice's fence queue in front of stage
-1. While the register is valid it has top priority and nothing else enters stage 1. A single-page
-fence reads its set in stage 1 like a lookup, so the register waits while a fill's write cycle holds
-the macros, and stage 1 stays empty in that cycle. Stage 1 reads the set's valid
+1. While the register is valid it has top priority and takes stage 1 alone, with one exception. A
+single-page SFENCE.VMA or HFENCE.VVMA in a slice that its page does not hash to is a side step, which
+lets one new request enter beside it (see Fence head register). A single-page fence in the slice
+that owns its page reads its set in stage 1 like a lookup, so the register waits while a fill's write
+cycle holds the macros, and stage 1 stays empty in that cycle. Stage 1 reads the set's valid
 bits together with the SRAM words. A clear or fill that stage 2 makes to the same set in that cycle is
 merged into the bits read, and a way that a fill in stage 2 will overwrite is taken from the fill's word
 instead of the SRAM, so no operation sees a stale valid bit or word. Each way's permissions are checked
@@ -451,9 +453,10 @@ blocks overlap its leaf page (its VS-stage leaf at V=1), and by an address HFENC
 one of its recorded pages. A completion that carries a fault is marked by address space for
 SFENCE.VMA and HFENCE.VVMA. A walk that the fence leaves unmarked completes normally, and its answer
 carries an epoch that counts the fence, which is safe because the fence covers none of the pages the
-walk has read through. Whether it fills still follows the epoch rule below. Because a fence step
-holds stage 1 alone, no completion enters in a mark cycle, and the walker presents a completion's mark
-from its register, so no fence input reaches the completion outputs in the same cycle.
+walk has read through. Whether it fills still follows the epoch rule below. No completion enters
+stage 1 together with a fence step, a side step included, so no completion enters in a mark cycle,
+and the walker presents a completion's mark from its register, so no fence input reaches the
+completion outputs in the same cycle.
 
 A marked walk fills neither the L2, the L1 nor the walk caches and issues no new AtomicCompare,
 neither a first one nor a retry after a lost compare. An AtomicCompare already presented to the
@@ -532,15 +535,17 @@ counts as older than the history. Otherwise the distance is exact, and from then
 the fences itself. A miss whose oldest counted fence has left the history is stale.
 
 Every answer also carries an answer epoch, the slice's count of fence operations at the moment the
-answer's operation entered stage 1 of the pipeline. A fence takes stage 1 alone and marks walks in
-that cycle, so a walk completion taken into stage 1 can no longer be marked, and a fence that enters
-after a lookup clears nothing that the lookup reads. A mark one cycle after the step would let a
-completion that enters in that cycle fill a translation the fence covers. For every fence that the
-epoch counts, the answer is therefore not a covered translation read from the page tables before that
-fence reached the slice.
+answer's operation entered stage 1 of the pipeline. A fence marks walks in the cycle it enters stage
+1 and takes no completion in that cycle, so a walk completion taken into stage 1 can no longer be
+marked, and a fence that enters after a lookup, or beside it as a side step, clears nothing that the
+lookup reads. A mark one cycle after the step would let a completion that enters in that cycle fill a
+translation the fence covers. For every fence that the epoch counts, the answer is therefore not a
+covered translation read from the page tables before that fence reached the slice.
 Answers and phase-1 acknowledgements leave the slice from the same register stage in pipeline order,
 so the answer epoch equals the number of acknowledgements the slice has sent before the answer,
-modulo 32. The L1 uses it to tell an answer that predates a covering fence from one that does not.
+modulo 32. The answer of a request that entered beside a side step leaves in the cycle of that step's
+acknowledgement and does not count it. The L1 uses the epoch to tell an answer that predates a
+covering fence from one that does not.
 
 Fence head register
 ~~~~~~~~~~~~~~~~~~~
@@ -557,6 +562,47 @@ No fill enters stage 1 while the register is valid, but two fills can enter in t
 it loads, so it waits out at most two write cycles. A fence therefore takes one to three cycles more
 in phase 1 than a step taken straight from the queue, three only when two fills precede it.
 
+When the register loads a single-page SFENCE.VMA or HFENCE.VVMA whose page hashes to another slice,
+it also sets a side-step flag, decoded from the queue head like the other step bits, so the stage-1
+select reads one more flop and makes no compare. A side step reads no macro, so it never waits for a
+write cycle. Outside a write cycle it lets the request that the network offers enter stage 1 with it,
+unless a sweep read is due, and it takes no walk completion, replay or sweep read. In a write cycle
+it enters alone, because no lookup may read the macros then. The owning slice's single-page step,
+ranges, sweeps, flushes and every other step keep stage 1 alone and keep the write-cycle wait.
+
+The request that shares the cycle is ordered before the fence, and every later operation after it,
+because each piece of state that the step touches is read by the request before the step changes it.
+
+.. list-table:: Side step and the request beside it
+   :header-rows: 1
+
+   * - State
+     - Step
+     - Request beside it
+   * - Walk marks, walk-cache invalidates
+     - made in the stage-1 cycle
+     - takes an MSHR in stage 2 and starts its walk later, after the marks
+   * - Fence count and answer epoch
+     - counted at the end of the stage-1 cycle
+     - stamped from the count in stage 1, without the fence
+   * - Fence history entry
+     - shifted in at the end of the stage-1 cycle
+     - a miss is judged in stage 2, where the fence is in its distance, so its MSHR keeps the
+       fence as one that entered after the miss
+   * - Superpage array
+     - cleared by match at the end of stage 2
+     - searched in stage 2 against the flops before that clear
+   * - Splinter clear (HFENCE.VVMA)
+     - clears valid bits at the end of stage 2
+     - read its set's valid bits in stage 1
+   * - Acknowledgement
+     - leaves the response register two cycles after stage 1
+     - its answer leaves in the same cycle and does not count it
+
+Every match of a side step is made at stage 2, so a fill that entered stage 1 ahead of it is already
+in the flops, its write cycle included, and is cleared. A fill that enters after the step was marked
+or is judged against it by the fence history.
+
 Set-array clears
 ~~~~~~~~~~~~~~~~
 
@@ -567,7 +613,11 @@ VMID and V match as the fence's type requires. It also clears any way whose pari
 that read. A fill ahead of it in the pipeline is judged through the same bypass of the fill's valid
 bit and word that a lookup uses, so a fill that entered stage 1 before the fence is cleared when the
 fence covers it. Because it reads the macros, the fence never enters a fill's write cycle. The other
-slices hold no 4 KiB entry of the page and leave their set arrays alone.
+slices hold no 4 KiB entry of the page and leave their set arrays alone apart from the splinter clear
+below. They take the fence as a side step (see Fence head register). When a lookup shares its cycle,
+the valid-bit update of stage 2 takes both clears, the lookup's ways that fail parity in its own set
+and the step's splintered ways, and the bypass into the next stage-1 read carries both. The parity
+event counts the lookup's ways alone.
 
 A range of 2 to 16 pages clears every way of all its sets in one step, without a read, because the
 valid bits are flops. Every fence is therefore one pipeline operation. An address-specific

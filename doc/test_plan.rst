@@ -68,6 +68,29 @@ Unit tests
        error and a walk. ``top_fences`` applies single-page, range, wrapping and ASID fences at the
        top of the space to 4 KiB entries and superpages, and ``high_merge`` checks that misses to
        pages that differ only in VPN bit 40 walk separately and that equal pages merge.
+
+       ``unit_l2_slice_fence_step`` runs the side-step cases, in which a single-page fence of a page
+       that hashes to another slice shares stage 1 of slice 0 with a new request. Which fences may
+       share is decided from the descriptor and the network hash, and every step is judged: a side
+       step takes a waiting request unless a write cycle or a due sweep read stops it, every other
+       step enters alone, and no step takes a completion. ``fence_step_hit`` streams hits to a 2 MiB
+       page, maps it anew and fences one of its pages in another slice. The request beside the step
+       must hit the old page with an answer epoch that counts no fence of its own and leave no later
+       than the acknowledgement, and every request taken after the step must get the new page.
+       ``fence_step_miss`` sends a miss a few cycles after a side step of a page in its own 16-page
+       block, which must fill nothing and leave the page to be walked again, and after a step of
+       another ASID, which must fill. ``fence_step_fill_ahead`` and ``fence_step_completion`` send a
+       burst of four covering side steps at each of 24 offsets from a superpage walk's leaf read,
+       memory at 10 cycles and at 3 to 9 cycles. They must meet a superpage fill ahead of a step and
+       a completion waiting in a step's cycle, and after the acknowledgements the page must give its
+       new mapping. ``fence_step_write_cycle`` meets a 4 KiB fill's write cycle with a side step of
+       another ASID and expects the fill kept. ``fence_step_parity_shared`` puts a lookup with a
+       parity error beside an HFENCE.VVMA side step that covers a splintered way. Both ways must be
+       cleared and the parity event must count one way. ``fence_step_vvma_offsets`` meets a
+       splintered fill with the same step at 24 offsets, its write cycle among them, and the page
+       must walk again afterwards. ``fence_step_alone`` interleaves own-page steps, side steps,
+       ranges, a sweep and a flush with streams of hits. Whether a fence covers a splintered page is
+       taken from the reference model.
    * - ``dv/unit/walker``
      - ``dz_walker``
      - ``unit_walker_single``, ``malformed``, ``permissions``, ``napot``, ``updates``, ``nested``,
@@ -1424,6 +1447,14 @@ is no longer short fails it.
      - a superpage array hit on a 256 TiB page
      - 1
      - ``dz_sp_array``
+   * - ``cg_l2_side_step.with_request``
+     - a side step that enters stage 1 with a new request
+     - 1
+     - ``dz_l2_pipe``
+   * - ``cg_l2_side_step.in_write_cycle``
+     - a side step that enters stage 1 alone in a fill's write cycle
+     - 1
+     - ``dz_l2_pipe``
 
 Verilator does not return covergroup figures to the simulation, so the check reads them from the
 merged coverage file.

@@ -197,8 +197,8 @@ module dz_walker #(
   assign m_amo_id = atomic_index;
   wire atomic_fire = m_amo_valid && m_amo_ready;
 
-  // Take a completion's mark from its register alone. The slice's fence step holds stage 1 by
-  // itself, so no completion is taken in a mark cycle, and the fence inputs stay off these outputs.
+  // Take a completion's mark from its register alone. The slice takes no completion in a fence
+  // step's cycle, so none is taken in a mark cycle, and the fence inputs stay off these outputs.
   assign m_done_valid  = !rst && (|finished);
   assign m_done_marked = marked[done_index];
   assign m_done_fill   = held_fill && !m_done_marked;

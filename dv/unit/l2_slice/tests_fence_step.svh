@@ -226,10 +226,10 @@ task automatic test_fence_step_miss();
       ));
 endtask
 
-// Side step at every offset from a walk's leaf read, and what it meets in the pipeline
+// Burst of side steps at every offset from a walk's leaf read, and what they meet in the pipeline
 // A superpage fill that enters stage 1 ahead of a covering side step is cleared by it, and a
-// completion waiting in the step's cycle waits. After the acknowledgement the page is walked
-// again and gives the new mapping.
+// completion waiting in a step's cycle waits. After the acknowledgements the page is walked again
+// and gives the new mapping.
 task automatic fence_step_offsets(string what, output int fills_ahead, output int done_waits);
   longint unsigned root = pt_new_root(PT_SV48);
   ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 24), 0, 0);
@@ -253,13 +253,15 @@ task automatic fence_step_offsets(string what, output int fills_ahead, output in
     wait_cycles(offset);
     edit_pte(leaf, pt_make_pte(pa_new, PTE_LEAF_RWX));
     fence_index = fences_all.size() + fence_q.size();
-    fence(FENCE_SFENCE, in_slice(va + 64'h9000, 2), 0, 1, 24, 0, 0, 0);
+    for (int n = 0; n < 4; n++) begin
+      fence(FENCE_SFENCE, in_slice(va + 64'h9000 + n * 64'h1_0000, 1 + n % 3), 0, 1, 24, 0, 0, 0);
+    end
     wait_fences();
     drain();
     judge_steps(fence_index, what);
-    if (fence_index < step_events.size()) begin
-      if (step_events[fence_index].fill_ahead) fills_ahead++;
-      if (step_events[fence_index].done_waiting) done_waits++;
+    for (int i = fence_index; i < step_events.size(); i++) begin
+      if (step_events[i].fill_ahead) fills_ahead++;
+      if (step_events[i].done_waiting) done_waits++;
     end
     second = send(15, 0, here(va + 64'h1_2000), ACC_LOAD, PRIV_S, 0, c, 0, 0);
     drain();
@@ -275,7 +277,8 @@ task automatic test_fence_step_fill_ahead();
   test_name = "fence_step_fill_ahead";
   $display("tb_l2_slice: running %s", test_name);
   fence_step_offsets(test_name, fills_ahead, done_waits);
-  $display("tb_l2_slice: %s: %0d side steps entered behind a fill", test_name, fills_ahead);
+  $display("tb_l2_slice: %s: %0d side steps behind a fill, %0d beside a waiting completion",
+           test_name, fills_ahead, done_waits);
   pass_check(fills_ahead > 0, $sformatf("%0d side steps entered behind a fill", fills_ahead));
 endtask
 
@@ -288,7 +291,8 @@ task automatic test_fence_step_completion();
   axi_cfg[SLICE_ID].r_latency_max = 9;
   fence_step_offsets(test_name, fills_ahead, done_waits);
   settle_memory();
-  $display("tb_l2_slice: %s: %0d side steps met a waiting completion", test_name, done_waits);
+  $display("tb_l2_slice: %s: %0d side steps behind a fill, %0d beside a waiting completion",
+           test_name, fills_ahead, done_waits);
   pass_check(done_waits > 0, $sformatf("%0d side steps met a waiting completion", done_waits));
 endtask
 
