@@ -554,13 +554,15 @@ Each slice registers the head of its fence queue before it enters stage 1. The w
 history entry, the fence count, the walk-cache compares and the stage-1 step all come from that one
 register in the same cycle, so no mark compare starts at the queue's read mux, and the marks and the
 step never come apart. The register waits as a whole while a fill's write cycle holds the macros, and
-nothing else enters stage 1 while it waits, so a write cycle leaves stage 1 empty. The register loads
-in the cycle it is empty or its step enters, so fences still enter one per cycle.
+nothing else enters stage 1 while it waits, so a write cycle leaves stage 1 empty. A side step,
+described below, is the one exception. The register loads in the cycle it is empty or its step
+enters, so fences still enter one per cycle.
 
 The register adds one cycle to phase 1, and every fill whose write cycle falls on it adds one more.
 No fill enters stage 1 while the register is valid, but two fills can enter in the two cycles before
 it loads, so it waits out at most two write cycles. A fence therefore takes one to three cycles more
-in phase 1 than a step taken straight from the queue, three only when two fills precede it.
+in phase 1 than a step taken straight from the queue, three only when two fills precede it. A side
+step never waits, so it adds exactly one cycle.
 
 When the register loads a single-page SFENCE.VMA or HFENCE.VVMA whose page hashes to another slice,
 it also sets a side-step flag, decoded from the queue head like the other step bits, so the stage-1

@@ -1663,7 +1663,9 @@ The proofs rest on these assumptions, stated in the harnesses.
      - slice
    * - Requests are at V=0 with satp in Sv39 or Sv48, canonical, with ADUE clear, so no A/D update
        is made. The snapshot is chosen once, except for ASID bit 0 of each request. The free VPN
-       bits are 2, 3, 4, 9, 18 and 27, which keeps every page in slice 0.
+       bits are 2, 3, 4, 9, 18 and 27, which keeps every page in slice 0. In the slice fence proof a
+       fence page may also set VPN bit 0, which hashes it to slice 1, so a single-page fence can be
+       a side step.
      - slice
    * - Memory answers only open reads, one beat each, and never sends a write response. PTE bits 7
        to 0 and PPN bits 43 and 27 are free, the other bits are zero.
@@ -1741,6 +1743,9 @@ reachable. Each must be reached for its run to pass.
    * - ``c_retry``, ``c_two_walks``
      - slice fence
      - a request handed back with every MSHR busy, and two reads open
+   * - ``c_side_step_shared``
+     - slice fence
+     - a side step enters stage 1 together with a new request (reached at step 3)
    * - ``c_fill_fence_lookup``
      - slice deep
      - a covered translation with the marker is answered from a walk that may fill, before the

@@ -81,6 +81,10 @@ module dz_l2_slice_fv #(
   // VPN bit, which only the widest tag holds. Slice 0 of four owns every page whose VPN bits 1, 0
   // and 13 to 10 are zero.
   localparam [`DZ_VPN_W-1:0] VPN_FREE = 47'h4000_0804_021C;
+
+  // Let fence pages of the fence check set VPN bit 0 too, which hashes them to slice 1, so a
+  // single-page fence can be a side step there
+  localparam [`DZ_VPN_W-1:0] FENCE_VPN_FREE = (CHECK == 0) ? (VPN_FREE | 47'h1) : VPN_FREE;
   localparam [`DZ_SNAP_W-1:0] SNAP_FREE = {
     3'b001, 7'b0010011, 4'b0000, 14'h0, 42'h0, 64'hF000_1000_0000_0001
   };
@@ -95,7 +99,7 @@ module dz_l2_slice_fv #(
     s_req_asid,
     ctx_held[`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO-1:0]
   };
-  wire [`DZ_VPN_W-1:0] s_fence_vpn = s_fence_vpn_in & VPN_FREE;
+  wire [`DZ_VPN_W-1:0] s_fence_vpn = s_fence_vpn_in & FENCE_VPN_FREE;
   wire [`DZ_ASID_W-1:0] s_fence_asid = {15'h0, s_fence_asid_in[0]};
   wire [`DZ_VMID_W-1:0] s_fence_vmid = {13'h0, s_fence_vmid_in[0]};
   wire [`DZ_AXI_DATA_W-1:0] m_axi_rdata = m_axi_rdata_in & PTE_FREE;
@@ -292,7 +296,7 @@ module dz_l2_slice_fv #(
   always @(posedge clk) begin
     if (rst) begin
       star_type <= star_type_choice;
-      star_vpn <= star_vpn_choice & VPN_FREE;
+      star_vpn <= star_vpn_choice & FENCE_VPN_FREE;
       star_addr_all <= star_addr_all_choice;
       star_range <= star_range_choice;
       star_asid <= {15'h0, star_asid_choice};
@@ -756,6 +760,9 @@ module dz_l2_slice_fv #(
         c_marked_read_late : cover (m_axi_rvalid && pte_marked && star_seen && !star_acked);
         c_retry : cover (s_retry_valid);
         c_two_walks : cover (m_axi_arvalid && (read_open != 0));
+      end
+      if (CHECK == 0) begin
+        c_side_step_shared : cover (dut.u_pipe.u_issue.sel_fence && dut.u_pipe.u_issue.sel_req);
       end
       if (CHECK == 1) begin
         c_fill_fence_lookup :
