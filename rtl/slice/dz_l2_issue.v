@@ -154,7 +154,8 @@ module dz_l2_issue #(
   // A registered fence step holds stage 1 for itself, so in a fill's write cycle
   // stage 1 idles rather than let a younger operation pass the fence.
   // A side step lets one new request in beside it, ordered before the fence. It
-  // takes no completion, replay or sweep read, and no request when a sweep is due.
+  // takes no completion, replay or sweep read, and no request when a sweep is due
+  // or in a write cycle, which it enters alone.
   wire sweep_forced = s_sweep_valid && (sweep_wait_reg == SWEEP_WAIT_MAX);
   wire done_read = s_done_size == `DZ_SIZE_4K;
   wire done_sram = done_read && s_done_fill && !s_done_marked && !done_skip;
