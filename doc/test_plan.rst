@@ -77,9 +77,9 @@ Unit tests
        page, maps it anew and fences one of its pages in another slice. The request beside the step
        must hit the old page with an answer epoch that counts no fence of its own and leave no later
        than the acknowledgement, and every request taken after the step must get the new page.
-       ``fence_step_miss`` sends a miss a few cycles after a side step of a page in its own 16-page
-       block, which must fill nothing and leave the page to be walked again, and after a step of
-       another ASID, which must fill. ``fence_step_fill_ahead`` and ``fence_step_completion`` send a
+       ``fence_step_miss`` sends a miss zero to five cycles after a side step of a page in its own
+       16-page block, so that it enters before, beside or after the step. It must fill nothing and
+       leave the page to be walked again, and after a step of another ASID it must fill. ``fence_step_fill_ahead`` and ``fence_step_completion`` send a
        burst of four covering side steps at each of 24 offsets from a superpage walk's leaf read,
        memory at 10 cycles and at 3 to 9 cycles. They must meet a superpage fill ahead of a step and
        a completion waiting in a step's cycle, and after the acknowledgements the page must give its
