@@ -2,7 +2,9 @@
 
 -- Size and feature switches. Each FIX switch turns off (false) or on (true)
 -- the rule that one counterexample of this model led to, or that a rule of
--- the fence design depends on.
+-- the fence design depends on. PROBES adds the L1 holding register and its
+-- probe. A probe in its slice is judged by fences of all addresses only, so
+-- PROBES runs with a fence budget within HISTORY.
 const
   NC: 2;
   NS: 2;
@@ -39,6 +41,9 @@ const
   FIX_G_UNKNOWN_SIZE: true;
   G_JUDGE_AT_RETURN: false;
   FIX_NTLB_LEAF_SIZE: true;
+  PROBES: false;
+  FIX_PROBE_HOLD: true;
+  FIX_PROBE_JUDGE: true;
 
 type
   core_t: scalarset(NC);
@@ -93,6 +98,29 @@ type
     rsp: trans_t;
     rsp_fill: boolean;
     count: starve_t;
+  end;
+
+  -- Holding register: a held miss, its probe out, or fallen back to an
+  -- ordinary held miss that never probes again
+  hold_state_t: enum {HR_IDLE, HR_HELD, HR_PROBING, HR_FALLBACK};
+
+  hold_t: record
+    st: hold_state_t;
+    page: page_t;
+    root: root_t;
+  end;
+
+  probe_state_t: enum {PR_NONE, PR_NET, PR_RET};
+
+  probe_t: record
+    st: probe_state_t;
+    page: page_t;
+    l1_nofill: boolean;
+    req_nofill: boolean;
+    marked: boolean;
+    pend: array [page_t] of boolean;
+    absent: boolean;
+    rsp: trans_t;
   end;
 
   walk_state_t: enum {WK_IDLE, WK_TREAD, WK_LREAD, WK_GREAD, WK_CAS, WK_DONE, WK_BWAIT};
@@ -160,6 +188,8 @@ var
   l1_page: array [core_t] of page_t;
   l1_tr: array [core_t] of trans_t;
   slot: array [core_t] of slot_t;
+  hold: array [core_t] of hold_t;
+  probe: array [core_t] of probe_t;
 
   l2_valid: array [page_t] of boolean;
   l2_tr: array [page_t] of trans_t;
@@ -345,6 +375,43 @@ begin
     for i: count_t do
       if i >= l1_acked[c] & i < slice_acked[s] then
         held_record(c, order[i]);
+      endif;
+    endfor;
+  endif;
+end;
+
+-- Record a fence against a probe in its slice
+procedure probe_record(c: core_t; f: core_t);
+begin
+  switch fence[f].kind
+  case F_ALL, F_GALL:
+    probe[c].req_nofill := true;
+  else
+  endswitch;
+end;
+
+-- L1 sends its held miss as a probe, with nofill if the context moved
+procedure send_probe(c: core_t);
+var s: page_t;
+begin
+  s := hold[c].page;
+  probe[c].st := PR_NET;
+  probe[c].page := s;
+  probe[c].l1_nofill := ctx[c] = CTX_NONE | ctx_root(c) != hold[c].root;
+  probe[c].req_nofill := probe[c].l1_nofill;
+  probe[c].marked := false;
+  for q: page_t do
+    probe[c].pend[q] := false;
+  endfor;
+  undefine probe[c].absent;
+  undefine probe[c].rsp;
+  hold[c].st := HR_PROBING;
+
+  -- Fences that entered the slice after the L1's epoch
+  if FIX_HELD_REQUESTS then
+    for i: count_t do
+      if i >= l1_acked[c] & i < slice_acked[s] then
+        probe_record(c, order[i]);
       endif;
     endfor;
   endif;
@@ -595,6 +662,14 @@ begin
     endfor;
   endif;
 
+  if PROBES & FIX_HELD_REQUESTS then
+    for c: core_t do
+      if probe[c].st = PR_NET & probe[c].page = s then
+        probe_record(c, f);
+      endif;
+    endfor;
+  endif;
+
   -- Clear the arrays
   switch fence[f].kind
   case F_ALL, F_GADDR, F_GALL:
@@ -663,6 +738,17 @@ begin
       slot[c].marked := true;
     endswitch;
   endif;
+
+  -- Judge a probe that is out or answered
+  if PROBES & FIX_PROBE_JUDGE & probe[c].st != PR_NONE then
+    switch fence[f].kind
+    case F_ADDR:
+      probe[c].pend[fence[f].page] := true;
+    case F_OTHER:
+    else
+      probe[c].marked := true;
+    endswitch;
+  endif;
 end;
 
 -- Sequencer takes a fence
@@ -715,6 +801,10 @@ begin
     undefine slot[c];
     slot[c].st := SL_IDLE;
     slot[c].count := 0;
+    undefine hold[c];
+    hold[c].st := HR_IDLE;
+    undefine probe[c];
+    probe[c].st := PR_NONE;
     undefine fence[c];
     fence[c].held := false;
   endfor;
@@ -764,20 +854,103 @@ end;
 -- Cores
 ruleset c: core_t; p: page_t do
   rule "core hits in its L1"
-    ctx[c] != CTX_NONE & l1_valid[c] & overlaps(l1_tr[c].super, l1_page[c], p)
+    ctx[c] != CTX_NONE & hold[c].st = HR_IDLE & l1_valid[c] &
+    overlaps(l1_tr[c].super, l1_page[c], p)
   ==>
   begin
     check_answer(ctx_root(c), p, l1_tr[c]);
   end;
 
   rule "core misses and takes the slot"
-    ctx[c] != CTX_NONE & slot[c].st = SL_IDLE &
+    ctx[c] != CTX_NONE & slot[c].st = SL_IDLE & hold[c].st = HR_IDLE &
     !(l1_valid[c] & overlaps(l1_tr[c].super, l1_page[c], p))
   ==>
   begin
     slot[c].page := p;
     slot[c].root := ctx_root(c);
     send(c);
+  end;
+
+  -- Ready is low while the holding register is full
+  rule "core misses into the holding register"
+    PROBES & ctx[c] != CTX_NONE & slot[c].st != SL_IDLE & hold[c].st = HR_IDLE &
+    !(l1_valid[c] & overlaps(l1_tr[c].super, l1_page[c], p))
+  ==>
+  begin
+    hold[c].st := HR_HELD;
+    hold[c].page := p;
+    hold[c].root := ctx_root(c);
+  end;
+end;
+
+-- L1 holding register and its probe. FIX_PROBE_HOLD keeps a held miss out
+-- of a free slot while its probe is out.
+ruleset c: core_t do
+  rule "L1 sends the held miss as a probe"
+    PROBES & hold[c].st = HR_HELD & slot[c].st != SL_IDLE & probe[c].st = PR_NONE
+  ==>
+  begin
+    send_probe(c);
+  end;
+
+  rule "held miss takes the free slot"
+    PROBES & slot[c].st = SL_IDLE &
+    (hold[c].st = HR_HELD | hold[c].st = HR_FALLBACK |
+     (!FIX_PROBE_HOLD & hold[c].st = HR_PROBING))
+  ==>
+  begin
+    slot[c].page := hold[c].page;
+    slot[c].root := hold[c].root;
+    send(c);
+    undefine hold[c];
+    hold[c].st := HR_IDLE;
+  end;
+
+  rule "slice looks the probe up"
+    probe[c].st = PR_NET
+  ==>
+  var s: page_t;
+  begin
+    s := probe[c].page;
+    probe[c].st := PR_RET;
+    if !probe[c].req_nofill & l2_valid[s] & !filter[s] then
+      probe[c].absent := false;
+      probe[c].rsp := l2_tr[s];
+    else
+      probe[c].absent := true;
+    endif;
+  end;
+
+  rule "L1 takes the probe answer"
+    probe[c].st = PR_RET
+  ==>
+  var stale: boolean;
+  begin
+    if hold[c].st != HR_PROBING then
+      error "probe answer for a holding register that no longer waits for it";
+    endif;
+    stale := probe[c].marked;
+    if !probe[c].absent then
+      for q: page_t do
+        if probe[c].pend[q] & overlaps(probe[c].rsp.super, hold[c].page, q) then
+          stale := true;
+        endif;
+      endfor;
+    endif;
+    if probe[c].absent | stale then
+      hold[c].st := HR_FALLBACK;
+    else
+      check_answer(hold[c].root, hold[c].page, probe[c].rsp);
+      if !probe[c].l1_nofill then
+        l1_valid[c] := true;
+        l1_page[c] := hold[c].page;
+        l1_tr[c] := probe[c].rsp;
+      endif;
+      undefine hold[c];
+      hold[c].st := HR_IDLE;
+    endif;
+    undefine probe[c];
+    probe[c].st := PR_NONE;
   end;
 end;
 
@@ -1275,5 +1448,5 @@ invariant "stream holds exactly the held fences"
 liveness "every held fence can complete"
   forall c: core_t do !fence[c].held endforall;
 
-liveness "every miss slot can answer its core"
-  forall c: core_t do slot[c].st = SL_IDLE endforall;
+liveness "every miss slot and held miss can answer its core"
+  forall c: core_t do slot[c].st = SL_IDLE & hold[c].st = HR_IDLE endforall;

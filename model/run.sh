@@ -90,6 +90,10 @@ run_model dz_fence_protocol gstage_small pass NS=1 GSTAGE=true G_SUPER=false G_E
 run_model dz_fence_protocol gstage_return pass NS=1 GSTAGE=true G_SUPER=true G_EDITS=true \
   EDITS=true AD_UPDATES=false FENCE_ALL=false FENCE_GADDR=true FENCE_GALL=true BUDGET=1 \
   G_JUDGE_AT_RETURN=true
+run_model dz_fence_protocol probes pass NS=1 EDITS=true AD_UPDATES=false REUSE=false BUDGET=1 \
+  PROBES=true
+run_model dz_fence_protocol probe_reuse pass NS=1 EDITS=false AD_UPDATES=false REUSE=true \
+  BUDGET=1 PROBES=true
 
 # Message model without each fix: each run must find its counterexample
 run_model dz_fence_protocol abandoned_answer "core answered with an abandoned walk" \
@@ -120,10 +124,17 @@ run_model dz_fence_protocol gpa_size_4k "answer through a G-stage leaf" \
 run_model dz_fence_protocol nested_tlb_4k "answer through a G-stage leaf" \
   NS=1 GSTAGE=true G_SUPER=true G_EDITS=true EDITS=false AD_UPDATES=false FENCE_ADDR=false \
   FENCE_ALL=false FENCE_GADDR=true BUDGET=1 FIX_NTLB_LEAF_SIZE=false
+run_model dz_fence_protocol probe_leaves_hold "probe answer for a holding register" \
+  NS=1 EDITS=false AD_UPDATES=false REUSE=false BUDGET=1 PROBES=true FIX_PROBE_HOLD=false
+run_model dz_fence_protocol probe_unjudged "answer that an acknowledged fence covered" \
+  NS=1 EDITS=true AD_UPDATES=false REUSE=false FENCE_ALL=false BUDGET=1 PROBES=true \
+  FIX_PROBE_JUDGE=false
 
-# Pipeline model, fixed pipeline
+# Pipeline model, fixed pipeline. Two ASIDs with superpages and side steps
+# run at one set with single-page fences only.
 run_model dz_slice_pipe pipe_one_asid pass NASID=1
-run_model dz_slice_pipe pipe_one_fence pass NF=1
+run_model dz_slice_pipe pipe_one_fence pass NF=1 SUPERPAGES=false SIDE_FENCES=false
+run_model dz_slice_pipe pipe_side pass NSET=1 RANGE_FENCES=false SPACE_FENCES=false
 
 # Pipeline model without each fix
 run_model dz_slice_pipe sweep_compare_at_b "lookup younger than a fence hit" \
@@ -138,6 +149,12 @@ run_model dz_slice_pipe fence_without_bypass "lookup younger than a fence hit" \
   NASID=1 NF=1 FENCE_BYPASS=false
 run_model dz_slice_pipe one_write_cycle "head register waits out at most" \
   NASID=1 NF=1 WAIT_LIMIT=1
+run_model dz_slice_pipe side_after_fence "lookup younger than a fence hit" \
+  NASID=1 NF=1 SIDE_EPOCH_AFTER=true SIDE_ANSWER_AFTER=true
+run_model dz_slice_pipe side_epoch_counts "answer epoch differs" \
+  NASID=1 NF=1 SIDE_EPOCH_AFTER=true
+run_model dz_slice_pipe side_with_completion "lookup younger than a fence hit" \
+  NASID=1 NF=1 SIDE_WITH_COMPLETION=true
 
 echo "model: $passed passed, $failed failed"
 [ $failed -eq 0 ]
