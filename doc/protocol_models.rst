@@ -8,8 +8,8 @@ and in two others, and one slice in the rest, and the pipeline model holds the p
 runs every configuration listed below through ``model/run.sh``. The run is not part of CI.
 
 ``dz_fence_protocol.m`` is a message model. It holds the ordered fence stream with its three phases
-and counted acknowledgements, the L1 miss slots with their fence records, discard and resend, slice
-lookups and fills, MSHR merging and replay, walks with marking and completion, A/D updates by
+and counted acknowledgements, the L1 miss slots with their fence records, discard and resend, the
+L1 holding register with its probe, slice lookups and fills, MSHR merging and replay, walks with marking and completion, A/D updates by
 AtomicCompare with separate read data and write response, the settle pulse, the sweep filter,
 pipelined drains, a second agent that edits PTEs, and context switches with ASID reuse. Each rule is
 one atomic step of one unit. A message that reaches a state that does not expect it stops the run
@@ -64,13 +64,24 @@ carries these rules of the fence design.
    * - L1 miss slots are restarted only by fences that cover the page they receive.
      - A fence of all addresses and every HFENCE.GVMA (by VMID) restart the slot. An address fence
        is recorded, and restarts the slot only if the answer's page, at its size, overlaps it.
+   * - The holding register's miss may probe its slice while every slot is taken. A probe takes
+       no MSHR, and its answer is judged like a slot's. An absent or stale answer turns it back
+       into an ordinary held miss that never probes again.
+     - The probe is sent with the nofill flag of a slot's send and judged in its slice like any
+       request. It is answered from the L2 when the lookup would hit, and absent otherwise. The L1
+       records the fences it applies while the probe is out as it does for a slot. The held miss
+       takes a free slot only while no probe is out, and the core's requests wait while the
+       register is full.
 
 ``dz_slice_pipe.m`` is a cycle-by-cycle model of one slice pipeline. Each clock rule is one cycle in
-which at most one operation enters stage A, which arbitrates and reads the set. Stage B compares the
-ways, and stage C writes the valid bits and, for a fill, the SRAM word, so a fill's stage C is its
-write cycle. The model holds the valid bits and tags of the set array, the fence head register in
-front of stage A, the three stage registers, one walk, the filter entry and both sweep pointers, and
-it has exactly the bypasses and stalls that the architecture states.
+which at most one operation enters stage A, which arbitrates and reads the set, together with at
+most one side step (below). Stage B compares the ways and searches the superpage array, and stage C
+writes the valid bits, the superpage flops and, for a 4 KiB fill, the SRAM word, so a 4 KiB fill's
+stage C is its write cycle. Stage C also sends the answers and the phase-1 acknowledgements in
+pipeline order. The model holds the valid bits and tags of the set array, the superpage array, the
+fence head register in front of stage A, the three stage registers, one walk, the filter entry and
+both sweep pointers, the fence count and the count of acknowledgements sent, and it has exactly the
+bypasses and stalls that the architecture states.
 
 A fence reaches the head register from the slice's fence queue, and the step, the walk marks and the
 fence count all come from that register in the cycle the step enters stage A. While the register is
@@ -83,6 +94,22 @@ These two read nothing and may enter in a write cycle or wait it out, which cove
 holds every fence there and one that holds only the reading ones. The walk's leaf lies in the walk's
 set, so a single-page fence marks the walk only when it names that set, and a range or address-space
 fence marks it by ASID.
+
+The superpage array holds superpages of one region, which covers every set of the model and pages
+that hash to other slices. A walk's leaf is either a 4 KiB page of its set or that superpage, and a
+superpage completion reads no set, so it may enter in a write cycle. Every fence covers the
+superpages of its ASID, marks a superpage walk by ASID, and clears the superpage entries of its ASID
+by match in stage C. The match reads the flops before that cycle's fill writes them.
+
+A single-page fence of a page that hashes to another slice takes a side step in this slice. It
+reads no set and covers no 4 KiB entry, but it counts, marks walks and clears the superpage array
+like any fence. Its step may enter stage A alone, in a write cycle or not, or together with one
+lookup outside a write cycle, and never with a walk completion, a sweep read or another fence. The
+lookup is ordered before the step. Its answer epoch does not count the step, it sees the superpage
+array before the step's clear, and its answer leaves stage C ahead of the step's acknowledgement in
+the same cycle. A probe is looked up exactly like a new request, so the pipeline model's lookups stand
+for probes as well. The answer epoch of every lookup is checked in stage C, where a hit answers and a
+probe that finds nothing answers absent.
 
 Running the models
 ------------------
@@ -127,16 +154,26 @@ Properties
      - Leaf reads and AtomicCompares record the fences accepted while they were in flight. Done
        fails if such a write response is still outstanding.
    * - Data
-     - A lookup younger than a fence never hits a way the fence covered (pipeline model).
-     - Ways and in-flight fills covered by a fence record it, and lookups record the fences older
-       than themselves.
+     - A lookup younger than a fence never hits a way or superpage entry the fence covered
+       (pipeline model).
+     - Ways, superpage entries and in-flight fills covered by a fence record it, and lookups record
+       the fences older than themselves.
+   * - Order
+     - Every answer's epoch equals the number of phase-1 acknowledgements the slice sent before the
+       answer (pipeline model).
+     - The answer epoch of every lookup and fill is compared with the acknowledgement count when it
+       leaves stage C.
    * - Ownership
      - Every request is answered exactly once and every slot and MSHR is freed.
      - Each request is held in exactly one place (invariant), and every miss slot can always return
        to idle (liveness).
    * - Ownership
-     - No translation is held twice in a set (pipeline model).
-     - Invariant over the ways of each set.
+     - No translation is held twice in a set or in the superpage array (pipeline model).
+     - Invariants over the ways of each set and over the superpage entries.
+   * - Ownership
+     - A probe answer reaches only a holding register that waits for it.
+     - The L1 stops the run when a probe answer arrives for a holding register that holds no
+       probing miss.
    * - Ownership
      - No set read, a single-page fence's included, enters stage A in a fill's write cycle (pipeline
        model).
@@ -150,9 +187,9 @@ Properties
        pass the stream, and done comes in stream order.
      - Invariants over the counters, and done is only possible for the oldest fence.
    * - Deadlock
-     - Every held fence and every miss slot can always complete.
+     - Every held fence, every miss slot and every held miss can always complete.
      - Two liveness properties: from every reachable state a state with no fence held, and one with
-       every slot idle, is reachable.
+       every slot and every holding register idle, is reachable.
    * - Progress
      - The starvation guard bounds how often one slot is restarted.
      - A slot that discards more answers than the starvation limit plus the number of cores is an

@@ -941,7 +941,7 @@ ruleset c: core_t do
       hold[c].st := HR_FALLBACK;
     else
       check_answer(hold[c].root, hold[c].page, probe[c].rsp);
-      if !probe[c].l1_nofill then
+      if !probe[c].l1_nofill & ctx[c] != CTX_NONE & ctx_root(c) = hold[c].root then
         l1_valid[c] := true;
         l1_page[c] := hold[c].page;
         l1_tr[c] := probe[c].rsp;
