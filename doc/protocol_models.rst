@@ -8,12 +8,12 @@ and in two others, and one slice in the rest, and the pipeline model holds the p
 runs every configuration listed below through ``model/run.sh``. The run is not part of CI.
 
 ``dz_fence_protocol.m`` is a message model. It holds the ordered fence stream with its three phases
-and counted acknowledgements, the L1 miss slots with their fence records, discard and resend, the
-L1 holding register with its probe, slice lookups and fills, MSHR merging and replay, walks with marking and completion, A/D updates by
-AtomicCompare with separate read data and write response, the settle pulse, the sweep filter,
-pipelined drains, a second agent that edits PTEs, and context switches with ASID reuse. Each rule is
-one atomic step of one unit. A message that reaches a state that does not expect it stops the run
-with an error.
+and counted acknowledgements, the L1 miss slots with their fence records, discard and resend, the L1
+holding register with its probe, slice lookups and fills, MSHR merging and replay, walks with
+marking and completion, A/D updates by AtomicCompare with separate read data and write response, the
+settle pulse, the sweep filter, pipelined drains, a second agent that edits PTEs, and context
+switches with ASID reuse. Each rule is one atomic step of one unit. A message that reaches a state
+that does not expect it stops the run with an error.
 
 The page tables of the message model make the leaf and non-leaf distinction that the fence rules
 depend on. Two 4 KiB pages, P0 and P1, hash to slices 0 and 1 and lie in one 2 MiB region. The
@@ -258,6 +258,29 @@ column, and the specification states it.
    * - What a single-page fence reads in a write cycle (``fence_read_in_write`` only)
      - The words of the set being written, since the single-port macros take the write address. A
        way whose word there is invalid is taken as a mismatch.
+   * - Where a fence clears the superpage array in the pipeline model
+     - In stage C, by match on the flops before that cycle's fill writes them. A fill one or two
+       stages ahead is then cleared, and a fill in the fence's own stage is not, which is why no
+       walk completion shares a side step's cycle.
+   * - How the lookup beside a side step is ordered
+     - Before the step in every respect. Its answer epoch does not count the step, it searches the
+       superpage array before the step's clear, and its answer leaves stage C in the cycle of the
+       step's acknowledgement, ahead of it. Its miss is judged against the step as a fence that
+       entered after it, which the message model checks, since there a lookup and a fence that
+       enters the slice after it are two steps in that order.
+   * - Whether a superpage completion reads a set
+     - No. It may enter stage A in a write cycle while the head register is empty, and it never
+       shares a side step's cycle.
+   * - How a probe is judged in its slice
+     - Like any request. It carries the nofill flag that a slot's send would, a fence of all
+       addresses that entered after its L1's epoch makes it nofill, and a nofill probe is answered
+       absent.
+   * - When a fresh probe answer fills the L1
+     - When the probe was sent without nofill and the context still matches the held miss's
+       snapshot when the answer is taken.
+   * - Core requests while the holding register is full
+     - None is accepted, L1 hits included, because ready is low. A held miss that has fallen back
+       waits there for the next free slot.
 
 Configurations and results
 --------------------------
@@ -269,14 +292,20 @@ slices. The second slice would hold no translation and only delay phase 2, which
 the model may delay anyway, so it adds states but no behavior. Configurations with two pages run
 with two slices. A superpage with non-leaf edits and both fence kinds at two pages and two fences
 ran past five minutes (it was stopped at 7.9 million states with its queue still growing), so
-non-leaf edits run at one page, and two pages run with one fence. The counts and times of the message
-model are those of one ``make model`` run with two checker threads (``MODEL_THREADS=2``) on a shared
-eight-core machine, and the times are wall-clock times that include the liveness proofs. The pipeline
-model's rows come from a later run of its configurations alone
-(``MODEL_FILTER='^(pipe_|sweep_|fill_|fence_|marks_|one_)'``) with one checker thread on the same
-machine under heavy load, so their times are long for their state counts. The pipeline model with
-two ASIDs and two fences ran past five minutes (it was stopped after ten minutes at 23.5 million
-states, with 3.3 million still queued), so it runs with one of the two.
+non-leaf edits run at one page, and two pages run with one fence. The probe with two fences ran past
+five minutes (it was stopped at 7.3 million states, with 1.2 million still queued), so the probe
+configurations run with one fence.
+
+The pipeline model with two ASIDs and two fences ran past five minutes (it was stopped after ten
+minutes at 23.5 million states, with 3.3 million still queued), so it runs with one of the two. With
+the superpage array and side steps, two ASIDs ran past five minutes even with one fence (stopped at
+18.7 million states) and with one fence of side steps only (stopped at 6.9 million states). So
+``pipe_one_fence`` runs without superpages and side steps, and two ASIDs meet the superpage array
+and side steps in ``pipe_side``, at one set and with single-page fences only.
+
+The counts and times below are those of one ``make model`` run with two checker threads
+(``MODEL_THREADS=2``) on a shared eight-core machine under heavy load, and the times are wall-clock
+times that include the liveness proofs.
 
 .. list-table::
    :header-rows: 1
@@ -379,15 +408,15 @@ states, with 3.3 million still queued), so it runs with one of the two.
      - 11 s
      - no error
    * - ``pipe_one_asid``
-     - Pipeline with the fence head register, one ASID, two fences of any kind (back-to-back
-       fences, the filter full path)
+     - Pipeline with the fence head register, the superpage array and side steps, one ASID, two
+       fences of any kind (back-to-back fences, the filter full path)
      - 381,877
      - 1,456,025
      - 8 s
      - no error
    * - ``pipe_one_fence``
-     - Pipeline with the fence head register, two ASIDs, one fence of any kind (a single-page fence
-       in a set that holds a translation it does not cover)
+     - Pipeline with the fence head register, two ASIDs, one fence of any kind but a side step,
+       no superpages (a single-page fence in a set that holds a translation it does not cover)
      - 3,391,497
      - 15,740,089
      - 125 s
@@ -519,12 +548,12 @@ What the models leave out
   pages. The others hold one page, which hashes to slice 0, and most of them run with one slice.
   That leaves out nothing, because a second slice without translations only delays phase 2, and the
   model may delay phase 2 anyway.
-* Each L1 has one miss slot and one entry, each slice one walk context. Stage-1 tables have at most
-  two levels, and the stage-1 non-leaf cache one entry per slice. V=1 walks have one VS-stage level,
-  so the stage-1 walk cache is not used at V=1, and one G-stage level, so G-stage non-leaf PTEs never
-  change and neither the G-stage non-leaf cache nor the clearing of stage-1 cache entries whose table
-  came through a fenced G-stage leaf is modeled. Faults and AXI errors are absent, and every walk
-  ends in a valid leaf.
+* Each L1 has one miss slot, one holding register and one entry, each slice one walk context.
+  Stage-1 tables have at most two levels, and the stage-1 non-leaf cache one entry per slice. V=1
+  walks have one VS-stage level, so the stage-1 walk cache is not used at V=1, and one G-stage
+  level, so G-stage non-leaf PTEs never change and neither the G-stage non-leaf cache nor the
+  clearing of stage-1 cache entries whose table came through a fenced G-stage leaf is modeled.
+  Faults and AXI errors are absent, and every walk ends in a valid leaf.
 * Each PTE has two versions (one edit), and runs accept one or two fences in all (four for the
   starvation guard). All translations use one ASID with no global bit, one VMID and no ASID
   domains. Other address spaces appear only as fences that cover nothing the model holds. V=0 and
@@ -532,30 +561,40 @@ What the models leave out
 * The model records every fence against a held request, so it never loses one. ``HISTORY`` set to
   one checks that the overflow rule is safe, and the ``history_forgets`` configuration shows what
   forgetting an older fence does. The depth of the RTL's history is not a parameter of the model.
-* The answer epoch is not modeled. An L1 discards every answer that a covering fence finds, held or
-  still to come, and never keeps one that the slice took after the fence. This restarts more misses
-  than the RTL, so the models do not check that the epoch comparison keeps only safe answers.
-  Simulation asserts it.
+* The message model does not model the answer epoch. An L1 discards every answer that a covering
+  fence finds, held or still to come, a probe answer included, and never keeps one that the slice
+  took after the fence. This restarts more misses than the RTL, so the models do not check that the
+  L1's epoch comparison keeps only safe answers. Simulation asserts it. The pipeline model checks
+  only that each answer epoch equals the number of acknowledgements sent before the answer.
+* The probe configurations run with one fence. A probe in its slice is judged by fences of all
+  addresses only, which is exact while no fence leaves the history. The probe's network credit and
+  ingress entry, and a reset with a probe in flight, are not modeled. Neither model has a reset.
 * The slices' restart counts and the slice starvation flag are not modeled. The starvation bound is
   checked for the L1 slot's count only, which counts its discarded answers.
 * The drain is one step. The memory accesses that cores drain are not modeled.
 * Liveness in Rumur has no fairness. It shows that nothing is stuck, not that a slot is answered
   under an endless stream of fences, which is why the starvation guard has its own bound.
-* The pipeline model has two sets of two ways, one filter entry, one walk and one tag per set. It
-  leaves out the superpage array (its fills follow the same bypass rule), parity, MSHR replays, the
-  permission stage and the one-in-four guarantee for sweep reads. Its walk's leaf is its set, so the
+* The pipeline model has two sets of two ways, one filter entry, one walk and one tag per set, and
+  a superpage array of two entries over one region. The superpage array has no page sizes, and every
+  fence clears it by ASID. The model leaves out parity, MSHRs and their replays, the permission stage
+  and the one-in-four guarantee for sweep reads. Its walk's leaf is its set or the superpage, so the
   leaf size and the outstanding-read record of the fence rules are checked in the message model only.
+  A lookup's miss takes no MSHR, and walks start by a rule of their own, so the judging of a miss
+  against the fence history is checked in the message model only.
 * The pipeline model's fence head register is loaded by a rule of its own, which stands for the
   fence queue behind it. The queue's depth, the fence history entry and the walk-cache invalidates
-  are not modeled, nor is the slice that a page hashes to, so every single-page fence names a set of
-  the model. The model checks that the step, the marks and the count share one cycle, and the
-  history and the walk caches are taken from that cycle by the architecture's rule.
-* A single-page fence's clear of a way that fails parity, and the splinter clear of an address
-  HFENCE.VVMA, are not modeled. Both only clear more. A range fence covers every set of the model,
-  so a range over some of the sets only is not checked apart from the single-page fence.
-* Nothing but the fence enters stage A while the head register is valid, as the architecture states.
-  An arbiter that let a superpage completion, which reads no set, pass a waiting fence is not
-  checked.
+  are not modeled. A single-page fence either names a set of the model or is a side step of a page
+  that hashes to another slice, so the model stands for the owning slice and for the others. The
+  model checks that the step, the marks and the count share one cycle, and the history and the walk
+  caches are taken from that cycle by the architecture's rule.
+* A single-page fence's clear of a way that fails parity, the splinter clear of an address
+  HFENCE.VVMA (a side step's included) and the parity clear of the lookup beside a side step are not
+  modeled. All of them only clear more. A range fence covers every set of the model, so a range over
+  some of the sets only is not checked apart from the single-page fence.
+* Nothing but the fence enters stage A while the head register is valid, except one lookup beside
+  a side step, as the architecture states. An arbiter that let a superpage completion, which reads
+  no set, pass a waiting fence is not checked, and ``side_with_completion`` shows that one beside a
+  side step is unsafe.
 * The fence broadcast tree is not modeled, nor is the one-cycle delay of the starvation flag through
   its hubs. In the message model a descriptor reaches each destination in one atomic step, and the
   sequencer counts each slice's and each L1's acknowledgements itself. The section below says why
@@ -588,8 +627,9 @@ Each finding below is a counterexample trace, retold as a stimulus that a direct
 can apply. The first four changed the protocol, and their fixes are part of the specification. The
 next two confirm rules the architecture already had. The last seven come from the fence precision
 rules. One of them (a G-stage leaf of unknown size) shows a choice that the rules leave open and
-that must be made one way, and the other six confirm a rule by turning it off. Each entry names the
-directed test that applies its stimulus.
+that must be made one way, and the other six confirm a rule by turning it off. The two subsections
+that follow hold the findings of the fence head register and of the side step and the probe. Each
+entry names the directed test that applies its stimulus, where one does.
 
 Abandoned walk answers its core
   A walk is marked while it is still reading, then finds a leaf with A clear. It may no longer issue
@@ -874,3 +914,75 @@ Head register waits out two write cycles (pipeline model)
   presentation to done must be at least the baseline plus two, and it must stay within 32 cycles
   beyond the slowest drain. The test reports the worst such time as
   ``two_write_cycles_single_fence_latency_minus_drain``.
+
+Findings of the side step and the probe
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline model with side steps and the superpage array, and the message model with the probe of
+the holding register, found the five cases below. Each confirms a rule of the side step or of the
+probe by turning it off.
+
+Lookup beside a side step ordered after it (pipeline model)
+  A superpage of ASID A is in slice S's superpage array (in the trace its fill entered stage 1 one
+  cycle ahead of the step), and a single-page fence of ASID A names a page inside it that hashes to
+  another slice. In slice S the fence takes a side step, and a lookup of the superpage enters stage 1
+  beside it. If the lookup were ordered after the step, its answer epoch would count the fence while
+  it still searched the superpage array before the step's clear. It hits the superpage that the step
+  clears, and the L1 keeps the answer as one that follows the fence. This confirms the rule that the
+  request beside a side step is ordered before it in every respect (``side_after_fence``).
+
+  To reproduce it, let core 0 put a 2 MiB page into the L2 from a page of slice S, remap it, and
+  issue a single-page SFENCE.VMA of another page of it that hashes to another slice. Offer a lookup
+  of the superpage to slice S at every offset around the step there. An answer may carry the old page
+  only before done, and every request after done must get the new page. The top-level test
+  ``top_fence_step_same_cycle_lookup`` applies this stimulus at offsets from 8 cycles before the
+  step to 8 after, and ``top_fence_step_superpage_fill_race`` moves the superpage's fill around the
+  step.
+
+Answer epoch that counts a side step (pipeline model)
+  A lookup enters stage 1 beside a side step and takes its answer epoch from the fence count after
+  the step, while its answer still leaves ahead of the step's acknowledgement. The epoch then counts
+  one acknowledgement more than the slice has sent. The L1 would keep an answer read before the
+  fence's clears as one that follows the fence. This confirms the rule that the answer of the request
+  beside a side step does not count the step (``side_epoch_counts``).
+
+  The stimulus of ``side_after_fence`` reproduces it, and ``top_fence_step_same_cycle_lookup``
+  applies it.
+
+Walk completion beside a side step (pipeline model)
+  A walk of a superpage that covers the fenced page completes in slice S when the side step of that
+  fence enters stage 1 there. If the completion shared the step's cycle, the step's mark would not
+  reach it, because the walker presents the mark from its register, and the step's superpage clear
+  would not see it, because the match reads the flops before the fill writes them. The superpage is
+  filled after the fence and a later lookup hits it. This confirms the rule that no walk completion
+  shares a side step's cycle (``side_with_completion``).
+
+  To reproduce it, let core 0 walk a 2 MiB page from a page of slice S, remap the superpage after
+  the leaf read, and issue a single-page SFENCE.VMA of another page of it that hashes to another
+  slice, so that the step in slice S falls at every offset around the cycle in which the walk's
+  completion is offered. After done every request must get the new page. The top-level test
+  ``top_fence_step_superpage_fill_race`` applies this stimulus from 15 cycles before that cycle to
+  15 after, for a 2 MiB and a 1 GiB page.
+
+Held miss leaves the holding register while its probe is out
+  Every miss slot of a side holds a walk, and the held miss is sent as a probe. One walk answers and
+  frees its slot while the probe is out. If the held miss moved into that slot, the holding register
+  would be free when the probe's answer arrives, and the answer would land in a register that no
+  longer waits for it, or be taken for the next miss held there. This confirms the rule that the held
+  miss stays in the holding register while its probe is out (``probe_leaves_hold``).
+
+  To reproduce it, hold the four slots of one side with walks, send a fifth miss that probes, and
+  time the last PTE read of one walk so that its slot frees in each cycle from the probe's send to
+  its answer. The fifth request must be answered exactly once, and a request held after it must get
+  its own page. No top-level test applies this stimulus at every cycle of that window.
+
+Probe answer not judged by fences
+  A probe hits the L2 on page P. Before the L1 takes the answer, the second agent remaps P and an
+  address fence of P passes phase 2. If the L1 did not judge the probe's answer against the fences
+  applied since the probe was sent, the core would get the old page after done. This confirms the
+  rule that a probe answer is judged exactly as a slot's answer (``probe_unjudged``).
+
+  To reproduce it, hold the four slots of one side with walks, let the fifth miss probe a page held
+  in the L2, and issue a single-page SFENCE.VMA of that page after a remap at offsets around the
+  probe. An answer from done on must carry the new page. The top-level test ``top_probe_fenced``
+  applies this stimulus with the fence from 10 cycles before the fifth load to 10 after.

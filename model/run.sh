@@ -93,7 +93,7 @@ run_model dz_fence_protocol gstage_return pass NS=1 GSTAGE=true G_SUPER=true G_E
 run_model dz_fence_protocol probes pass NS=1 EDITS=true AD_UPDATES=false REUSE=false BUDGET=1 \
   PROBES=true
 run_model dz_fence_protocol probe_reuse pass NS=1 EDITS=false AD_UPDATES=false REUSE=true \
-  BUDGET=1 PROBES=true
+  BUDGET=1 FENCE_ADDR=false FENCE_ALL=false PROBES=true
 
 # Message model without each fix: each run must find its counterexample
 run_model dz_fence_protocol abandoned_answer "core answered with an abandoned walk" \
