@@ -327,32 +327,32 @@ times that include the liveness proofs.
      - A/D updates, one MSHR per slice (merging off, MSHR-full retry on), two fences, one slice
      - 421,462
      - 2,031,772
-     - 18 s
+     - 21 s
      - no error
    * - ``ad_retry``
      - A/D updates that lose to a PTE edit and retry, one fence, one slice
      - 104,248
      - 428,224
-     - 3 s
+     - 4 s
      - no error
    * - ``asid_reuse``
      - Context switches and an ASID recycled with its fence, two fences, one slice
      - 697,288
      - 3,190,882
-     - 27 s
+     - 31 s
      - no error
    * - ``starvation``
      - Starvation guard with a limit of one restart, four address fences, one slice
      - 155,960
      - 545,295
-     - 5 s
+     - 7 s
      - no error
    * - ``leaf_marking``
      - Two-level tables with the stage-1 non-leaf cache, leaf edits, two fences of either kind, one
        slice
      - 681,235
      - 2,873,276
-     - 28 s
+     - 31 s
      - no error
    * - ``split``
      - A superpage split into a leaf table or a leaf table merged into a superpage (a non-leaf
@@ -366,7 +366,7 @@ times that include the liveness proofs.
        either page
      - 758,796
      - 3,663,422
-     - 39 s
+     - 41 s
      - no error
    * - ``superpage``
      - A superpage cached in both slices and remapped, one address fence naming either page
@@ -378,14 +378,14 @@ times that include the liveness proofs.
      - A/D updates of a superpage leaf in both slices, one address fence naming either page
      - 280,679
      - 1,316,088
-     - 14 s
+     - 15 s
      - no error
    * - ``held_precise``
      - An ASID recycled while misses are held, fences of another address space, a fence history of
        one, two fences, one slice
      - 1,574,221
      - 7,153,484
-     - 68 s
+     - 93 s
      - no error
    * - ``gstage_super``
      - V=1 walks, a G-stage superpage over the VS table's page and the data page, remapped,
@@ -393,33 +393,54 @@ times that include the liveness proofs.
        one slice
      - 312,204
      - 1,182,127
-     - 11 s
+     - 13 s
      - no error
    * - ``gstage_small``
      - The same with one 4 KiB G-stage leaf per page
      - 2,019,435
      - 8,109,998
-     - 85 s
+     - 79 s
      - no error
    * - ``gstage_return``
      - ``gstage_super`` with address HFENCE.GVMA fences judged when the G-stage leaf returns
      - 312,324
      - 1,182,451
-     - 11 s
+     - 12 s
+     - no error
+   * - ``probes``
+     - The holding register's probe, PTE edits by a second agent, one address fence or fence of
+       all addresses, one slice
+     - 1,534,314
+     - 7,523,676
+     - 96 s
+     - no error
+   * - ``probe_reuse``
+     - The probe with context switches and an ASID recycled with its fence, which is the only
+       fence, one slice
+     - 495,647
+     - 2,316,569
+     - 26 s
      - no error
    * - ``pipe_one_asid``
      - Pipeline with the fence head register, the superpage array and side steps, one ASID, two
        fences of any kind (back-to-back fences, the filter full path)
-     - 381,877
-     - 1,456,025
-     - 8 s
+     - 3,131,351
+     - 12,799,476
+     - 30 s
      - no error
    * - ``pipe_one_fence``
      - Pipeline with the fence head register, two ASIDs, one fence of any kind but a side step,
        no superpages (a single-page fence in a set that holds a translation it does not cover)
      - 3,391,497
      - 15,740,089
-     - 125 s
+     - 42 s
+     - no error
+   * - ``pipe_side``
+     - Pipeline at one set with the superpage array, two ASIDs, two single-page fences of this
+       slice or of another (side steps beside lookups of either ASID)
+     - 3,557,747
+     - 14,974,945
+     - 37 s
      - no error
 
 Each counterexample configuration turns one rule off and passes only when Rumur reports the
@@ -436,104 +457,134 @@ counterexample that the findings below describe.
      - Result
    * - ``abandoned_answer``
      - A marked walk without a result answers its core
-     - 261
-     - 472
+     - 1,457
+     - 3,139
      - 0 s
      - counterexample found
    * - ``held_request_fill``
      - Held requests are not judged by fences
-     - 411,553
-     - 1,688,707
+     - 489,093
+     - 1,991,825
      - 5 s
      - counterexample found
    * - ``released_context``
      - The walk context is freed before the A/D write response
-     - 34,848
-     - 131,513
-     - 0 s
+     - 37,836
+     - 146,187
+     - 1 s
      - counterexample found
    * - ``no_starvation_guard``
      - The starvation guard is off
-     - 140,174
-     - 489,098
+     - 146,437
+     - 510,411
      - 2 s
      - counterexample found
    * - ``no_outstanding_mark``
      - A fence that enters during a stage-1 read is not recorded (with A/D updates)
-     - 13,041
-     - 39,477
+     - 6,583
+     - 17,039
      - 0 s
      - counterexample found
    * - ``leaf_size_4k``
      - A walk's superpage leaf is compared at 4 KiB (with A/D updates)
-     - 68,198
-     - 253,268
+     - 76,584
+     - 290,570
      - 1 s
      - counterexample found
    * - ``held_only_judged``
      - Requests are judged only while they have no walk
-     - 571,836
-     - 2,162,210
-     - 6 s
+     - 403,468
+     - 1,590,556
+     - 4 s
      - counterexample found
    * - ``history_forgets``
      - A held request is judged by the newest fence only, with a history of one
-     - 410,423
-     - 1,734,441
-     - 5 s
+     - 160,152
+     - 591,968
+     - 2 s
      - counterexample found
    * - ``gpa_at_leaf``
      - A guest-physical page is recorded when its G-stage leaf is consumed
-     - 23,228
-     - 69,862
+     - 21,764
+     - 65,019
      - 0 s
      - counterexample found
    * - ``gpa_size_4k``
      - A G-stage translation of unknown leaf size is compared at 4 KiB
-     - 23,898
-     - 72,003
-     - 0 s
+     - 22,655
+     - 67,917
+     - 1 s
      - counterexample found
    * - ``nested_tlb_4k``
      - The nested TLB is cleared at 4 KiB
-     - 24,003
-     - 71,372
+     - 28,894
+     - 89,474
      - 1 s
+     - counterexample found
+   * - ``probe_leaves_hold``
+     - A held miss moves into a free slot while its probe is out
+     - 6,750
+     - 17,187
+     - 0 s
+     - counterexample found
+   * - ``probe_unjudged``
+     - A probe answer is not judged by the fences applied since it was sent
+     - 150,505
+     - 602,990
+     - 2 s
      - counterexample found
    * - ``sweep_compare_at_b``
      - Pipeline, a sweep read compares with the filter in stage B
-     - 219,013
-     - 771,549
-     - 6 s
+     - 951,062
+     - 3,385,571
+     - 8 s
      - counterexample found
    * - ``fill_without_bypass``
      - Pipeline, a fill does not see the fill ahead of it
-     - 148,446
-     - 495,222
-     - 3 s
+     - 231,111
+     - 721,471
+     - 1 s
      - counterexample found
    * - ``fence_read_in_write``
      - Pipeline, a single-page fence may read its set in a fill's write cycle
-     - 424,616
-     - 1,551,999
-     - 14 s
+     - 731,601
+     - 2,490,720
+     - 6 s
      - counterexample found
    * - ``marks_after_step``
      - Pipeline, the walk marks come one cycle after the fence step
-     - 6,466
-     - 18,180
+     - 7,235
+     - 16,919
      - 0 s
      - counterexample found
    * - ``fence_without_bypass``
      - Pipeline, a single-page fence does not see the fill ahead of it
-     - 8,808
-     - 24,702
+     - 42,235
+     - 128,224
      - 0 s
      - counterexample found
    * - ``one_write_cycle``
      - Pipeline, the head register may wait out only one write cycle
-     - 5,806
-     - 16,459
+     - 27,454
+     - 79,928
+     - 1 s
+     - counterexample found
+   * - ``side_after_fence``
+     - Pipeline, the lookup beside a side step is ordered after it
+     - 22,915
+     - 68,191
+     - 0 s
+     - counterexample found
+   * - ``side_epoch_counts``
+     - Pipeline, the answer epoch of the lookup beside a side step counts the step
+     - 3,167
+     - 6,335
+     - 1 s
+     - counterexample found
+   * - ``side_with_completion``
+     - Pipeline, a walk completion may share a side step's cycle
+     - 20,524
+     - 59,995
      - 0 s
      - counterexample found
 
