@@ -448,3 +448,82 @@ lists the missed L2-hit figures among its known issues.
      - None needed. Entries already carry the stage-1 Bare bit and the ASID domain in their key and
        in MSHR merging, and the word budget of the set array includes that bit.
      - ``top_sv57x4_bare_key``, ``top_vsatp_bare_to_paged_sv57x4``
+
+Later review: L2 hits past walks and fence bursts
+-------------------------------------------------
+
+Two changes were reviewed in the same way before they were built: a miss that waits in the holding
+register is sent to its slice as a probe that is answered only from the L2, and a single-page fence
+step shares stage 1 with one new request in every slice that the page does not hash to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - All four slots of a port hold walks and miss H waits in the holding register. Its probe
+       answer lands in the cycle that slot 2 receives its answer. The picker takes slot 2 first, or
+       a fence cycle holds both, and slot 2 frees while the probe answer still waits. The probe is
+       no longer out, so the held miss moves into slot 2 and is sent, and H gets two responses. In
+       a variant the probe is sent in the cycle a slot frees and the move takes that slot as well.
+     - High
+     - The holding register has three states (held, probe out, probe answered) and moves into a
+       slot only when held. A probe is never sent in a cycle in which the held miss moves.
+     - ``top_probe_answer_slot_frees``, ``unit_l1_tlb_seed1`` (case ``probe_answer_slot_frees``),
+       an L1 checker assertion that the held tag is never also in a slot
+   * - Slots 0 and 1 of a port are refused in slice 2 and hold both of its ingress entries there.
+       H hashes to slice 2 and is chosen as a probe without a credit. Slot 3 frees, but H stays as
+       a probe, so ready stays low and the side's L1 hits wait until an MSHR of slice 2 frees.
+     - Medium
+     - A probe exists only from the cycle its miss is sent with a credit. Until then the held miss
+       moves into a freed slot as before.
+     - ``top_probe_no_credit``, ``unit_l1_tlb_seed1`` (case ``probe_no_credit``)
+   * - While a probe is out and a slot is free, ready stays low for the whole round trip of at least
+       6 cycles, although only three misses are outstanding. An L1 hit presented then is late against
+       the request channel rules of the interface specification.
+     - Low
+     - Ready rises while a slot is free. A new request takes the free slot, and a held miss whose
+       probe fails waits for the next one.
+     - ``top_probe_ready_slot_free``
+   * - An HFENCE.VVMA of one page hashes to slice 0. In slice 1 its step shares stage 1 with a
+       lookup whose set has a parity error in way 2, and way X of another set is splintered. Both
+       operations clear valid bits in one cycle. A write that takes one operation per cycle leaves
+       X valid after done, or leaves way 2 valid so that the next lookup counts its error again.
+     - High
+     - In a shared cycle the valid bits and their bypass take the lookup's parity clear together
+       with the step's splinter and superpage clears. The parity count comes from the lookup alone.
+     - ``top_fence_step_vvma_splinter_parity``, ``unit_l2_slice_seed1`` (case
+       ``fence_step_parity_shared``)
+   * - A walk of a 2 MiB page holding page P fills slice 1, which P does not hash to, and its write
+       cycle is the cycle in which the single-page fence of P enters stage 1 there. No reader of the
+       superpage array or the valid bits entered stage 1 in a write cycle before. A superpage match
+       or splinter mask taken in stage 1 misses the entry written at the end of that cycle, and the
+       covered page stays valid after done.
+     - Medium
+     - Every match of a step in a slice that the page does not hash to is made at the compare stage
+       or later, where the fill is in the flops or on the existing bypass.
+     - ``top_fence_step_sp_fill_offsets`` (the fill one, two and three cycles ahead, the write cycle
+       included), ``unit_l2_slice_seed1`` (case ``fence_step_fill_offsets``)
+   * - A step that may enter in a write cycle, together with a new request, would let that request
+       read the macros at the write address and hit on a word of another set.
+     - Low
+     - In a write cycle the step enters alone, as the arbiter already keeps every write cycle free
+       of set reads.
+     - ``a_no_read_in_write_cycle`` of the L2 pipeline checker in every ``fence_step_`` run,
+       ``unit_l2_slice_seed1`` (case ``fence_step_fill_offsets``)
+   * - A probe answer taken before fence F could land in the holding register in the cycle in which
+       F is applied to the L1.
+     - None
+     - None needed. The answer leaves its slice no later than F's phase-1 acknowledgement and lands
+       in the next cycle, and phase 2 reaches the L1 at least four cycles after that, so the answer
+       is judged against F in the holding register like a slot's.
+     - ``top_probe_fence_overtakes``
+   * - A lookup shares stage 1 with a step, misses and takes an MSHR whose walk starts after the
+       fence entered the slice.
+     - None
+     - None needed. The walk reads the tables as the fence found them, and the MSHR is judged
+       against the fence as one that entered after it, which can only refuse a fill.
+     - ``top_fence_step_burst_lookups``, ``unit_l2_slice_seed1`` (case ``fence_step_shared_miss``)
