@@ -521,6 +521,14 @@ step shares stage 1 with one new request in every slice that the page does not h
        in the next cycle, and phase 2 reaches the L1 at least four cycles after that, so the answer
        is judged against F in the holding register like a slot's.
      - ``top_probe_fence_overtakes``
+   * - A lookup shares stage 1 with the step of page P in a slice that P does not hash to and hits
+       the 2 MiB entry holding P, which the step clears.
+     - None
+     - None needed. The lookup reads the entry before the clear, and its answer epoch leaves the
+       fence out, so an L1 slot that still holds the answer at phase 2 discards it, and an L1 entry
+       filled from it is invalidated by phase 2.
+     - ``top_fence_step_shared_covered_hit`` (the answer held in its slot behind other answers until
+       phase 2), ``unit_l2_slice_seed1`` (case ``fence_step_shared_epoch``)
    * - A lookup shares stage 1 with a step, misses and takes an MSHR whose walk starts after the
        fence entered the slice.
      - None
