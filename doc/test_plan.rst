@@ -347,6 +347,58 @@ every response with the scoreboard and compares the results it expects with the 
        of the fenced walk, the load must get the new page, and at some offset the fence must stop
        the retry that a fence one cycle later lets out, with done within 32 cycles plus drain.
      - default, c2s2
+   * - ``top_fence_step_superpage_fill_race``
+     - Memory answers in 40 cycles and takes a read's data at its address. Core 0 walks a 2 MiB
+       page from a page that hashes to slice A, the second agent remaps the superpage after the
+       leaf read, and a single-page SFENCE.VMA of another page of it, which hashes to slice B, is
+       accepted so that its step in slice A falls at every offset from 15 cycles before to 15 after
+       the cycle in which the walk's completion is first offered there. The same sweep runs on a
+       1 GiB page. A probe of each slice logs the fence steps and the offered completions. No
+       completion may be taken in a step cycle, and one taken after the step in its slice must be
+       marked and fill nothing. The sweep must meet a completion that fills the old superpage
+       ahead of the step and one offered in the step cycle. After done, pages of the superpage in
+       slice A, slice B and, at four slices, a third slice must give the new page on both sides of
+       every core, which share one ASID domain, and the walk's own answer may be the old page only
+       before done.
+     - default, c2s2
+   * - ``top_fence_step_hits_in_burst``
+     - Every port misses its L1 once per 20 cycles on 64 pages that the other side of its core has
+       put in the L2, all in slices other than slice 0. In turn, every core presents a single-page
+       SFENCE.VMA in the same cycle, of pages that hash to slice 0 or of pages spread over the
+       slices, 96 / ``NUM_CORES`` times for each kind (12 at eight cores). The fences of a burst must be accepted in one cycle. The L2
+       hits presented from a burst's acceptance to its last done pulse must be answered within 14
+       cycles from presentation at the 99th percentile, for each kind of burst. The test prints
+       both figures, the figure of the hits presented up to the last step, and how many requests
+       each slice took in fence step cycles.
+     - default, c2s2
+   * - ``top_fence_step_same_cycle_lookup``
+     - Core 0 puts a 2 MiB page in slice A, and the page is remapped. A single-page SFENCE.VMA of
+       another page of it that hashes to slice B is accepted, and an I-side lookup of the
+       superpage from another core, which hits the L2, is presented so that it is offered to
+       slice A at every offset from 8 cycles before to 8 after the fence's step there. The lookup
+       may return the old page only if it is answered before done, and requests presented after
+       done must get the new page on both sides of every core. The test prints how many lookups
+       slice A took in the step cycle.
+     - default, c2s2
+   * - ``top_fence_step_hvvma_splinter``
+     - A 2 MiB guest page on 4 KiB G-stage pages is put in the L2 in parts of every slice from the
+       D sides, its VS leaf is moved to another guest-physical block, and an HFENCE.VVMA of one
+       page is presented while the I side of every core reads its own parts, one every 3 cycles.
+       Requests of the load must be offered to every slice within two cycles of its step. No answer
+       from done on may be old, and after done every part, the fenced page and two untouched pages
+       must give the new page. The test runs once for each slice as the fenced page's slice.
+     - default, c2s2
+   * - ``top_fence_step_miss_same_cycle``
+     - As ``top_fence_step_same_cycle_lookup`` with memory answering in 40 cycles and the
+       superpage not in the L2, so the lookup misses when it is offered to slice A between 6
+       cycles before and 6 after the step. The remap comes before the lookup in one sweep. In a
+       second sweep core 0 first walks the lookup's page and the remap follows that walk's leaf
+       read, so the lookup meets a walk of the old leaf. Each answer may be the old page only
+       before done, and requests after done must get the new page on every core.
+     - default, c2s2
+
+The five ``top_fence_step_`` tests need a slice that the fenced page does not hash to, so they run
+at two slices and more. At one slice no side step exists.
 
 Corner cases
 ------------

@@ -436,6 +436,7 @@ module tb_top
   `include "dz_tests_meet.svh"
   `include "dz_tests_sv57.svh"
   `include "dz_tests_ad_fence.svh"
+  `include "dz_tests_fence_step.svh"
 
   // Test selection
   string test_name;
@@ -723,6 +724,21 @@ module tb_top
 `endif
 `ifdef DZ_TEST_fence_ad_mark_in_retry
   `DZ_TEST(fence_ad_mark_in_retry)
+`endif
+`ifdef DZ_TEST_fence_step_superpage_fill_race
+  `DZ_TEST(fence_step_superpage_fill_race)
+`endif
+`ifdef DZ_TEST_fence_step_hits_in_burst
+  `DZ_TEST(fence_step_hits_in_burst)
+`endif
+`ifdef DZ_TEST_fence_step_same_cycle_lookup
+  `DZ_TEST(fence_step_same_cycle_lookup)
+`endif
+`ifdef DZ_TEST_fence_step_hvvma_splinter
+  `DZ_TEST(fence_step_hvvma_splinter)
+`endif
+`ifdef DZ_TEST_fence_step_miss_same_cycle
+  `DZ_TEST(fence_step_miss_same_cycle)
 `endif
 
   // Watchdog
