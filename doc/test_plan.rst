@@ -368,8 +368,9 @@ every response with the scoreboard and compares the results it expects with the 
        slices, 96 / ``NUM_CORES`` times for each kind (12 at eight cores). The fences of a burst must be accepted in one cycle. The L2
        hits presented from a burst's acceptance to its last done pulse must be answered within 14
        cycles from presentation at the 99th percentile, for each kind of burst. The test prints
-       both figures, the figure of the hits presented up to the last step, and how many requests
-       each slice took in fence step cycles.
+       both figures, the figure of the hits presented up to the last step, how many requests each
+       slice took in fence step cycles, and for every hit above 14 cycles its cycles before its
+       slice took it, in the slice and after its answer left the slice.
      - default, c2s2
    * - ``top_fence_step_same_cycle_lookup``
      - Core 0 puts a 2 MiB page in slice A, and the page is remapped. A single-page SFENCE.VMA of

@@ -21,6 +21,7 @@ bit fs_log_on = 1'b0;
 longint unsigned fs_marks[MAX_SLICES][$];
 fs_done_t fs_dones[MAX_SLICES][$];
 fs_offer_t fs_offers[MAX_SLICES][$];
+fs_offer_t fs_returns[MAX_SLICES][$];
 
 // Build the probe only with its tests
 `ifdef DZ_TEST_fence_step_superpage_fill_race
@@ -43,7 +44,8 @@ fs_offer_t fs_offers[MAX_SLICES][$];
 // (m_mark_valid, high exactly in the stage-1 cycle of a fence step) and the walk completion
 // handshake (s_done_valid, s_done_ready, s_done_marked, s_done_fill, s_done_ppn) of each slice's
 // dz_l2_pipe, and the request handshake from the network (s_req_valid, s_req_ready, s_req_port) of
-// each dz_l2_slice. Each event is logged with the cycle count of the BFMs.
+// each dz_l2_slice, and the answers on its return bus (m_ret_valid, m_ret_port). Each event is
+// logged with the cycle count of the BFMs.
 `ifdef DZ_FENCE_STEP_PROBE
 for (genvar s = 0; s < NUM_SLICES; s++) begin : g_fence_step_probe
   always @(posedge clk) begin
@@ -65,6 +67,13 @@ for (genvar s = 0; s < NUM_SLICES; s++) begin : g_fence_step_probe
         offer.taken = u_dut.g_slice[s].u_slice.s_req_ready;
         fs_offers[s].push_back(offer);
       end
+      if (u_dut.g_slice[s].u_slice.m_ret_valid) begin
+        fs_offer_t answer;
+        answer.at = cycle;
+        answer.port = int'(u_dut.g_slice[s].u_slice.m_ret_port);
+        answer.taken = 1'b1;
+        fs_returns[s].push_back(answer);
+      end
     end
   end
 end
@@ -75,6 +84,7 @@ task automatic fs_log_clear();
     fs_marks[s].delete();
     fs_dones[s].delete();
     fs_offers[s].delete();
+    fs_returns[s].delete();
   end
 endtask
 
@@ -465,9 +475,64 @@ task automatic fs_burst(int kind, int asid, int slice_f, int n, output fs_window
   for (int s = 0; s < NUM_SLICES; s++)
     foreach (fs_marks[s][i])
       if (fs_marks[s][i] >= window.first && fs_marks[s][i] <= window.last &&
-      fs_marks[s][i] > window.last_step)
+    fs_marks[s][i] > window.last_step)
         window.last_step = fs_marks[s][i];
 endtask
+
+// Split the hits slower than a bound into the wait before their slice offer, in slice ingress, in
+// the slice after it took them and after their answer left the slice, with the step cycles of the
+// slice in the ingress wait
+function automatic void fs_slow_hits(string what, int ids[$], int bound);
+  int before_offer = 0;
+  int in_ingress = 0;
+  int after_take = 0;
+  int after_return = 0;
+  int slow = 0;
+  foreach (ids[i]) begin
+    int rid = ids[i];
+    int slice = slice_of(reqs[rid].va);
+    int port = 2 * reqs[rid].core + reqs[rid].side;
+    int steps = 0;
+    longint unsigned offered;
+    longint unsigned taken;
+    longint unsigned returned = 0;
+    if (present_latency(rid) <= bound) continue;
+    slow++;
+    fs_port_offer(slice, port, reqs[rid].accept_cycle, offered, taken);
+    if (offered == 0 || taken == 0 || taken > reqs[rid].rsp_cycle) continue;
+    foreach (fs_marks[slice][m])
+    if (fs_marks[slice][m] >= offered && fs_marks[slice][m] < taken) steps++;
+    foreach (fs_returns[slice][r])
+    if (returned == 0 && fs_returns[slice][r].port == port && fs_returns[slice][r].at > taken)
+      returned = fs_returns[slice][r].at;
+    if (returned == 0 || returned > reqs[rid].rsp_cycle) continue;
+    before_offer += int'(offered - reqs[rid].present_cycle);
+    in_ingress += int'(taken - offered);
+    after_take += int'(returned - taken);
+    after_return += int'(reqs[rid].rsp_cycle - returned);
+    if (slow <= 12)
+      $display(
+          "[%0d] fence_step_hits_in_burst: %s: slow hit core %0d side %0d slice %0d presented %0d offered %0d taken %0d on the return bus %0d answered %0d, %0d step cycles in ingress, drain requests of core 0 at %0d",
+          cycle,
+          what,
+          reqs[rid].core,
+          reqs[rid].side,
+          slice,
+          reqs[rid].present_cycle,
+          offered,
+          taken,
+          returned,
+          reqs[rid].rsp_cycle,
+          steps,
+          fs_first(
+              drain_req_log[0], taken
+          )
+      );
+  end
+  $display(
+      "[%0d] fence_step_hits_in_burst: %s: %0d hits above %0d cycles, their cycles before the slice offer %0d, in ingress %0d, from the take to the return bus %0d, from the return bus to the response %0d",
+      cycle, what, slow, bound, before_offer, in_ingress, after_take, after_return);
+endfunction
 
 task automatic test_fence_step_hits_in_burst();
   longint unsigned root = pt_new_root(PT_SV48);
@@ -559,7 +624,7 @@ task automatic test_fence_step_hits_in_burst();
       if (!reqs[rid].answered) continue;
       foreach (windows[kind][w])
       if (reqs[rid].present_cycle >= windows[kind][w].first &&
-          reqs[rid].present_cycle <= windows[kind][w].last) begin
+        reqs[rid].present_cycle <= windows[kind][w].last) begin
         in_burst = 1'b1;
         in_step  = reqs[rid].present_cycle <= windows[kind][w].last_step;
       end
@@ -596,6 +661,7 @@ task automatic test_fence_step_hits_in_burst();
           during.size(),
           ports * bursts / 2
           ));
+    fs_slow_hits(kind_name[kind], during, 14);
     measure(kind == 0 ? "l2_hit_p99_in_burst_to_one_slice" : "l2_hit_p99_in_spread_burst",
             percentile(latency_all, 99), 14, "cycles");
   end
@@ -926,7 +992,7 @@ task automatic test_fence_step_hvvma_splinter();
       int near = 0;
       foreach (fs_offers[s][i])
       if (fs_offers[s][i].port % 2 == SIDE_I && fs_offers[s][i].at + 2 >= mark &&
-          fs_offers[s][i].at <= mark + 2)
+        fs_offers[s][i].at <= mark + 2)
         near++;
       check(mark != 0 && near > 0, $sformatf(
             "%s: the load offered requests to slice %0d within two cycles of its step at %0d (%0d offers)",
@@ -950,8 +1016,9 @@ task automatic test_fence_step_hvvma_splinter();
         "[%0d] %s: %0d hits of the load, %0d old answers before done, %0d answers from done on",
         cycle, at, load_ids.size(), old_before, after_done);
     for (int s = 0; s < NUM_SLICES; s++)
-      $display("[%0d] %s: slice %0d took %0d requests in its step cycle", cycle, at, s,
-               fs_shared_steps(s));
+    $display(
+        "[%0d] %s: slice %0d took %0d requests in its step cycle", cycle, at, s, fs_shared_steps(s)
+    );
 
     // After done every part is new on both sides of the next core, which keeps the I side of each
     // core free of its own parts for the next round
