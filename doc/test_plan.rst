@@ -365,9 +365,10 @@ every response with the scoreboard and compares the results it expects with the 
      - Every port misses its L1 once per 20 cycles on 64 pages that the other side of its core has
        put in the L2, all in slices other than slice 0. In turn, every core presents a single-page
        SFENCE.VMA in the same cycle, of pages that hash to slice 0 or of pages spread over the
-       slices, 96 / ``NUM_CORES`` times for each kind (12 at eight cores). The fences of a burst must be accepted in one cycle. The L2
-       hits presented from a burst's acceptance to its last done pulse must be answered within 14
-       cycles from presentation at the 99th percentile, for each kind of burst. The test prints
+       slices, 96 / ``NUM_CORES`` times for each kind (12 at eight cores). The fences of a burst
+       must be accepted in one cycle. The L2 hits presented from a burst's acceptance to its last
+       done pulse must be answered within 14 cycles from presentation at the 99th percentile, for
+       each kind of burst. The test prints
        both figures, the figure of the hits presented up to the last step, how many requests each
        slice took in fence step cycles, and for every hit above 14 cycles its cycles before its
        slice took it, in the slice and after its answer left the slice.
@@ -385,9 +386,10 @@ every response with the scoreboard and compares the results it expects with the 
      - A 2 MiB guest page on 4 KiB G-stage pages is put in the L2 in parts of every slice from the
        D sides, its VS leaf is moved to another guest-physical block, and an HFENCE.VVMA of one
        page is presented while the I side of every core reads its own parts, one every 3 cycles.
-       Requests of the load must be offered to every slice within two cycles of its step. No answer
-       from done on may be old, and after done every part, the fenced page and two untouched pages
-       must give the new page. The test runs once for each slice as the fenced page's slice.
+       Requests of the load must be offered to every slice within two cycles of its step, and the
+       slice of the fenced page must take none in its own step cycle. No answer from done on may be
+       old, and after done every part, the fenced page and two untouched pages must give the new
+       page. The test runs once for each slice as the fenced page's slice.
      - default, c2s2
    * - ``top_fence_step_miss_same_cycle``
      - As ``top_fence_step_same_cycle_lookup`` with memory answering in 40 cycles and the
