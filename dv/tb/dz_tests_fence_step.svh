@@ -1023,7 +1023,12 @@ task automatic test_fence_step_hvvma_splinter();
     // The slice the page hashes to reads its set in the step, so it takes no request beside it
     check(fs_shared_steps(round) == 0, $sformatf(
           "%s: slice %0d, which the fenced page hashes to, took no request in its step cycle (%0d)",
-          at, round, fs_shared_steps(round)));
+          at,
+          round,
+          fs_shared_steps(
+              round
+          )
+          ));
 
     // After done every part is new on both sides of the next core, which keeps the I side of each
     // core free of its own parts for the next round
