@@ -614,7 +614,6 @@ task automatic test_fence_step_hits_in_burst();
     int during[$];
     int in_steps[$];
     int latency_all[$];
-    int latency_steps[$];
     int walks = 0;
     int l1_hits = 0;
     foreach (fs_load_ids[i]) begin
@@ -641,10 +640,7 @@ task automatic test_fence_step_hits_in_burst();
       end
       during.push_back(rid);
       latency_all.push_back(present_latency(rid));
-      if (in_step) begin
-        in_steps.push_back(rid);
-        latency_steps.push_back(present_latency(rid));
-      end
+      if (in_step) in_steps.push_back(rid);
     end
     $display(
         "[%0d] fence_step_hits_in_burst: %s, %0d bursts, %0d L2 hits presented during them (%0d up to the last step), %0d L1 hits and %0d walks left out",
