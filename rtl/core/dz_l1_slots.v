@@ -66,6 +66,7 @@ module dz_l1_slots #(
     output wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
     output wire                   m_miss_nofill,
     output wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
+    output wire                   m_miss_probe,
     input  wire [ NUM_SLICES-1:0] m_miss_credit,
 
     // Return buses, one per slice, valid already decoded for this port
@@ -83,6 +84,8 @@ module dz_l1_slots #(
     input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
     input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
+    input wire [            NUM_SLICES-1:0] s_ret_probe,
+    input wire [            NUM_SLICES-1:0] s_ret_absent,
 
     // Phase-2 fence applied this cycle, with the blocks the array compares
     input  wire                        fence_valid,
@@ -120,6 +123,12 @@ module dz_l1_slots #(
   localparam [1:0] SLOT_SENT = 2'd2;
   localparam [1:0] SLOT_RETURNED = 2'd3;
 
+  // Probe states of the held miss
+  localparam [1:0] PROBE_IDLE = 2'd0;
+  localparam [1:0] PROBE_OUT = 2'd1;
+  localparam [1:0] PROBE_BACK = 2'd2;
+  localparam [1:0] PROBE_DONE = 2'd3;
+
   // Miss request word: {va[58:0], access, priv, virt, tag, snapshot, slice}
   localparam integer REQ_SLICE_LO = 0;
   localparam integer REQ_SNAP_LO = REQ_SLICE_LO + `DZ_SLICE_W;
@@ -155,16 +164,16 @@ module dz_l1_slots #(
   reg  [  NUM_SLOTS-1:0] pend_claim;
 
   // Miss slots
-  reg  [            1:0] slot_state_reg    [ 0:NUM_SLOTS-1];
-  reg  [            1:0] slot_state        [ 0:NUM_SLOTS-1];
-  reg  [            1:0] slot_state_next   [ 0:NUM_SLOTS-1];
-  reg  [    COUNT_W-1:0] slot_count_reg    [ 0:NUM_SLOTS-1];
-  reg  [    COUNT_W-1:0] slot_count_next   [ 0:NUM_SLOTS-1];
-  reg  [`DZ_EPOCH_W-1:0] slot_epoch_reg    [ 0:NUM_SLOTS-1];
+  reg  [            1:0] slot_state_reg      [ 0:NUM_SLOTS-1];
+  reg  [            1:0] slot_state          [ 0:NUM_SLOTS-1];
+  reg  [            1:0] slot_state_next     [ 0:NUM_SLOTS-1];
+  reg  [    COUNT_W-1:0] slot_count_reg      [ 0:NUM_SLOTS-1];
+  reg  [    COUNT_W-1:0] slot_count_next     [ 0:NUM_SLOTS-1];
+  reg  [`DZ_EPOCH_W-1:0] slot_epoch_reg      [ 0:NUM_SLOTS-1];
   reg  [  NUM_SLOTS-1:0] slot_nofill_reg;
   reg  [  NUM_SLOTS-1:0] slot_nofill_next;
-  reg  [      REQ_W-1:0] slot_req_reg      [ 0:NUM_SLOTS-1];
-  reg  [      RET_W-1:0] slot_ret_reg      [ 0:NUM_SLOTS-1];
+  reg  [      REQ_W-1:0] slot_req_reg        [ 0:NUM_SLOTS-1];
+  reg  [      RET_W-1:0] slot_ret_reg        [ 0:NUM_SLOTS-1];
   reg  [  NUM_SLOTS-1:0] slot_free;
   reg  [  NUM_SLOTS-1:0] slot_returned;
   reg  [  NUM_SLOTS-1:0] slot_stale;
@@ -192,12 +201,41 @@ module dz_l1_slots #(
   reg                    hold_valid_next;
   wire                   hold_valid;
   reg  [      REQ_W-1:0] hold_req_reg;
+  wire                   hold_stale;
+  wire                   hold_movable;
+
+  // Probe of the held miss and its answer
+  reg  [            1:0] probe_state_reg;
+  reg  [            1:0] probe_state_next;
+  reg                    probe_nofill_reg;
+  reg  [      RET_W-1:0] probe_ret_reg;
+  reg  [`DZ_EPOCH_W-1:0] probe_epoch_reg;
+  wire                   probe_ready;
+  wire                   probe_send;
+  reg                    probe_arrive;
+  reg                    probe_absent;
+  reg  [      RET_W-1:0] probe_ret_word;
+  reg  [`DZ_EPOCH_W-1:0] probe_ret_epoch;
+  wire                   probe_record_clear;
+  wire                   probe_record_open;
+  wire                   probe_arrival_fault;
+  wire [ `DZ_SIZE_W-1:0] probe_arrival_size;
+  wire                   probe_held_fault;
+  wire [ `DZ_SIZE_W-1:0] probe_held_size;
+  wire                   probe_arrival_fresh;
+  wire                   probe_held_covered;
+  wire                   probe_held_fresh;
+
+  // Fence count of the probe's own record, equal to the slots' count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`DZ_EPOCH_W-1:0] probe_epoch_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Returns by slot
-  reg  [      RET_W-1:0] ret_word          [0:NUM_SLICES-1];
+  reg  [      RET_W-1:0] ret_word            [0:NUM_SLICES-1];
   reg  [  NUM_SLOTS-1:0] ret_arrive;
-  reg  [      RET_W-1:0] ret_slot_word     [ 0:NUM_SLOTS-1];
-  reg  [`DZ_EPOCH_W-1:0] ret_slot_epoch    [ 0:NUM_SLOTS-1];
+  reg  [      RET_W-1:0] ret_slot_word       [ 0:NUM_SLOTS-1];
+  reg  [`DZ_EPOCH_W-1:0] ret_slot_epoch      [ 0:NUM_SLOTS-1];
 
   // Slot selection
   wire                   alloc_valid;
@@ -212,11 +250,17 @@ module dz_l1_slots #(
   reg  [ `DZ_SLOT_W-1:0] send_pointer_next;
   reg                    pick_valid;
   reg  [ `DZ_SLOT_W-1:0] answer_slot;
+  wire                   answer_hold;
 
-  // Answered slot
+  // Answered slot or holding register
   wire [      REQ_W-1:0] answer_req;
   wire [      RET_W-1:0] answer_ret;
   wire                   answer_ok;
+  wire                   answer_nofill;
+
+  // Miss register source
+  wire [      REQ_W-1:0] send_req;
+  wire                   send_stale;
 
   // Miss register
   reg                    miss_valid_reg;
@@ -229,6 +273,7 @@ module dz_l1_slots #(
   reg  [ `DZ_SNAP_W-1:0] miss_ctx_reg;
   reg                    miss_nofill_reg;
   reg  [`DZ_EPOCH_W-1:0] miss_epoch_reg;
+  reg                    miss_probe_reg;
 
   // Phase-2 fences applied, including this cycle's fence
   wire [`DZ_EPOCH_W-1:0] epoch_next;
@@ -271,11 +316,29 @@ module dz_l1_slots #(
       ret_slot_word[k] = {RET_W{1'b0}};
       ret_slot_epoch[k] = {`DZ_EPOCH_W{1'b0}};
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        if (s_ret_valid[s] && (s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W] == k[`DZ_SLOT_W-1:0])) begin
+        if (s_ret_valid[s] && !s_ret_probe[s] &&
+            (s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W] == k[`DZ_SLOT_W-1:0])) begin
           ret_arrive[k] = 1'b1;
           ret_slot_word[k] = ret_slot_word[k] | ret_word[s];
           ret_slot_epoch[k] = ret_slot_epoch[k] | s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W];
         end
+      end
+    end
+  end
+
+  // Steer the probe answer to the holding register
+  always @* begin : steer_probe
+    integer s;
+    probe_arrive = 1'b0;
+    probe_absent = 1'b0;
+    probe_ret_word = {RET_W{1'b0}};
+    probe_ret_epoch = {`DZ_EPOCH_W{1'b0}};
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      if (s_ret_valid[s] && s_ret_probe[s]) begin
+        probe_arrive = 1'b1;
+        probe_absent = probe_absent | s_ret_absent[s];
+        probe_ret_word = probe_ret_word | ret_word[s];
+        probe_ret_epoch = probe_ret_epoch | s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W];
       end
     end
   end
@@ -305,6 +368,9 @@ module dz_l1_slots #(
     end
   end
 
+  assign hold_stale = hold_req_reg[REQ_SNAP_LO+:`DZ_SNAP_ATP_W] !=
+      (hold_req_reg[REQ_VIRT] ? current_atp_v1 : current_atp_v0);
+
   // Find a free slot
   always @* begin : find_free_slot
     integer k;
@@ -319,15 +385,10 @@ module dz_l1_slots #(
   end
 
   // Move the held miss into a free slot
-  // Ready is low while the holding register is full, so no new request competes for the slot.
-  assign alloc_valid = any_free && hold_valid;
-
-  always @* begin
-    hold_valid_next = hold_valid;
-    if (alloc_valid) begin
-      hold_valid_next = 1'b0;
-    end
-  end
+  // Ready is low while the holding register is full, so no new request competes for the slot. A
+  // held miss whose probe is out or whose probe answer waits stays in the holding register.
+  assign hold_movable = (probe_state_reg == PROBE_IDLE) || (probe_state_reg == PROBE_DONE);
+  assign alloc_valid = any_free && hold_valid && hold_movable;
 
   assign alloc_req = hold_valid ? hold_req_reg : req_word;
 
@@ -361,6 +422,13 @@ module dz_l1_slots #(
     send_pointer_next = send_valid ? (send_slot + 1'b1) : send_pointer_reg;
   end
 
+  // Send the held miss as a probe once, only when every slot is taken
+  // The probe takes the miss register only in a cycle in which no waiting slot can be sent, so it
+  // never delays a slot, and the slots' round robin is left as it is.
+  assign probe_ready = hold_valid && (probe_state_reg == PROBE_IDLE) && !any_free &&
+      credit_free[hold_req_reg[REQ_SLICE_LO+:`DZ_SLICE_W]];
+  assign probe_send = probe_ready && !send_valid;
+
   // Pick a returned slot to answer, never in a fence cycle, because the fence may restart it
   always @* begin : pick_answer
     integer k;
@@ -374,11 +442,13 @@ module dz_l1_slots #(
     end
   end
 
-  assign answer_valid = pick_valid;
+  // Answer the probe after every returned slot, never in a fence cycle
+  assign answer_hold = (probe_state_reg == PROBE_BACK) && !fence_valid && !any_returned;
+  assign answer_valid = pick_valid || answer_hold;
 
-  // Unpack the answered slot
-  assign answer_req = slot_req_reg[answer_slot];
-  assign answer_ret = slot_ret_reg[answer_slot];
+  // Unpack the answered slot or holding register
+  assign answer_req = answer_hold ? hold_req_reg : slot_req_reg[answer_slot];
+  assign answer_ret = answer_hold ? probe_ret_reg : slot_ret_reg[answer_slot];
   assign answer_tag = answer_req[REQ_TAG_LO+:TAG_W];
   assign answer_fault = answer_ret[RET_FAULT_LO+:`DZ_FAULT_W];
   assign answer_ok = answer_fault == `DZ_FAULT_NONE;
@@ -395,8 +465,10 @@ module dz_l1_slots #(
   };
 
   // Fill only a clean, fresh translation
-  assign fill_valid = answer_valid && answer_ok && answer_ret[RET_FILL] &&
-      !slot_nofill_reg[answer_slot];
+  // A probe answer also stays out of the array when the context changed while the probe was out.
+  assign answer_nofill = answer_hold ? (probe_nofill_reg || hold_stale) :
+      slot_nofill_reg[answer_slot];
+  assign fill_valid = answer_valid && answer_ok && answer_ret[RET_FILL] && !answer_nofill;
 
   // Store a 64 KiB page as 4 KiB on a build without Svnapot
   assign fill_size = ((SVNAPOT_EN == 0) &&
@@ -481,6 +553,80 @@ module dz_l1_slots #(
       .epoch_next(epoch_next)
   );
 
+  // Unpack the arriving and the held probe answer
+  assign probe_arrival_fault = probe_ret_word[RET_FAULT_LO+:`DZ_FAULT_W] != `DZ_FAULT_NONE;
+  assign probe_arrival_size = hold_req_reg[REQ_VIRT] ?
+      probe_ret_word[RET_S1_SIZE_LO+:`DZ_SIZE_W] : probe_ret_word[RET_SIZE_LO+:`DZ_SIZE_W];
+  assign probe_held_fault = probe_ret_reg[RET_FAULT_LO+:`DZ_FAULT_W] != `DZ_FAULT_NONE;
+  assign probe_held_size = hold_req_reg[REQ_VIRT] ?
+      probe_ret_reg[RET_S1_SIZE_LO+:`DZ_SIZE_W] : probe_ret_reg[RET_SIZE_LO+:`DZ_SIZE_W];
+  assign probe_record_clear = probe_send;
+  assign probe_record_open = (probe_state_reg == PROBE_OUT) && !probe_arrive;
+
+  // Judge the probe answer like a slot's
+  dz_l1_slot_fence #(
+      .NUM_SLOTS(1)
+  ) probe_fences (
+      .clk(clk),
+      .rst(rst),
+      .fence_valid(fence_valid),
+      .fence_type(fence_type),
+      .fence_first_base(fence_first_base),
+      .fence_two_blocks(fence_two_blocks),
+      .fence_every_page(fence_every_page),
+      .fence_asid(fence_asid),
+      .fence_asid_all(fence_asid_all),
+      .fence_vmid(fence_vmid),
+      .fence_vmid_all(fence_vmid_all),
+      .slot_virt(hold_req_reg[REQ_VIRT]),
+      .slot_asid(hold_req_reg[REQ_SNAP_LO+`DZ_SNAP_S1_ATP_LO+`DZ_ATP_ASID_LO+:`DZ_ASID_W]),
+      .slot_vmid(hold_req_reg[REQ_SNAP_LO+`DZ_SNAP_G_VMID_LO+:`DZ_VMID_W]),
+      .slot_vpn(hold_req_reg[REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W]),
+      .record_clear(probe_record_clear),
+      .record_open(probe_record_open),
+      .arrival_fault(probe_arrival_fault),
+      .arrival_size(probe_arrival_size),
+      .arrival_epoch(probe_ret_epoch),
+      .held_fault(probe_held_fault),
+      .held_size(probe_held_size),
+      .held_epoch(probe_epoch_reg),
+      .arrival_fresh(probe_arrival_fresh),
+      .held_covered(probe_held_covered),
+      .held_fresh(probe_held_fresh),
+      .epoch_next(probe_epoch_next)
+  );
+
+  // Advance the holding register and its probe
+  // An absent answer, or one that a fence makes stale, leaves the held miss to wait for a slot
+  // like any held miss, and it never probes again.
+  always @* begin : advance_hold
+    hold_valid_next  = hold_valid;
+    probe_state_next = probe_state_reg;
+    case (probe_state_reg)
+      PROBE_OUT: begin
+        if (probe_arrive) begin
+          probe_state_next = (probe_absent || !probe_arrival_fresh) ? PROBE_DONE : PROBE_BACK;
+        end
+      end
+      PROBE_BACK: begin
+        if (probe_held_covered && !probe_held_fresh) begin
+          probe_state_next = PROBE_DONE;
+        end else if (answer_hold) begin
+          hold_valid_next  = 1'b0;
+          probe_state_next = PROBE_IDLE;
+        end
+      end
+      default: begin
+        if (alloc_valid) begin
+          hold_valid_next  = 1'b0;
+          probe_state_next = PROBE_IDLE;
+        end else if (probe_send) begin
+          probe_state_next = PROBE_OUT;
+        end
+      end
+    endcase
+  end
+
   // Advance every slot
   // A fence restarts a returned slot whose answer predates it and lies in its range. Restarts, not
   // fences, are counted toward the starvation limit.
@@ -525,7 +671,7 @@ module dz_l1_slots #(
           if (held_covered[k] && !held_fresh[k]) begin
             slot_state_next[k] = SLOT_WAIT;
             slot_restart[k] = 1'b1;
-          end else if (answer_valid && (answer_slot == k[`DZ_SLOT_W-1:0])) begin
+          end else if (pick_valid && (answer_slot == k[`DZ_SLOT_W-1:0])) begin
             slot_state_next[k] = SLOT_FREE;
             slot_count_next[k] = {COUNT_W{1'b0}};
           end
@@ -551,8 +697,10 @@ module dz_l1_slots #(
       slot_nofill_reg <= {NUM_SLOTS{1'b0}};
       pend_miss_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
+      probe_state_reg <= PROBE_IDLE;
       send_pointer_reg <= {`DZ_SLOT_W{1'b0}};
       miss_valid_reg <= 1'b0;
+      miss_probe_reg <= 1'b0;
       starve_reg <= 1'b0;
     end else begin
       for (k = 0; k < NUM_SLOTS; k = k + 1) begin
@@ -562,8 +710,12 @@ module dz_l1_slots #(
       slot_nofill_reg <= slot_nofill_next;
       pend_miss_reg <= req_lookup && !lookup_hit;
       hold_valid_reg <= hold_valid_next;
+      probe_state_reg <= probe_state_next;
       send_pointer_reg <= send_pointer_next;
-      miss_valid_reg <= send_valid;
+      miss_valid_reg <= send_valid || probe_send;
+      if (send_valid || probe_send) begin
+        miss_probe_reg <= !send_valid;
+      end
       starve_reg <= starve_next;
     end
 
@@ -586,20 +738,31 @@ module dz_l1_slots #(
     if (req_accept && !any_free) begin
       hold_req_reg <= req_word;
     end
+    if (probe_send) begin
+      probe_nofill_reg <= hold_stale;
+    end
+    if (probe_arrive) begin
+      probe_ret_reg   <= probe_ret_word;
+      probe_epoch_reg <= probe_ret_epoch;
+    end
 
     // Miss register contents
-    if (send_valid) begin
-      miss_slot_reg   <= send_slot;
-      miss_slice_reg  <= slot_req_reg[send_slot][REQ_SLICE_LO+:`DZ_SLICE_W];
-      miss_vpn_reg    <= slot_req_reg[send_slot][REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
-      miss_access_reg <= slot_req_reg[send_slot][REQ_ACCESS_LO+:`DZ_ACC_W];
-      miss_priv_reg   <= slot_req_reg[send_slot][REQ_PRIV_LO+:`DZ_PRIV_W];
-      miss_virt_reg   <= slot_req_reg[send_slot][REQ_VIRT];
-      miss_ctx_reg    <= slot_req_reg[send_slot][REQ_SNAP_LO+:`DZ_SNAP_W];
-      miss_nofill_reg <= slot_stale[send_slot];
+    if (send_valid || probe_send) begin
+      miss_slot_reg   <= send_valid ? send_slot : {`DZ_SLOT_W{1'b0}};
+      miss_slice_reg  <= send_req[REQ_SLICE_LO+:`DZ_SLICE_W];
+      miss_vpn_reg    <= send_req[REQ_VA_LO+`DZ_OFFSET_W+:`DZ_VPN_W];
+      miss_access_reg <= send_req[REQ_ACCESS_LO+:`DZ_ACC_W];
+      miss_priv_reg   <= send_req[REQ_PRIV_LO+:`DZ_PRIV_W];
+      miss_virt_reg   <= send_req[REQ_VIRT];
+      miss_ctx_reg    <= send_req[REQ_SNAP_LO+:`DZ_SNAP_W];
+      miss_nofill_reg <= send_stale;
       miss_epoch_reg  <= epoch_next;
     end
   end
+
+  // Pick the miss register source
+  assign send_req = send_valid ? slot_req_reg[send_slot] : hold_req_reg;
+  assign send_stale = send_valid ? slot_stale[send_slot] : hold_stale;
 
   // Outputs stay quiet in reset
   assign hold_full = hold_valid;
@@ -615,6 +778,7 @@ module dz_l1_slots #(
   assign m_miss_ctx = miss_ctx_reg;
   assign m_miss_nofill = miss_nofill_reg;
   assign m_miss_epoch = miss_epoch_reg;
+  assign m_miss_probe = miss_probe_reg;
 
   assign fence_starve = !rst && starve_reg;
 

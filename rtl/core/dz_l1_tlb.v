@@ -46,6 +46,7 @@ module dz_l1_tlb #(
     output wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
     output wire                   m_miss_nofill,
     output wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
+    output wire                   m_miss_probe,
     input  wire [ NUM_SLICES-1:0] m_miss_credit,
 
     // Return buses, one per slice, valid already decoded for this port
@@ -63,6 +64,8 @@ module dz_l1_tlb #(
     input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
     input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
+    input wire [            NUM_SLICES-1:0] s_ret_probe,
+    input wire [            NUM_SLICES-1:0] s_ret_absent,
 
     // Phase-2 fence descriptor
     input  wire                         fence_valid,
@@ -382,6 +385,7 @@ module dz_l1_tlb #(
       .m_miss_ctx(m_miss_ctx),
       .m_miss_nofill(m_miss_nofill),
       .m_miss_epoch(m_miss_epoch),
+      .m_miss_probe(m_miss_probe),
       .m_miss_credit(m_miss_credit),
       .s_ret_valid(s_ret_valid),
       .s_ret_slot(s_ret_slot),
@@ -397,6 +401,8 @@ module dz_l1_tlb #(
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
       .s_ret_epoch(s_ret_epoch),
+      .s_ret_probe(s_ret_probe),
+      .s_ret_absent(s_ret_absent),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_first_base(fence_first_base),
