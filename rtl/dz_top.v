@@ -162,6 +162,9 @@ module dz_top #(
   wire [       NUM_PORTS*`DZ_SNAP_W-1:0] miss_ctx;
   wire [                  NUM_PORTS-1:0] miss_nofill;
   wire [      NUM_PORTS*`DZ_EPOCH_W-1:0] miss_epoch;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                  NUM_PORTS-1:0] miss_probe;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                NUM_PORTS*S-1:0] miss_credit;
 
   // Network to slices
@@ -199,6 +202,8 @@ module dz_top #(
   wire [               S*`DZ_PERM_W-1:0] ret_perm;
   wire [              S*`DZ_GPERM_W-1:0] ret_gperm;
   wire [               S*`DZ_SIZE_W-1:0] ret_s1_size;
+  wire [                          S-1:0] ret_probe;
+  wire [                          S-1:0] ret_absent;
   wire [                NUM_PORTS*S-1:0] port_ret_valid;
 
   // Fence descriptors at the leaves of the broadcast tree
@@ -335,6 +340,7 @@ module dz_top #(
             .m_miss_ctx(miss_ctx[PORT*`DZ_SNAP_W+:`DZ_SNAP_W]),
             .m_miss_nofill(miss_nofill[PORT]),
             .m_miss_epoch(miss_epoch[PORT*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
+            .m_miss_probe(miss_probe[PORT]),
             .m_miss_credit(miss_credit[PORT*S+:S]),
             .s_ret_valid(port_ret_valid[PORT*S+:S]),
             .s_ret_slot(ret_slot),
@@ -350,6 +356,8 @@ module dz_top #(
             .s_ret_gperm(ret_gperm),
             .s_ret_s1_size(ret_s1_size),
             .s_ret_epoch(ret_epoch),
+            .s_ret_probe(ret_probe),
+            .s_ret_absent(ret_absent),
             .fence_valid(l1_fence_valid[PORT]),
             .fence_type(l1_fence_type[PORT*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
             .fence_vpn(l1_fence_vpn[PORT*`DZ_VPN_W+:`DZ_VPN_W]),
@@ -367,6 +375,10 @@ module dz_top #(
       end
     end
   endgenerate
+
+  // Tie the probe answer bits low until the slices drive them
+  assign ret_probe  = {S{1'b0}};
+  assign ret_absent = {S{1'b0}};
 
   // Request network
   dz_req_net #(
