@@ -147,6 +147,45 @@ them per cycle. A fill first invalidates every valid entry that overlaps the new
 address space, so no lookup can hit two entries. Victims are chosen invalid first, then not recently
 used.
 
+While every slot is taken, the miss in the holding register is sent to its slice once as a probe
+(``m_miss_probe`` set, ``m_miss_slot`` zero), so that an L2 hit does not wait behind four walks. The
+probe goes through the miss register, a network credit and an ingress entry like any miss. It takes
+the miss register only in a cycle in which no waiting slot can be sent, so it never delays a slot,
+and the slots' round robin is not changed by it. The slice answers a probe from an L2 hit or returns
+it absent (``s_ret_absent``), and the answer lands in the holding register, which stays reserved
+for it. While the probe is out and while its answer waits, the held miss does not move into a slot
+that frees, and ready stays low because the holding register is full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe state
+     - Held miss
+     - Leaves on
+   * - idle
+     - not probed yet
+     - a free slot (the miss moves into it) or the probe send
+   * - out
+     - probe in flight
+     - its answer: absent or stale to done, fresh to answered
+   * - answered
+     - fresh answer held
+     - a covering fence it predates (to done) or the answer to the core
+   * - done
+     - probed and fallen back
+     - a free slot
+
+A probe answer is judged against the fences applied since the probe was sent exactly as a slot's
+answer is, by its epoch and page class, on arrival and again in every fence cycle while it waits.
+The answer picker takes the holding register after the four slots and never in a fence cycle. A
+fresh answer is returned to the core and fills the array, unless the probe was sent with nofill or
+the snapshot's address-translation fields differ from the current ones in the cycle it is answered.
+An absent answer, or one that a fence makes stale, turns the held miss back into an ordinary held
+miss. It moves into the next free slot, is sent as a miss and never probes again, so a probe is
+never restarted and adds nothing to the starvation count. Reset clears the probe with the holding
+register. The ready output still depends on registered state only, and no return bus reaches the
+miss register or the ready output in the cycle it arrives.
+
 The snapshot holds only the fields that the miss's translation reads, and the L1 builds it from the
 core's context when it accepts the request. The stage-1 fields come from satp at V=0 and from vsatp at
 V=1. The G-stage fields come from hgatp at V=1 and are zero at V=0. The status bits are folded by V the

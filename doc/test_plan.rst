@@ -41,6 +41,25 @@ Unit tests
        ``huge_fences`` applies single-page and range fences to 256 TiB entries, at the top page and
        across it to page 0, and ``sv57_local`` checks the Sv57 canonical rule and the guest page
        faults that report the whole virtual address.
+
+       The probe cases also run alone as ``unit_l1_tlb_probe_hit``, ``probe_absent``,
+       ``probe_fence``, ``probe_context``, ``probe_reset`` and ``random_probe``. In each the
+       testbench's slice answers the four slots' misses late, so a fifth miss waits in the holding
+       register and probes, and it answers the probe from the L2 or absent as the case chooses
+       (never for a probe with a fault or sent with nofill). ``probe_hit`` expects the held miss
+       answered from the holding register within the slice latency plus six cycles while all four
+       slots wait, and a hit on the page afterwards. ``probe_absent`` expects no answer from an absent
+       probe, ready low, one more send of the held miss once a slot frees, no second probe and a fill.
+       ``probe_fence`` lands a probe answer taken before a phase-2 fence after, with or before that
+       fence, and expects it discarded and the held miss sent as a miss exactly when the reference
+       model says the fence reaches its page, and kept for a fence of another ASID.
+       ``probe_context`` changes satp while the probe is out and expects the answer returned but not
+       filled, and filled when only vsatp or nothing changed. ``probe_reset`` resets the block with
+       the probe out or its answer arriving and expects no later probe and the request of the first
+       cycle after reset answered. ``random_probe`` runs random traffic with slice latencies of 8 to
+       60 cycles and fails if no probe was sent. The bench checks at every probe that four slots and
+       the holding register hold open misses and that no earlier probe is out, and at every
+       fallback that a fence covers the discarded answer.
    * - ``dv/unit/req_net``
      - ``dz_req_net``
      - ``unit_req_net_seed1`` to ``seed3``
@@ -1420,6 +1439,12 @@ is no longer short fails it.
      - an L1 hit on a 256 TiB page
      - 1
      - ``dz_l1_tlb``, at each lookup that hits
+   * - ``cg_l1_probe.outcome``
+     - a probe answer returned to the core from the holding register (``hit_answered``), an absent
+       probe answer (``absent_fallback``) and a probe answer discarded for a covering fence, on
+       arrival or while it waits (``fence_stale``)
+     - 1
+     - ``dz_l1_tlb``, at each probe answer and each fallback
    * - ``cg_sp_array_hit.hit_256t``
      - a superpage array hit on a 256 TiB page
      - 1

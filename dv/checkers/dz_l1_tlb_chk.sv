@@ -7,7 +7,11 @@ module dz_l1_tlb_chk #(
     parameter integer TAG_W = 6,
     parameter integer NUM_SLICES = 4,
     parameter integer SVNAPOT_EN = 1,
-    parameter integer STARVE_LIMIT = 8
+    parameter integer STARVE_LIMIT = 8,
+
+    // Request word of a slot and the holding register, packed as the slots pack it
+    localparam integer REQ_TAG_LO = `DZ_SLICE_W + `DZ_SNAP_W,
+    localparam integer REQ_W = REQ_TAG_LO + TAG_W + 1 + `DZ_PRIV_W + `DZ_ACC_W + `DZ_GPA_W
 ) (
     input wire clk,
     input wire rst,
@@ -25,6 +29,7 @@ module dz_l1_tlb_chk #(
     input wire                   m_miss_virt,
     input wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
     input wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
+    input wire                   m_miss_probe,
     input wire [ NUM_SLICES-1:0] m_miss_credit,
 
     input wire [            NUM_SLICES-1:0] s_ret_valid,
@@ -33,6 +38,8 @@ module dz_l1_tlb_chk #(
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_size,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
     input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
+    input wire [            NUM_SLICES-1:0] s_ret_probe,
+    input wire [            NUM_SLICES-1:0] s_ret_absent,
 
     input wire                         fence_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] fence_type,
@@ -54,6 +61,7 @@ module dz_l1_tlb_chk #(
     input wire [   ENTRIES-1:0] lookup_match,
     input wire                  answer_valid,
     input wire [           1:0] answer_slot,
+    input wire                  answer_hold,
     input wire                  fill_valid,
     input wire [ `DZ_VPN_W-1:0] fill_vpn,
     input wire [`DZ_SIZE_W-1:0] fill_size,
@@ -66,6 +74,10 @@ module dz_l1_tlb_chk #(
     input wire [   ENTRIES-1:0] entry_valid_next,
     input wire                  hold_full,
     input wire                  hold_valid_reg,
+    input wire [           1:0] probe_state_reg,
+    input wire [           1:0] probe_state_next,
+    input wire [     REQ_W-1:0] hold_req,
+    input wire [     REQ_W-1:0] slot_req        [4],
     input wire [           1:0] slot_state_reg  [4],
     input wire [           1:0] slot_state_next [4],
     input wire [           3:0] slot_covered,
@@ -93,6 +105,11 @@ module dz_l1_tlb_chk #(
   localparam logic [1:0] SLOT_RETURNED = 2'd3;
   localparam integer TAGS = 1 << TAG_W;
   localparam integer SLOTS = 4;
+  localparam integer HOLD = SLOTS;
+  localparam logic [1:0] PROBE_IDLE = 2'd0;
+  localparam logic [1:0] PROBE_OUT = 2'd1;
+  localparam logic [1:0] PROBE_BACK = 2'd2;
+  localparam logic [1:0] PROBE_DONE = 2'd3;
   localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
   localparam integer HALF = EPOCHS / 2;
   localparam integer STREAM_MAX = 8;
@@ -121,18 +138,23 @@ module dz_l1_tlb_chk #(
   // Fence stream as this L1 sees it, counted without wrap
   longint                   fence_count;
   longint                   fence_index;
-  longint                   send_epoch      [SLOTS];
-  longint                   send_index      [SLOTS];
-  logic                     slot_virt       [SLOTS];
-  logic   [ `DZ_ASID_W-1:0] slot_asid       [SLOTS];
-  logic   [ `DZ_VMID_W-1:0] slot_vmid       [SLOTS];
-  logic   [  `DZ_VPN_W-1:0] slot_vpn        [SLOTS];
-  bit     [      SLOTS-1:0] slot_live;
-  longint                   answer_epoch    [SLOTS];
-  logic   [`DZ_FAULT_W-1:0] answer_fault    [SLOTS];
-  logic   [ `DZ_SIZE_W-1:0] answer_size     [SLOTS];
-  logic   [ `DZ_SIZE_W-1:0] answer_leaf     [SLOTS];
-  int                       restarts        [SLOTS];
+  longint                   send_epoch      [SLOTS+1];
+  longint                   send_index      [SLOTS+1];
+  logic                     slot_virt       [SLOTS+1];
+  logic   [ `DZ_ASID_W-1:0] slot_asid       [SLOTS+1];
+  logic   [ `DZ_VMID_W-1:0] slot_vmid       [SLOTS+1];
+  logic   [  `DZ_VPN_W-1:0] slot_vpn        [SLOTS+1];
+  bit     [        SLOTS:0] slot_live;
+  int                       probes_out;
+  int                       probe_returns;
+  logic                     slots_taken;
+  logic                     probe_fall_ok;
+  logic                     held_tag_alone;
+  longint                   answer_epoch    [SLOTS+1];
+  logic   [`DZ_FAULT_W-1:0] answer_fault    [SLOTS+1];
+  logic   [ `DZ_SIZE_W-1:0] answer_size     [SLOTS+1];
+  logic   [ `DZ_SIZE_W-1:0] answer_leaf     [SLOTS+1];
+  int                       restarts        [  SLOTS];
   logic                     epochs_ok;
   logic                     window_ok;
   logic                     answer_ok;
@@ -253,7 +275,10 @@ module dz_l1_tlb_chk #(
     epochs_ok = 1'b1;
     window_ok = 1'b1;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (s_ret_valid[s]) begin
+      if (s_ret_valid[s] && s_ret_probe[s]) begin
+        epoch = unwrap_answer(fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        if (!s_ret_absent[s] && (epoch < send_epoch[HOLD])) window_ok = 1'b0;
+      end else if (s_ret_valid[s]) begin
         k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
         epoch = unwrap_answer(fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
         if (epoch < send_epoch[k]) window_ok = 1'b0;
@@ -291,7 +316,7 @@ module dz_l1_tlb_chk #(
     restart_ok = 1'b1;
     log_ok     = 1'b1;
     if (answer_valid) begin
-      k = int'(answer_slot);
+      k = answer_hold ? HOLD : int'(answer_slot);
       answer_ok = !outdated(
         fences,
         fence_valid,
@@ -309,7 +334,7 @@ module dz_l1_tlb_chk #(
       log_ok = log_ok && log_holds(fences, answer_epoch[k], send_index[k]);
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (s_ret_valid[s]) begin
+      if (s_ret_valid[s] && !s_ret_probe[s]) begin
         k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
         epoch = unwrap_answer(fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
         if ((slot_state_next[k] == SLOT_WAIT) && !outdated(
@@ -354,6 +379,77 @@ module dz_l1_tlb_chk #(
     end
   end
 
+  // Check that a probe answer falls back only when absent or outdated by a fence
+  always_comb begin
+    longint epoch;
+    probe_fall_ok = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (s_ret_valid[s] && s_ret_probe[s]) begin
+        epoch = unwrap_answer(fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+        if ((probe_state_next == PROBE_DONE) && !s_ret_absent[s] && !outdated(
+                fences,
+                fence_valid,
+                fence_now,
+                slot_virt[HOLD],
+                slot_asid[HOLD],
+                slot_vmid[HOLD],
+                slot_vpn[HOLD],
+                epoch,
+                send_index[HOLD],
+                s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W],
+                s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W],
+                s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W]
+            )) begin
+          probe_fall_ok = 1'b0;
+        end
+        if ((probe_state_next == PROBE_BACK) && s_ret_absent[s]) probe_fall_ok = 1'b0;
+      end
+    end
+    if ((probe_state_reg == PROBE_BACK) && (probe_state_next == PROBE_DONE) && !outdated(
+            fences,
+            fence_valid,
+            fence_now,
+            slot_virt[HOLD],
+            slot_asid[HOLD],
+            slot_vmid[HOLD],
+            slot_vpn[HOLD],
+            answer_epoch[HOLD],
+            send_index[HOLD],
+            answer_fault[HOLD],
+            answer_size[HOLD],
+            answer_leaf[HOLD]
+        )) begin
+      probe_fall_ok = 1'b0;
+    end
+  end
+
+  // Find whether every slot was taken, restated from the slot states and the pending claim
+  always_comb begin
+    slots_taken = 1'b1;
+    for (int k = 0; k < SLOTS; k++) begin
+      if ((slot_state_reg[k] == SLOT_FREE) &&
+          !(pend_miss_reg && !pend_hold_reg && (int'(pend_slot_reg) == k))) begin
+        slots_taken = 1'b0;
+      end
+    end
+  end
+
+  // Find the held request's tag in no occupied slot, so that it cannot be answered twice
+  always_comb begin
+    held_tag_alone = 1'b1;
+    for (int k = 0; k < SLOTS; k++) begin
+      if ((slot_state_reg[k] != SLOT_FREE) &&
+          (slot_req[k][REQ_TAG_LO+:TAG_W] == hold_req[REQ_TAG_LO+:TAG_W])) begin
+        held_tag_alone = 1'b0;
+      end
+    end
+  end
+
+  // Count probe answers in this cycle
+  always_comb begin
+    probe_returns = $countones(s_ret_valid & s_ret_probe);
+  end
+
   // Check that a raised flag has a slot with the restarts behind it
   always_comb begin
     starve_ok = 1'b0;
@@ -367,6 +463,7 @@ module dz_l1_tlb_chk #(
     if (rst) begin
       fence_count <= 0;
       slot_live   <= '0;
+      probes_out  <= 0;
       fences.delete();
       for (int k = 0; k < SLOTS; k++) restarts[k] <= 0;
     end else begin
@@ -379,7 +476,12 @@ module dz_l1_tlb_chk #(
         end
       end
       for (int s = 0; s < NUM_SLICES; s++) begin
-        if (s_ret_valid[s]) begin
+        if (s_ret_valid[s] && s_ret_probe[s]) begin
+          answer_epoch[HOLD] <= unwrap_answer(fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]);
+          answer_fault[HOLD] <= s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W];
+          answer_size[HOLD] <= s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
+          answer_leaf[HOLD] <= s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
+        end else if (s_ret_valid[s]) begin
           answer_epoch[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= unwrap_answer(
               fence_count, s_ret_epoch[s*`DZ_EPOCH_W+:`DZ_EPOCH_W]
           );
@@ -390,16 +492,18 @@ module dz_l1_tlb_chk #(
               s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
         end
       end
-      if (answer_valid) slot_live[answer_slot] <= 1'b0;
+      if (answer_valid) slot_live[answer_hold?HOLD : int'(answer_slot)] <= 1'b0;
       if (m_miss_valid) begin
-        slot_live[m_miss_slot]  <= 1'b1;
-        send_index[m_miss_slot] <= fence_index;
-        slot_vpn[m_miss_slot]   <= m_miss_vpn;
-        send_epoch[m_miss_slot] <= fence_count;
-        slot_virt[m_miss_slot]  <= m_miss_virt;
-        slot_asid[m_miss_slot]  <= miss_asid;
-        slot_vmid[m_miss_slot]  <= miss_vmid;
+        automatic int e = m_miss_probe ? HOLD : int'(m_miss_slot);
+        slot_live[e]  <= 1'b1;
+        send_index[e] <= fence_index;
+        slot_vpn[e]   <= m_miss_vpn;
+        send_epoch[e] <= fence_count;
+        slot_virt[e]  <= m_miss_virt;
+        slot_asid[e]  <= miss_asid;
+        slot_vmid[e]  <= miss_vmid;
       end
+      probes_out <= probes_out + int'(m_miss_valid && m_miss_probe) - probe_returns;
       if (fence_valid) begin
         fences.push_back(fence_now);
         if (fences.size() > FENCE_LOG) fences.pop_front();
@@ -504,10 +608,10 @@ module dz_l1_tlb_chk #(
   always_comb begin
     returns_ok = 1'b1;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (s_ret_valid[s]) begin
+      if (s_ret_valid[s] && !s_ret_probe[s]) begin
         if (slot_state_reg[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] != SLOT_SENT) returns_ok = 1'b0;
         for (int t = s + 1; t < NUM_SLICES; t++) begin
-          if (s_ret_valid[t] && (s_ret_slot[t*`DZ_SLOT_W+:`DZ_SLOT_W] ==
+          if (s_ret_valid[t] && !s_ret_probe[t] && (s_ret_slot[t*`DZ_SLOT_W+:`DZ_SLOT_W] ==
                                  s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W])) begin
             returns_ok = 1'b0;
           end
@@ -620,9 +724,34 @@ module dz_l1_tlb_chk #(
   assert property (@(posedge clk) disable iff (rst) m_miss_valid |-> credit_any[m_miss_slice]);
   a_miss_slot_sent :
   assert property (@(posedge clk) disable iff (rst)
-                   m_miss_valid |-> slot_state_reg[m_miss_slot] == SLOT_SENT);
+                   m_miss_valid && !m_miss_probe |-> slot_state_reg[m_miss_slot] == SLOT_SENT);
   a_return_to_sent_slot :
   assert property (@(posedge clk) disable iff (rst) returns_ok);
+
+  // Probes of the held miss
+  a_probes_at_most_one :
+  assert property (@(posedge clk) disable iff (rst) probes_out <= 1);
+  a_one_probe_out :
+  assert property (@(posedge clk) disable iff (rst)
+                   m_miss_valid && m_miss_probe |-> probes_out == 0);
+  a_probe_answer_while_out :
+  assert property (@(posedge clk) disable iff (rst)
+                   probe_returns != 0 |-> probe_returns == 1 && probes_out == 1);
+  a_probe_sent_with_slots_taken :
+  assert property (@(posedge clk) disable iff (rst) m_miss_valid && m_miss_probe |-> $past(
+      slots_taken && hold_full
+  ));
+  a_held_while_probe_out :
+  assert property (@(posedge clk) disable iff (rst)
+                   probes_out != 0 |-> hold_full && hold_valid_reg &&
+                   (probe_state_next != PROBE_IDLE) && (probe_state_reg == PROBE_OUT));
+  a_probe_fallback_has_cause :
+  assert property (@(posedge clk) disable iff (rst) probe_fall_ok);
+  a_held_tag_in_no_slot :
+  assert property (@(posedge clk) disable iff (rst) hold_valid_reg |-> held_tag_alone);
+  a_probe_answer_from_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   answer_hold |-> answer_valid && (probe_state_reg == PROBE_BACK) && hold_full);
 
   // Fences
   a_fence_acked :
@@ -677,6 +806,7 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .m_miss_virt(m_miss_virt),
     .m_miss_ctx(m_miss_ctx),
     .m_miss_epoch(m_miss_epoch),
+    .m_miss_probe(m_miss_probe),
     .m_miss_credit(m_miss_credit),
     .s_ret_valid(s_ret_valid),
     .s_ret_slot(s_ret_slot),
@@ -684,6 +814,8 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .s_ret_size(s_ret_size),
     .s_ret_s1_size(s_ret_s1_size),
     .s_ret_epoch(s_ret_epoch),
+    .s_ret_probe(s_ret_probe),
+    .s_ret_absent(s_ret_absent),
     .fence_valid(fence_valid),
     .fence_type(fence_type),
     .fence_vpn(fence_vpn),
@@ -702,6 +834,7 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .lookup_match(lookup_match),
     .answer_valid(answer_valid),
     .answer_slot(slots.answer_slot),
+    .answer_hold(slots.answer_hold),
     .fill_valid(fill_valid),
     .fill_vpn(fill_vpn),
     .fill_size(fill_size),
@@ -714,6 +847,10 @@ bind dz_l1_tlb dz_l1_tlb_chk #(
     .entry_valid_next(array.valid_next),
     .hold_full(hold_full),
     .hold_valid_reg(slots.hold_valid_reg),
+    .probe_state_reg(slots.probe_state_reg),
+    .probe_state_next(slots.probe_state_next),
+    .hold_req(slots.hold_req_reg),
+    .slot_req(slots.slot_req_reg),
     .slot_state_reg(slots.slot_state_reg),
     .slot_state_next(slots.slot_state_next),
     .slot_covered(slots.fences.slot_covered),

@@ -31,6 +31,7 @@ module dz_l1_tlb_prop_chk #(
     input wire [  `DZ_VPN_W-1:0] m_miss_vpn,
     input wire                   m_miss_virt,
     input wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
+    input wire                   m_miss_probe,
     input wire [ NUM_SLICES-1:0] m_miss_credit,
 
     input wire [            NUM_SLICES-1:0] s_ret_valid,
@@ -42,6 +43,8 @@ module dz_l1_tlb_prop_chk #(
     input wire [            NUM_SLICES-1:0] s_ret_global,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
     input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
+    input wire [            NUM_SLICES-1:0] s_ret_probe,
+    input wire [            NUM_SLICES-1:0] s_ret_absent,
 
     input wire                         fence_valid,
     input wire [ `DZ_FENCE_TYPE_W-1:0] fence_type,
@@ -58,6 +61,7 @@ module dz_l1_tlb_prop_chk #(
 
   localparam integer TAGS = 1 << TAG_W;
   localparam integer SLOTS = 1 << `DZ_SLOT_W;
+  localparam integer HOLD = SLOTS;
   localparam integer FENCE_LOG = 256;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
@@ -119,11 +123,11 @@ module dz_l1_tlb_prop_chk #(
   space_t                 tag_space           [      TAGS];
   int                     tag_age             [      TAGS];
   logic   [     TAGS-1:0] tag_excused;
-  logic   [    SLOTS-1:0] slot_out;
-  longint                 slot_sent           [     SLOTS];
-  logic   [`DZ_VPN_W-1:0] slot_vpn            [     SLOTS];
-  logic                   slot_virt           [     SLOTS];
-  space_t                 slot_space          [     SLOTS];
+  logic   [      SLOTS:0] slot_out;
+  longint                 slot_sent           [   SLOTS+1];
+  logic   [`DZ_VPN_W-1:0] slot_vpn            [   SLOTS+1];
+  logic                   slot_virt           [   SLOTS+1];
+  space_t                 slot_space          [   SLOTS+1];
   int                     credit_wait         [NUM_SLICES];
   int                     answers_matched;
   int                     answers_after_fence;
@@ -222,13 +226,19 @@ module dz_l1_tlb_prop_chk #(
     return fence_count + ((offset >= EPOCHS / 2) ? offset - EPOCHS : offset);
   endfunction
 
+  // Entry of a return: its slot, or the holding register for a probe answer
+  function automatic int entry_of_return(int s);
+    return s_ret_probe[s] ? HOLD : int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
+  endfunction
+
   // Record a slice answer with the first fence after its send that covers it and is not already
-  // behind the answer's epoch
+  // behind the answer's epoch. An absent probe answer carries no translation.
   function automatic void record_return(int s);
-    int k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
+    int k = entry_of_return(s);
     key_t key;
     life_t life;
     if (s_ret_fault[s*`DZ_FAULT_W+:`DZ_FAULT_W] != `DZ_FAULT_NONE) return;
+    if (s_ret_probe[s] && s_ret_absent[s]) return;
     key = key_of(
         slot_virt[k],
         slot_space[k],
@@ -289,11 +299,11 @@ module dz_l1_tlb_prop_chk #(
   // Check whether the environment is slower than the bound assumes or sends a fence
   function automatic logic slow_now();
     logic slow = fence_valid;
-    logic [SLOTS-1:0] returning = '0;
+    logic [SLOTS:0] returning = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (s_ret_valid[s]) returning[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] = 1'b1;
+      if (s_ret_valid[s]) returning[entry_of_return(s)] = 1'b1;
     end
-    for (int k = 0; k < SLOTS; k++) begin
+    for (int k = 0; k <= SLOTS; k++) begin
       if (slot_out[k] && !returning[k] && (cycle - slot_sent[k] >= RET_BOUND)) slow = 1'b1;
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -345,15 +355,16 @@ module dz_l1_tlb_prop_chk #(
         credit_wait[s] <= m_miss_credit[s] ? 0 : credit_wait[s] + 1;
         if (s_ret_valid[s]) begin
           record_return(s);
-          slot_out[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= 1'b0;
+          slot_out[entry_of_return(s)] <= 1'b0;
         end
       end
       if (m_miss_valid) begin
-        slot_out[m_miss_slot]   <= 1'b1;
-        slot_sent[m_miss_slot]  <= cycle;
-        slot_vpn[m_miss_slot]   <= m_miss_vpn;
-        slot_virt[m_miss_slot]  <= m_miss_virt;
-        slot_space[m_miss_slot] <= space_of_snapshot(m_miss_virt, m_miss_ctx);
+        automatic int e = m_miss_probe ? HOLD : int'(m_miss_slot);
+        slot_out[e]   <= 1'b1;
+        slot_sent[e]  <= cycle;
+        slot_vpn[e]   <= m_miss_vpn;
+        slot_virt[e]  <= m_miss_virt;
+        slot_space[e] <= space_of_snapshot(m_miss_virt, m_miss_ctx);
       end
       if (fence_valid) begin
         record_fence();
@@ -405,6 +416,7 @@ bind dz_l1_tlb dz_l1_tlb_prop_chk #(
     .m_miss_vpn(m_miss_vpn),
     .m_miss_virt(m_miss_virt),
     .m_miss_ctx(m_miss_ctx),
+    .m_miss_probe(m_miss_probe),
     .m_miss_credit(m_miss_credit),
     .s_ret_valid(s_ret_valid),
     .s_ret_slot(s_ret_slot),
@@ -415,6 +427,8 @@ bind dz_l1_tlb dz_l1_tlb_prop_chk #(
     .s_ret_global(s_ret_global),
     .s_ret_s1_size(s_ret_s1_size),
     .s_ret_epoch(s_ret_epoch),
+    .s_ret_probe(s_ret_probe),
+    .s_ret_absent(s_ret_absent),
     .fence_valid(fence_valid),
     .fence_type(fence_type),
     .fence_vpn(fence_vpn),

@@ -13,39 +13,41 @@ module dz_l1_tlb_fv #(
     input wire clk,
 
     // Free inputs, new values in every cycle
-    input wire s_req_valid,
-  input wire [   `DZ_VA_W-1:0] s_req_va_in,
-  input wire [  `DZ_ACC_W-1:0] s_req_access,
-  input wire [  `DZ_PRIV_W-1:0] s_req_priv,
-    input wire s_req_virt,
-  input wire [    TAG_W-1:0] s_req_tag,
-  input wire [  `DZ_CTX_W-1:0] ctx_in,
-  input wire [  NUM_SLICES-1:0] m_miss_credit,
-  input wire [  NUM_SLICES-1:0] s_ret_valid,
-  input wire [NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
-  input wire [NUM_SLICES*`DZ_FAULT_W-1:0] s_ret_fault,
-  input wire [NUM_SLICES*`DZ_PPN_W-1:0] s_ret_ppn_in,
-  input wire [NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_size,
-  input wire [NUM_SLICES*`DZ_PBMT_W-1:0] s_ret_pbmt,
-  input wire [NUM_SLICES*`DZ_GPA_W-1:0] s_ret_gpa_in,
-  input wire [  NUM_SLICES-1:0] s_ret_implicit,
-  input wire [  NUM_SLICES-1:0] s_ret_fill,
-  input wire [  NUM_SLICES-1:0] s_ret_global,
-  input wire [NUM_SLICES*`DZ_PERM_W-1:0] s_ret_perm,
-  input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
-  input wire [NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
-  input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
-    input wire fence_valid,
-  input wire [`DZ_FENCE_TYPE_W-1:0] fence_type,
-  input wire [  `DZ_VPN_W-1:0] fence_vpn_in,
-    input wire fence_addr_all,
-  input wire [`DZ_FENCE_RANGE_W-1:0] fence_range,
-  input wire [  `DZ_ASID_W-1:0] fence_asid_in,
-    input wire fence_asid_all,
-  input wire [  `DZ_VMID_W-1:0] fence_vmid_in,
-    input wire fence_vmid_all,
-    input wire star_pick,
-    input wire watch_pick,
+    input wire                              s_req_valid,
+    input wire [              `DZ_VA_W-1:0] s_req_va_in,
+    input wire [             `DZ_ACC_W-1:0] s_req_access,
+    input wire [            `DZ_PRIV_W-1:0] s_req_priv,
+    input wire                              s_req_virt,
+    input wire [                 TAG_W-1:0] s_req_tag,
+    input wire [             `DZ_CTX_W-1:0] ctx_in,
+    input wire [            NUM_SLICES-1:0] m_miss_credit,
+    input wire [            NUM_SLICES-1:0] s_ret_valid,
+    input wire [ NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
+    input wire [NUM_SLICES*`DZ_FAULT_W-1:0] s_ret_fault,
+    input wire [  NUM_SLICES*`DZ_PPN_W-1:0] s_ret_ppn_in,
+    input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_size,
+    input wire [ NUM_SLICES*`DZ_PBMT_W-1:0] s_ret_pbmt,
+    input wire [  NUM_SLICES*`DZ_GPA_W-1:0] s_ret_gpa_in,
+    input wire [            NUM_SLICES-1:0] s_ret_implicit,
+    input wire [            NUM_SLICES-1:0] s_ret_fill,
+    input wire [            NUM_SLICES-1:0] s_ret_global,
+    input wire [ NUM_SLICES*`DZ_PERM_W-1:0] s_ret_perm,
+    input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
+    input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
+    input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
+    input wire [            NUM_SLICES-1:0] s_ret_probe,
+    input wire [            NUM_SLICES-1:0] s_ret_absent,
+    input wire                              fence_valid,
+    input wire [      `DZ_FENCE_TYPE_W-1:0] fence_type,
+    input wire [             `DZ_VPN_W-1:0] fence_vpn_in,
+    input wire                              fence_addr_all,
+    input wire [     `DZ_FENCE_RANGE_W-1:0] fence_range,
+    input wire [            `DZ_ASID_W-1:0] fence_asid_in,
+    input wire                              fence_asid_all,
+    input wire [            `DZ_VMID_W-1:0] fence_vmid_in,
+    input wire                              fence_vmid_all,
+    input wire                              star_pick,
+    input wire                              watch_pick,
 
     // Free choices, taken in the reset cycle and held
     input wire [`DZ_FENCE_TYPE_W-1:0] star_type_choice,
@@ -61,6 +63,11 @@ module dz_l1_tlb_fv #(
 );
 
   localparam integer NUM_SLOTS = 1 << `DZ_SLOT_W;
+
+  // Miss slots and, after them, the holding register's probe
+  localparam integer ENTRIES_OUT = NUM_SLOTS + 1;
+  localparam integer ENTRY_W = `DZ_SLOT_W + 1;
+  localparam [ENTRY_W-1:0] HOLD = NUM_SLOTS;
   localparam integer TAGS = 1 << TAG_W;
   localparam integer AGE_W = 8;
   localparam integer MAGIC_LO = 36;
@@ -85,9 +92,7 @@ module dz_l1_tlb_fv #(
   localparam [`DZ_VA_W-1:0] VA_FREE = 64'h8001_0080_4023_F000;
   localparam [`DZ_VPN_W-1:0] VPN_FREE = VA_FREE[`DZ_VPN_W+`DZ_OFFSET_W-1:`DZ_OFFSET_W];
   localparam [`DZ_XLEN-1:0] ATP_FREE = 64'hF000_1000_0000_0001;
-  localparam [`DZ_CTX_W-1:0] CTX_FREE = {
-    3'b001, 8'hFF, ATP_FREE, ATP_FREE, ATP_FREE
-  };
+  localparam [`DZ_CTX_W-1:0] CTX_FREE = {3'b001, 8'hFF, ATP_FREE, ATP_FREE, ATP_FREE};
   localparam [`DZ_PPN_W-1:0] PPN_FREE = 44'h810_0000_0001;
 
   wire [`DZ_VA_W-1:0] s_req_va = s_req_va_in & VA_FREE;
@@ -118,6 +123,7 @@ module dz_l1_tlb_fv #(
   wire [`DZ_SNAP_W-1:0] m_miss_ctx;
   wire m_miss_nofill;
   wire [`DZ_EPOCH_W-1:0] m_miss_epoch;
+  wire m_miss_probe;
   wire fence_ack;
   wire fence_starve;
   wire event_lookup;
@@ -162,6 +168,7 @@ module dz_l1_tlb_fv #(
       .m_miss_ctx(m_miss_ctx),
       .m_miss_nofill(m_miss_nofill),
       .m_miss_epoch(m_miss_epoch),
+      .m_miss_probe(m_miss_probe),
       .m_miss_credit(m_miss_credit),
       .s_ret_valid(s_ret_valid),
       .s_ret_slot(s_ret_slot),
@@ -177,6 +184,8 @@ module dz_l1_tlb_fv #(
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
       .s_ret_epoch(s_ret_epoch),
+      .s_ret_probe(s_ret_probe),
+      .s_ret_absent(s_ret_absent),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_vpn(fence_vpn),
@@ -246,7 +255,7 @@ module dz_l1_tlb_fv #(
   end
 
   // Fences applied, counted like the slices and L1s count them
-  reg [`DZ_EPOCH_W-1:0] fence_count;
+  reg  [`DZ_EPOCH_W-1:0] fence_count;
   wire [`DZ_EPOCH_W-1:0] fence_index = fence_count + {{(`DZ_EPOCH_W - 1) {1'b0}}, fence_valid};
 
   always @(posedge clk) begin
@@ -292,21 +301,21 @@ module dz_l1_tlb_fv #(
     for (g = 0; g < 2; g = g + 1) begin
       for (z = 0; z < SIZES; z = z + 1) begin
         miss_cover[g*SIZES+z] = dz_fence_covers(
-            star_type,
-            star_vpn,
-            star_addr_all,
-            star_range,
-            star_asid,
-            star_asid_all,
-            star_vmid,
-            star_vmid_all,
-            m_miss_virt,
-            miss_s1bare,
-            g[0],
-            miss_asid,
-            miss_vmid,
-            m_miss_vpn,
-            z[`DZ_SIZE_W-1:0]
+          star_type,
+          star_vpn,
+          star_addr_all,
+          star_range,
+          star_asid,
+          star_asid_all,
+          star_vmid,
+          star_vmid_all,
+          m_miss_virt,
+          miss_s1bare,
+          g[0],
+          miss_asid,
+          miss_vmid,
+          m_miss_vpn,
+          z[`DZ_SIZE_W-1:0]
         );
       end
     end
@@ -331,37 +340,40 @@ module dz_l1_tlb_fv #(
       `DZ_SIZE_4K
   );
 
-  // Miss slots as seen at the ports
-  reg [NUM_SLOTS-1:0] slot_out;
-  reg [NUM_SLOTS-1:0] slot_space;
-  reg [NUM_SLOTS-1:0] slot_early;
-  reg [NUM_SLOTS-1:0] slot_virt;
-  reg [`DZ_SLICE_W-1:0] slot_slice[NUM_SLOTS];
-  reg [2*SIZES-1:0] slot_cover[NUM_SLOTS];
-  reg [AGE_W-1:0] slot_age[NUM_SLOTS];
-  reg [`DZ_EPOCH_W-1:0] slot_epoch[NUM_SLOTS];
+  // Miss slots and the probe as seen at the ports
+  wire [ENTRY_W-1:0] miss_entry = m_miss_probe ? HOLD : {1'b0, m_miss_slot};
+  reg [ENTRIES_OUT-1:0] slot_out;
+  reg [ENTRIES_OUT-1:0] slot_space;
+  reg [ENTRIES_OUT-1:0] slot_early;
+  reg [ENTRIES_OUT-1:0] slot_virt;
+  reg [`DZ_SLICE_W-1:0] slot_slice[ENTRIES_OUT];
+  reg [2*SIZES-1:0] slot_cover[ENTRIES_OUT];
+  reg [AGE_W-1:0] slot_age[ENTRIES_OUT];
+  reg [`DZ_EPOCH_W-1:0] slot_epoch[ENTRIES_OUT];
 
   integer k;
   integer s;
   always @(posedge clk) begin
     if (rst) begin
-      slot_out <= {NUM_SLOTS{1'b0}};
+      slot_out <= {ENTRIES_OUT{1'b0}};
     end else begin
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        if (s_ret_valid[s]) slot_out[s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]] <= 1'b0;
+        if (s_ret_valid[s]) begin
+          slot_out[s_ret_probe[s]?HOLD : {1'b0, s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]}] <= 1'b0;
+        end
       end
       if (m_miss_valid) begin
-        slot_out[m_miss_slot] <= 1'b1;
-        slot_early[m_miss_slot] <= !star_seen && !star_now;
-        slot_virt[m_miss_slot] <= m_miss_virt;
-        slot_slice[m_miss_slot] <= m_miss_slice;
-        slot_cover[m_miss_slot] <= miss_cover;
-        slot_space[m_miss_slot] <= miss_space;
-        slot_epoch[m_miss_slot] <= m_miss_epoch;
+        slot_out[miss_entry]   <= 1'b1;
+        slot_early[miss_entry] <= !star_seen && !star_now;
+        slot_virt[miss_entry]  <= m_miss_virt;
+        slot_slice[miss_entry] <= m_miss_slice;
+        slot_cover[miss_entry] <= miss_cover;
+        slot_space[miss_entry] <= miss_space;
+        slot_epoch[miss_entry] <= m_miss_epoch;
       end
     end
-    for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      if (m_miss_valid && m_miss_slot == k) slot_age[k] <= 0;
+    for (k = 0; k < ENTRIES_OUT; k = k + 1) begin
+      if (m_miss_valid && miss_entry == k) slot_age[k] <= 0;
       else if (slot_age[k] != {AGE_W{1'b1}}) slot_age[k] <= slot_age[k] + 1'b1;
     end
   end
@@ -417,13 +429,13 @@ module dz_l1_tlb_fv #(
   reg [`DZ_EPOCH_W-1:0] ret_offset;
   reg [`DZ_EPOCH_W-1:0] ret_span;
   reg [`DZ_EPOCH_W-1:0] ret_star_offset;
-  reg [`DZ_SLOT_W-1:0] ret_slot;
+  reg [ENTRY_W-1:0] ret_slot;
   reg [`DZ_SIZE_W-1:0] ret_size;
   reg [`DZ_SIZE_W-1:0] ret_s1_size;
   reg [`DZ_SIZE_W-1:0] ret_match;
   always @(*) begin
     for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      ret_slot = s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W];
+      ret_slot = s_ret_probe[s] ? HOLD : {1'b0, s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]};
       ret_size = s_ret_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
       ret_s1_size = s_ret_s1_size[s*`DZ_SIZE_W+:`DZ_SIZE_W];
       ret_match = (star_type == `DZ_FENCE_HVVMA) ? ret_s1_size : ret_size;
@@ -476,10 +488,11 @@ module dz_l1_tlb_fv #(
       // Reuse no open tag
       if (req_accept) assume (!tag_open[s_req_tag] || (m_rsp_valid && (m_rsp_tag == s_req_tag)));
 
-      // Return only to a sent slot, with legal fields
+      // Return only to a sent slot or probe, with legal fields, and call only a probe absent
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         if (s_ret_valid[s]) begin
           assume (ret_legal[s]);
+          if (s_ret_absent[s]) assume (s_ret_probe[s] && !s_ret_fill[s]);
           if ((CHECK == 0) && ret_marked[s]) assume (ret_covered[s] && ret_before_star[s]);
 
           // Put the other marker only on an answer older than an address fence of its address
@@ -506,10 +519,11 @@ module dz_l1_tlb_fv #(
 
       // Bounded slice and network, and no fence
       if (CHECK == 2) begin
-        for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+        for (k = 0; k < ENTRIES_OUT; k = k + 1) begin
           if (slot_out[k] && (slot_age[k] >= RET_BOUND - 1)) begin
-            assume (s_ret_valid[slot_slice[k]] &&
-                    (s_ret_slot[slot_slice[k]*`DZ_SLOT_W+:`DZ_SLOT_W] == k));
+            assume (s_ret_valid[slot_slice[k]] && ((k == HOLD) ? s_ret_probe[slot_slice[k]] :
+                    (!s_ret_probe[slot_slice[k]] &&
+                     (s_ret_slot[slot_slice[k]*`DZ_SLOT_W+:`DZ_SLOT_W] == k))));
           end
         end
         for (s = 0; s < NUM_SLICES; s = s + 1) begin
@@ -539,23 +553,25 @@ module dz_l1_tlb_fv #(
   always @(*) begin
     if (!rst) begin
       if (CHECK != 2) begin
-        c_four_misses : cover (&slot_out);
+        c_four_misses : cover (&slot_out[NUM_SLOTS-1:0]);
       end
       if (CHECK == 0) begin
         c_marked_hit_before : cover (m_rsp_valid && rsp_marked && event_hit && !star_seen);
         c_marked_return_late : cover (|(s_ret_valid & ret_marked) && star_acked);
         c_fence_then_hit : cover (star_done && m_rsp_valid && event_hit);
-        c_fence_then_answer : cover (star_done && m_rsp_valid && !event_hit &&
-                                     (m_rsp_fault == `DZ_FAULT_NONE));
+        c_fence_then_answer :
+        cover (star_done && m_rsp_valid && !event_hit && (m_rsp_fault == `DZ_FAULT_NONE));
         // A response with no request accepted in the cycle before comes from a miss slot
         c_kept_beside_fence : cover (star_done && m_rsp_valid && rsp_beside && !req_accepted);
-        c_fresh_return_after_fence : cover (star_acked && s_ret_valid[0] && !ret_marked[0] &&
+        c_fresh_return_after_fence :
+        cover (star_acked && s_ret_valid[0] && !ret_marked[0] &&
                                             slot_early[s_ret_slot[0+:`DZ_SLOT_W]] &&
                                             !ret_before_star[0]);
       end
       if (CHECK == 1) begin
         c_answer_not_hit : cover (m_rsp_valid && !event_hit && (m_rsp_fault == `DZ_FAULT_NONE));
-        c_hold_full : cover (s_req_valid && !s_req_ready && (&slot_out));
+        c_hold_full : cover (s_req_valid && !s_req_ready && (&slot_out[NUM_SLOTS-1:0]));
+        c_probe_sent : cover (m_miss_valid && m_miss_probe);
       end
       if (CHECK == 2) begin
         c_watch_missed : cover (watch_seen && !watch_open && (watch_age >= 3));

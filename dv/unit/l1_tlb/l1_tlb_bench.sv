@@ -18,6 +18,7 @@ module l1_tlb_bench
   localparam int TAG_W = 6;
   localparam int TAGS = 1 << TAG_W;
   localparam int SLOTS = 4;
+  localparam int HOLD = SLOTS;
   localparam int DEPTH = 2;
   localparam int STARVE_LIMIT = 8;
   localparam int SLOT_IDLE = 0;
@@ -53,6 +54,7 @@ module l1_tlb_bench
   wire  [          `DZ_SNAP_W-1:0] m_miss_ctx;
   wire                             m_miss_nofill;
   wire  [         `DZ_EPOCH_W-1:0] m_miss_epoch;
+  wire                             m_miss_probe;
   logic [          NUM_SLICES-1:0] m_miss_credit;
   logic [          NUM_SLICES-1:0] s_ret_valid;
   logic [        NUM_SLICES*2-1:0] s_ret_slot;
@@ -68,6 +70,8 @@ module l1_tlb_bench
   logic [        NUM_SLICES*4-1:0] s_ret_gperm;
   logic [        NUM_SLICES*3-1:0] s_ret_s1_size;
   logic [        NUM_SLICES*5-1:0] s_ret_epoch;
+  logic [          NUM_SLICES-1:0] s_ret_probe;
+  logic [          NUM_SLICES-1:0] s_ret_absent;
   logic                            fence_valid;
   logic [                     1:0] fence_type;
   logic [           `DZ_VPN_W-1:0] fence_vpn;
@@ -118,6 +122,7 @@ module l1_tlb_bench
       .m_miss_ctx(m_miss_ctx),
       .m_miss_nofill(m_miss_nofill),
       .m_miss_epoch(m_miss_epoch),
+      .m_miss_probe(m_miss_probe),
       .m_miss_credit(m_miss_credit),
       .s_ret_valid(s_ret_valid),
       .s_ret_slot(s_ret_slot),
@@ -133,6 +138,8 @@ module l1_tlb_bench
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
       .s_ret_epoch(s_ret_epoch),
+      .s_ret_probe(s_ret_probe),
+      .s_ret_absent(s_ret_absent),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_vpn(fence_vpn),
@@ -174,6 +181,7 @@ module l1_tlb_bench
     ret_t               ret;
     int                 epoch;
     bit                 frozen;
+    bit                 absent;
   } slot_t;
 
   typedef struct {
@@ -217,7 +225,8 @@ module l1_tlb_bench
   } leaf_t;
 
   request_t           requests           [      TAGS];
-  slot_t              slots              [     SLOTS];
+  slot_t              slots              [   SLOTS+1];
+  slot_t              fallen             [         $];
   item_t              drive_queue        [         $];
   item_t              current;
   fence_t             fence_queue        [         $];
@@ -252,6 +261,10 @@ module l1_tlb_bench
   int                 slice_epoch;
   longint             retakes;
   longint             last_return_at;
+  int                 probe_hit_percent;
+  bit                 park_slots;
+  bit                 release_slot       [     SLOTS];
+  ctx_t               answer_ctx;
   bit          [63:0] rng_state;
 
   // Counters
@@ -270,7 +283,13 @@ module l1_tlb_bench
   int                 fence_epoch;
   longint             epoch_same_cycle;
   longint             fills_expected;
+  longint             probes;
+  longint             probe_hits;
+  longint             probe_absents;
+  longint             probe_fallbacks;
+  longint             probe_answers;
   longint             reset_end;
+  int                 open_misses;
   bit                 previous_rst;
   bit                 starve_at          [longint];
   int                 seed;
@@ -305,6 +324,15 @@ module l1_tlb_bench
     fence_epoch = 0;
     epoch_same_cycle = 0;
     fills_expected = 0;
+    probes = 0;
+    probe_hits = 0;
+    probe_absents = 0;
+    probe_fallbacks = 0;
+    probe_answers = 0;
+    probe_hit_percent = 50;
+    park_slots = 0;
+    foreach (release_slot[k]) release_slot[k] = 0;
+    answer_ctx = '0;
     s_req_valid = 0;
     s_req_va = 0;
     s_req_access = 0;
@@ -314,6 +342,8 @@ module l1_tlb_bench
     ctx = '0;
     fence_valid = 0;
     s_ret_valid = '0;
+    s_ret_probe = '0;
+    s_ret_absent = '0;
     m_miss_credit = '0;
     foreach (tag_reserved[t]) tag_reserved[t] = 0;
     foreach (requests[t]) requests[t].open = 0;
@@ -658,6 +688,7 @@ module l1_tlb_bench
   function automatic void clear_state();
     foreach (requests[t]) requests[t].open = 0;
     foreach (slots[k]) slots[k].state = SLOT_IDLE;
+    fallen.delete();
     schedule.delete();
     credit_returns.delete();
     credit_return_slice.delete();
@@ -746,7 +777,11 @@ module l1_tlb_bench
                  slots[k].epoch
                  ));
           end
-          if (slots[k].ret.fault == `DZ_FAULT_NONE && slots[k].ret.fill && !slots[k].nofill) begin
+          if (k == HOLD) probe_answers++;
+          if (slots[k].ret.fault == `DZ_FAULT_NONE && slots[k].ret.fill && !slots[k].nofill &&
+              (k != HOLD || probe_answer_fills(
+                  slots[k].ctx, previous_ctx, slots[k].virt
+              ))) begin
             fills_expected++;
             shadow_add(entry_of(slots[k]));
           end
@@ -769,9 +804,18 @@ module l1_tlb_bench
     response_log.push_back(entry);
   endfunction
 
-  // Miss from the L1
+  // Probe answer discarded: a fence applied since the probe must outdate it
+  function automatic void note_fallback();
+    probe_fallbacks++;
+    if (!outdated(slots[HOLD], cyc - 2)) begin
+      fail($sformatf("probe answer of epoch %0d discarded with no covering fence", slots[HOLD].epoch
+           ));
+    end
+  endfunction
+
+  // Miss or probe from the L1
   function automatic void check_miss();
-    int k = int'(m_miss_slot);
+    int k = m_miss_probe ? HOLD : int'(m_miss_slot);
     int s = int'(m_miss_slice);
     snap_t current = snapshot_of(previous_ctx, m_miss_virt);
     bit nofill_want = m_miss_ctx[`DZ_SNAP_ATP_W-1:0] != current[`DZ_SNAP_ATP_W-1:0];
@@ -779,14 +823,14 @@ module l1_tlb_bench
     int open_same = 0;
     int slots_same = 0;
     slot_t slot;
-    request_t probe = '{default: 0};
+    request_t sent_req = '{default: 0};
     return_t item;
     sends++;
-    probe.va = {5'h0, m_miss_vpn, 12'h0};
-    probe.access = m_miss_access;
-    probe.priv = m_miss_priv;
-    probe.virt = m_miss_virt;
-    probe.ctx = carried;
+    sent_req.va = {5'h0, m_miss_vpn, 12'h0};
+    sent_req.access = m_miss_access;
+    sent_req.priv = m_miss_priv;
+    sent_req.virt = m_miss_virt;
+    sent_req.ctx = carried;
     if (s >= NUM_SLICES || s != slice_of(m_miss_vpn, NUM_SLICES)) begin
       fail($sformatf("miss vpn %h to slice %0d", m_miss_vpn, s));
       return;
@@ -815,35 +859,75 @@ module l1_tlb_bench
     slot.nofill = m_miss_nofill;
     slot.sent = cyc;
     slot.returned = 0;
-    case (slots[k].state)
-      SLOT_OUT: fail($sformatf("slot %0d sent again before its answer returned", k));
-      SLOT_RET: begin
-        resends++;
-        if (!same_request(slots[k], probe)) begin
-          fail($sformatf("slot %0d resent with other fields", k));
-        end
-        if (!outdated(slots[k], cyc - 2)) begin
-          fail($sformatf(
-               "slot %0d discarded epoch %0d that no covering fence outdates", k, slots[k].epoch));
-        end
+    slot.absent = 0;
+    if (m_miss_probe) begin
+      // A probe leaves only while four slots and the holding register are taken
+      probes++;
+      // A discarded probe answer whose held miss still waits for its send leaves the record
+      if (slots[HOLD].state == SLOT_RET) begin
+        note_fallback();
+        fallen.push_back(slots[HOLD]);
+        slots[HOLD].state = SLOT_IDLE;
       end
-      default: begin
+      if (slots[HOLD].state != SLOT_IDLE) begin
+        fail("probe sent while an earlier probe is unanswered");
+        $display(
+            "[%s]   earlier probe vpn %h state %0d sent %0d returned %0d absent %0d, new vpn %h",
+            NAME, slots[HOLD].vpn, slots[HOLD].state, slots[HOLD].sent, slots[HOLD].returned,
+            slots[HOLD].absent, m_miss_vpn);
+      end
+      if (open_misses != SLOTS + 1) begin
+        fail($sformatf("probe sent with %0d misses open, want %0d", open_misses, SLOTS + 1));
+      end
+    end else begin
+      case (slots[k].state)
+        SLOT_OUT: fail($sformatf("slot %0d sent again before its answer returned", k));
+        SLOT_RET: begin
+          resends++;
+          if (!same_request(slots[k], sent_req)) begin
+            fail($sformatf("slot %0d resent with other fields", k));
+          end
+          if (!outdated(slots[k], cyc - 2)) begin
+            fail($sformatf(
+                 "slot %0d discarded epoch %0d that no covering fence outdates", k, slots[k].epoch
+                 ));
+          end
+        end
+        default:  ;
+      endcase
+      if (slots[k].state != SLOT_RET) begin
+        // A held miss whose probe answer a fence outdated now takes a slot
+        if (slots[HOLD].state == SLOT_RET && same_request(slots[HOLD], sent_req)) begin
+          note_fallback();
+          slots[HOLD].state = SLOT_IDLE;
+        end else begin
+          foreach (fallen[i]) begin
+            if (same_request(fallen[i], sent_req)) begin
+              fallen.delete(i);
+              break;
+            end
+          end
+        end
         foreach (requests[t]) begin
           if (requests[t].open && !requests[t].local_expected && same_request(slot, requests[t]))
             open_same++;
         end
         foreach (slots[j]) begin
-          if (slots[j].state != SLOT_IDLE && same_request(slots[j], probe)) slots_same++;
+          if (slots[j].state != SLOT_IDLE && same_request(slots[j], sent_req)) slots_same++;
         end
         if (open_same <= slots_same)
           fail($sformatf("miss vpn %h matches no open request", m_miss_vpn));
       end
-    endcase
+    end
     slot.ret = translate(m_miss_vpn, m_miss_access, m_miss_priv, m_miss_virt, carried);
     slot.epoch = slice_epoch;
     slot.frozen = 0;
     if (m_miss_nofill) slot.ret.fill = force_fill_nofill && slot.ret.fill;
     if (drop_fills && rnd() % 16 == 0) slot.ret.fill = 0;
+    if (m_miss_probe) begin
+      slot.absent = !probe_answerable(slot.ret, m_miss_nofill, urange(1, 100) <= probe_hit_percent);
+      if (slot.absent) slot.ret = '0;
+    end
     slots[k]   = slot;
     item.slot  = k;
     item.slice = s;
@@ -884,6 +968,10 @@ module l1_tlb_bench
       end
       clear_state();
     end else begin
+      // Misses open in the cycle before, the answers of this cycle's responses included
+      open_misses = 0;
+      foreach (requests[t]) if (requests[t].open && !requests[t].local_expected) open_misses++;
+      if (previous_accept && requests[previous_tag].open) open_misses--;
       if (m_rsp_valid) check_response();
       if (previous_accept) begin
         if (requests[previous_tag].open) begin
@@ -917,7 +1005,14 @@ module l1_tlb_bench
       end
       if (m_miss_valid) check_miss();
       for (int s = 0; s < NUM_SLICES; s++) begin
-        if (s_ret_valid[s]) begin
+        if (s_ret_valid[s] && s_ret_probe[s]) begin
+          // An absent probe answer leaves the held miss to take a slot
+          if (slots[HOLD].state != SLOT_OUT) fail("probe answer with no probe out");
+          slots[HOLD].state = s_ret_absent[s] ? SLOT_IDLE : SLOT_RET;
+          slots[HOLD].returned = cyc;
+          if (s_ret_absent[s]) probe_absents++;
+          else probe_hits++;
+        end else if (s_ret_valid[s]) begin
           slots[s_ret_slot[s*2+:2]].state = SLOT_RET;
           slots[s_ret_slot[s*2+:2]].returned = cyc;
           last_return_at = cyc;
@@ -973,10 +1068,16 @@ module l1_tlb_bench
           retake = 0;
         end
         if (slots[k].frozen && (slice_epoch - slots[k].epoch >= STREAM_MAX)) retake = 1;
-        if (retake) begin
+        if (retake && k == HOLD && slots[k].absent) begin
+          retake = 0;
+        end else if (retake) begin
           slots[k].ret =
               translate(slots[k].vpn, slots[k].access, slots[k].priv, slots[k].virt, slots[k].ctx);
           if (slots[k].nofill) slots[k].ret.fill = force_fill_nofill && slots[k].ret.fill;
+          if (k == HOLD && !probe_answerable(slots[k].ret, slots[k].nofill, 1)) begin
+            slots[k].absent = 1;
+            slots[k].ret = '0;
+          end
           slots[k].frozen = 0;
           retakes++;
           foreach (schedule[j]) begin
@@ -1041,12 +1142,15 @@ module l1_tlb_bench
     if (!rst) enter_fences();
 
     // Returns, one per slice per cycle, oldest due first
-    s_ret_valid = '0;
+    s_ret_valid  = '0;
+    s_ret_probe  = '0;
+    s_ret_absent = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       pick = -1;
       if (!slice_hold[s] && !rst) begin
         foreach (schedule[i]) begin
           if (schedule[i].slice == s && schedule[i].due <= cyc &&
+              !(park_slots && schedule[i].slot != HOLD && !release_slot[schedule[i].slot]) &&
               (pick < 0 || schedule[i].due < schedule[pick].due)) begin
             pick = i;
           end
@@ -1067,6 +1171,16 @@ module l1_tlb_bench
         s_ret_gperm[s*4+:4] = slots[schedule[pick].slot].ret.gperm;
         s_ret_s1_size[s*3+:3] = slots[schedule[pick].slot].ret.s1_size;
         s_ret_epoch[s*5+:5] = 5'(slots[schedule[pick].slot].epoch);
+
+        // A probe answer names no slot, and an absent one carries nothing
+        if (schedule[pick].slot == HOLD) begin
+          s_ret_probe[s] = 1;
+          s_ret_slot[s*2+:2] = 2'(rnd());
+          if (slots[HOLD].absent) begin
+            s_ret_absent[s] = 1;
+            s_ret_epoch[s*5+:5] = '0;
+          end
+        end
         schedule.delete(pick);
       end else begin
         s_ret_slot[s*2+:2]  = 2'(rnd());
@@ -1224,6 +1338,7 @@ module l1_tlb_bench
       busy = drive_queue.size() > 0 || presenting || fence_queue.size() > 0 || schedule.size() > 0;
       foreach (requests[t]) if (requests[t].open) busy = 1;
       foreach (slots[k]) if (slots[k].state != SLOT_IDLE) busy = 1;
+      if (fallen.size() > 0) busy = 1;
     end
     if (busy) fail($sformatf("not idle after %0d cycles", limit));
     wait_cycles(2);
@@ -1257,6 +1372,9 @@ module l1_tlb_bench
     drop_fills = 0;
     fence_lead = 3;
     retake_percent = 0;
+    probe_hit_percent = 50;
+    park_slots = 0;
+    foreach (release_slot[k]) release_slot[k] = 0;
   endtask
 
   task automatic hold_all(bit value);

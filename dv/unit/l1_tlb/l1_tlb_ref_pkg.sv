@@ -365,6 +365,20 @@ package l1_tlb_ref_pkg;
     return rsp;
   endfunction
 
+  // Probe of a held miss: the slice answers only a translation it holds without a fault, for a
+  // probe sent without nofill, and otherwise returns the answer absent
+  function automatic bit probe_answerable(ret_t ret, bit nofill, bit held_in_l2);
+    return held_in_l2 && !nofill && ret.fault == `DZ_FAULT_NONE;
+  endfunction
+
+  // A probe answer fills only if the address-translation registers of its snapshot still equal
+  // the current ones in the cycle it is answered, besides the rule at the send
+  function automatic bit probe_answer_fills(ctx_t held, ctx_t now, bit virt);
+    snap_t a = snapshot_of(held, virt);
+    snap_t b = snapshot_of(now, virt);
+    return a[`DZ_SNAP_ATP_W-1:0] == b[`DZ_SNAP_ATP_W-1:0];
+  endfunction
+
   function automatic string rsp_text(rsp_t r);
     return $sformatf(
         "fault %0d ppn %h size %0d pbmt %0d gpa %h implicit %0d",

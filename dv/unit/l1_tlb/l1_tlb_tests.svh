@@ -1690,6 +1690,394 @@ task automatic test_sv57_local();
   end_test("sv57_local");
 endtask
 
+// Four misses whose answers the slices park, so that a fifth waits in the holding register
+task automatic park_four(ctx_t c, ref bit [`DZ_VPN_W-1:0] avoid[$]);
+  bit [63:0] va;
+  longint base_sends = sends;
+  park_slots = 1;
+  for (int i = 0; i < SLOTS; i++) begin
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+  end
+  wait_sends(base_sends + SLOTS, 200);
+endtask
+
+// Present the held miss and wait for its probe
+task automatic send_held(bit [63:0] va, ctx_t c, longint base_probes);
+  int waited = 0;
+  push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+  while (probes == base_probes && waited < 100) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (probes != base_probes + 1) fail("held miss sent no probe");
+endtask
+
+// Probe hit while the four slots wait for walks: answered from the holding register and filled
+task automatic test_probe_hit();
+  ctx_t c = load_context(16'h31);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  longint base_probes;
+  longint base_answers;
+  int mark;
+  int index;
+  bit hit;
+  begin_test("probe_hit");
+  latency_min = 2;
+  latency_max = 5;
+  probe_hit_percent = 100;
+  for (int round = 0; round < 4; round++) begin
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    base_probes = probes;
+    base_answers = probe_answers;
+    mark = response_log.size();
+    send_held(va, c, base_probes);
+    wait_cycles(latency_max + 6);
+    if (probe_answers != base_answers + 1) fail("probe hit not answered from the holding register");
+    if (response_log.size() != mark + 1) begin
+      fail($sformatf("%0d responses while four slots wait, want 1", response_log.size() - mark));
+    end else begin
+      index = mark;
+      if (response_log[index].answered - response_log[index].accepted > 64'(latency_max + 6)) begin
+        fail($sformatf(
+             "probe answered %0d cycles after acceptance",
+             response_log[index].answered - response_log[index].accepted
+             ));
+      end
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      if (slots[k].state != SLOT_OUT) fail($sformatf("slot %0d left before its walk ended", k));
+    end
+    park_slots = 0;
+    wait_idle(500);
+
+    // The answer filled the array
+    probe(va, 0, c, hit);
+    if (!hit) fail($sformatf("probe answer for va %h not filled", va));
+  end
+  end_test("probe_hit");
+endtask
+
+// Absent probe: the held miss takes the next free slot, is sent as a miss and never probes again
+task automatic test_probe_absent();
+  ctx_t c = load_context(16'h32);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  longint base_probes;
+  longint base_absents;
+  longint base_sends;
+  int mark;
+  bit hit;
+  begin_test("probe_absent");
+  probe_hit_percent = 0;
+  for (int round = 0; round < 4; round++) begin
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    base_probes = probes;
+    base_absents = probe_absents;
+    base_sends = sends;
+    mark = response_log.size();
+    send_held(va, c, base_probes);
+    wait_cycles(latency_max + 6);
+    if (probe_absents != base_absents + 1) fail("no absent probe answer");
+    if (response_log.size() != mark) fail("held miss answered from an absent probe");
+    if (s_req_ready) fail("ready high while the held miss waits for a slot");
+
+    // Let the slots answer, so the held miss takes the first slot that frees
+    park_slots = 0;
+    wait_idle(500);
+    if (sends != base_sends + 2)
+      fail($sformatf("%0d sends for the held miss, want 2", sends - base_sends));
+    if (probes != base_probes + 1) fail("held miss probed again");
+    if (response_log.size() != mark + SLOTS + 1) fail("responses missing");
+    probe(va, 0, c, hit);
+    if (!hit) fail($sformatf("ordinary miss for va %h not filled", va));
+  end
+  end_test("probe_absent");
+endtask
+
+// Probe answer taken before a covering phase-2 fence that lands after, with or before it: it is
+// discarded and the held miss is sent as a miss. A fence of another address space keeps it.
+task automatic test_probe_fence();
+  ctx_t c = load_context(16'h33);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  fence_t f;
+  longint base_probes;
+  longint base_fallbacks;
+  longint base_sends;
+  longint base_resends;
+  longint at;
+  longint due;
+  longint last;
+  bit covering;
+  bit want;
+  begin_test("probe_fence");
+  probe_hit_percent = 100;
+  retake_percent = 0;
+  for (int variant = 0; variant < 12; variant++) begin
+    covering = variant % 6 < 3;
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    base_probes = probes;
+    base_fallbacks = probe_fallbacks;
+    base_sends = sends;
+    base_resends = resends;
+    send_held(va, c, base_probes);
+    at = cyc + 64'(fence_lead) + 3;
+    case (variant % 3)
+      0: due = at + 2;
+      1: due = at;
+      default: due = at - 1;
+    endcase
+    if (covering) begin
+      remap_and_fence(va, 0, c, at);
+    end else begin
+      f = fence_for(va, 0, c, 0, at);
+      f.asid = f.asid ^ 16'h1;
+      f.asid_all = 0;
+      fence_queue.push_back(f);
+    end
+    set_due(HOLD, due);
+
+    // Ask the model before the fallback clears the probe's record
+    last = (due > at) ? due : at;
+    while (cyc <= last + 1) @(negedge clk);
+    want = outdated(slots[HOLD], last);
+    if (want != covering) fail($sformatf("variant %0d: model says discard %0d", variant, want));
+    park_slots = 0;
+    wait_idle(500);
+    if (probe_fallbacks != base_fallbacks + 64'(want)) begin
+      fail($sformatf(
+           "variant %0d: %0d fallbacks, want %0d", variant, probe_fallbacks - base_fallbacks, want
+           ));
+    end
+    if (sends - (resends - base_resends) != base_sends + 1 + 64'(want)) begin
+      fail($sformatf(
+           "variant %0d: %0d sends and %0d resends, want %0d sends beside the resends",
+           variant,
+           sends - base_sends,
+           resends - base_resends,
+           1 + want
+           ));
+    end
+    if (probes != base_probes + 1) fail($sformatf("variant %0d: held miss probed again", variant));
+  end
+  end_test("probe_fence");
+endtask
+
+// Context change while the probe is out: the answer is returned but fills nothing
+task automatic test_probe_context();
+  ctx_t c1 = load_context(16'h34);
+  ctx_t c2 = load_context(16'h35);
+  ctx_t now;
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  longint base_probes;
+  longint base_answers;
+  bit hit;
+  bit want;
+  begin_test("probe_context");
+  probe_hit_percent = 100;
+  for (int round = 0; round < 4; round++) begin
+    park_four(c1, avoid);
+    va = find_page(0, c1, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    base_probes  = probes;
+    base_answers = probe_answers;
+    send_held(va, c1, base_probes);
+    set_due(HOLD, cyc + 5);
+    now = c1;
+    if (round % 2 == 0) begin
+      now = c2;
+      if (round == 2) begin
+        now = c1;
+        now[`DZ_CTX_VSATP_HI:`DZ_CTX_VSATP_LO] = make_atp(`DZ_MODE_SV48, 16'h5, 44'h222);
+      end
+      push_context(now, 0);
+    end
+    wait_cycles(12);
+    if (probe_answers != base_answers + 1) fail("probe answer not returned to the core");
+    want = probe_answer_fills(c1, now, 0);
+    park_slots = 0;
+    wait_idle(500);
+    probe(va, 0, c1, hit);
+    if (hit != want)
+      fail($sformatf("round %0d: probe answer filled %0d, want %0d", round, hit, want));
+  end
+  end_test("probe_context");
+endtask
+
+// Reset with a probe out or its answer arriving: nothing of it survives, and the first request
+// after reset is taken and answered through a slot
+task automatic test_probe_reset();
+  ctx_t c = load_context(16'h36);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  longint base_probes;
+  longint due;
+  int found;
+  begin_test("probe_reset");
+  probe_hit_percent = 100;
+  for (int round = 0; round < 6; round++) begin
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    base_probes = probes;
+    send_held(va, c, base_probes);
+    due = cyc + 4;
+    set_due(HOLD, due);
+    while (cyc < due - 2 + round) @(negedge clk);
+    push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    park_slots = 0;
+    reset_dut(urange(1, 3));
+    wait_idle(500);
+    if (probes != base_probes + 1) fail($sformatf("round %0d: probe sent after reset", round));
+    found = 0;
+    foreach (response_log[i]) if (response_log[i].accepted == reset_end) found++;
+    if (found != 1)
+      fail($sformatf("round %0d: request in the first cycle after reset not answered", round));
+  end
+  end_test("probe_reset");
+endtask
+
+// Probe answer and a slot's answer landing in one cycle, with a fence cycle just before, with or
+// after them: the freed slot must not take the held miss, which is answered once, from its probe
+task automatic test_probe_meet();
+  ctx_t c = load_context(16'h37);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  fence_t f;
+  longint base_probes;
+  longint base_answers;
+  longint base_sends;
+  longint base_resends;
+  longint land;
+  int k;
+  begin_test("probe_meet");
+  probe_hit_percent = 100;
+  for (int round = 0; round < 6; round++) begin
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    base_probes  = probes;
+    base_answers = probe_answers;
+    base_sends   = sends;
+    base_resends = resends;
+    send_held(va, c, base_probes);
+
+    // Pick a slot on another slice where there is one, so both answers land together
+    k = urange(0, SLOTS - 1);
+    for (int j = 0; j < SLOTS; j++) begin
+      if (slice_of(slots[j].vpn, NUM_SLICES) != slice_of(va[58:12], NUM_SLICES)) k = j;
+    end
+    land = cyc + 4;
+    set_due(HOLD, land);
+    set_due(k, land);
+    release_slot[k] = 1;
+    f = fence_for(va, 0, c, 0, land + 64'(round % 3) - 1);
+    f.asid = f.asid ^ 16'h1;
+    f.asid_all = 0;
+    fence_queue.push_back(f);
+    wait_cycles(12);
+    if (probe_answers != base_answers + 1) fail($sformatf("round %0d: probe not answered", round));
+    park_slots = 0;
+    release_slot[k] = 0;
+    wait_idle(500);
+    if (sends - (resends - base_resends) != base_sends + 1) begin
+      fail($sformatf("round %0d: held miss sent %0d times", round, sends - base_sends));
+    end
+  end
+  end_test("probe_meet");
+endtask
+
+// No credit for the probe's slice: the held miss sends no probe and moves into the first slot that
+// frees, so ready rises again
+task automatic test_probe_no_credit();
+  ctx_t c = load_context(16'h38);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  longint base_probes;
+  longint base_sends;
+  int s;
+  int k;
+  begin_test("probe_no_credit");
+  probe_hit_percent = 100;
+  for (int round = 0; round < 4; round++) begin
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    s = slice_of(va[58:12], NUM_SLICES);
+    credit_block[s] = 1;
+    base_probes = probes;
+    base_sends = sends;
+    push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    wait_cycles(8);
+    if (probes != base_probes) fail($sformatf("round %0d: probe sent without a credit", round));
+    if (s_req_ready) fail($sformatf("round %0d: ready high with the holding register full", round));
+
+    // Free one slot
+    k = urange(0, SLOTS - 1);
+    release_slot[k] = 1;
+    set_due(k, cyc);
+    wait_cycles(8);
+    if (!s_req_ready)
+      fail($sformatf("round %0d: ready low after the held miss took a slot", round));
+    credit_block[s] = 0;
+    park_slots = 0;
+    release_slot[k] = 0;
+    wait_idle(500);
+    if (probes != base_probes) fail($sformatf("round %0d: held miss probed late", round));
+    if (sends != base_sends + 1) begin
+      fail($sformatf("round %0d: %0d sends of the held miss, want 1", round, sends - base_sends));
+    end
+  end
+  end_test("probe_no_credit");
+endtask
+
+// Random traffic with slow slices, so that the holding register probes often
+task automatic test_random_probe(int count);
+  longint base_probes = probes;
+  begin_test("random_probe");
+  build_pool();
+  drop_fills = 1;
+  latency_min = 8;
+  latency_max = 60;
+  retake_percent = 50;
+  probe_hit_percent = 60;
+  run_random(count);
+  wait_idle(50000);
+  $display("[%s] %0d: random_probe: %0d probes, %0d answered, %0d absent, %0d discarded by fences",
+           NAME, cyc, probes - base_probes, probe_answers, probe_absents, probe_fallbacks);
+  if (probes == base_probes) fail("random traffic sent no probe");
+  end_test("random_probe");
+endtask
+
+// Run one named case
+task automatic run_named(string name, int random_count);
+  case (name)
+    "probe_hit": test_probe_hit();
+    "probe_absent": test_probe_absent();
+    "probe_fence": test_probe_fence();
+    "probe_context": test_probe_context();
+    "probe_reset": test_probe_reset();
+    "probe_meet": test_probe_meet();
+    "probe_no_credit": test_probe_no_credit();
+    "random_probe": test_random_probe(random_count);
+    default: begin
+      $display("[%s] ERROR: no test %s", NAME, name);
+      failed++;
+    end
+  endcase
+  done = 1;
+endtask
+
 task automatic run_all(int random_count);
   test_bare_combinations();
   test_hit_under_miss();
@@ -1716,6 +2104,14 @@ task automatic run_all(int random_count);
   test_epoch();
   test_stale_context();
   test_reset_mid_traffic();
+  test_probe_hit();
+  test_probe_absent();
+  test_probe_fence();
+  test_probe_context();
+  test_probe_reset();
+  test_probe_meet();
+  test_probe_no_credit();
   test_random(random_count);
+  test_random_probe(random_count / 4);
   done = 1;
 endtask

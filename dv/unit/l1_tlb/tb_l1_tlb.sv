@@ -7,9 +7,10 @@ module tb_l1_tlb;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
   logic clk;
-  int   random_count;
-  int   passed;
-  int   failed;
+  int random_count;
+  int passed;
+  int failed;
+  string test_name;
 
   // Three builds: ITLB, DTLB, and a reduced one without hypervisor and Svnapot on two slices
   l1_tlb_bench #(
@@ -46,11 +47,20 @@ module tb_l1_tlb;
 
   initial begin
     if (!$value$plusargs("random=%d", random_count)) random_count = 4000;
-    fork
-      itlb.run_all(random_count);
-      dtlb.run_all(random_count);
-      reduced.run_all(random_count);
-    join
+    if ($value$plusargs("test=%s", test_name)) begin
+      $display("tb_l1_tlb: running %s", test_name);
+      fork
+        itlb.run_named(test_name, random_count);
+        dtlb.run_named(test_name, random_count);
+        reduced.run_named(test_name, random_count);
+      join
+    end else begin
+      fork
+        itlb.run_all(random_count);
+        dtlb.run_all(random_count);
+        reduced.run_all(random_count);
+      join
+    end
     $display("tb_l1_tlb: itlb hit latency %0d..%0d cycles, back-to-back hit rate %0.2f per cycle",
              itlb.hit_latency_min, itlb.hit_latency_max, itlb.back_to_back_rate);
     $display("tb_l1_tlb: dtlb hit latency %0d..%0d cycles, back-to-back hit rate %0.2f per cycle",

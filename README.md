@@ -40,7 +40,7 @@ run that has not been made on the current RTL.
 
 | feature | what is built |
 | --- | --- |
-| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB pages, one-cycle hits back to back, four misses outstanding plus a holding register, hit-under-miss, one-cycle invalidate by match |
+| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB pages, one-cycle hits back to back, four misses outstanding plus a holding register whose miss is looked up in the L2 once while the four wait, hit-under-miss, one-cycle invalidate by match |
 | request network | 16 ports to 4 slices, hashed slice select, two credited ingress entries per port and slice, oldest-first arbitration by age matrix |
 | L2 TLB | per slice 256 sets by 4 ways in single-port SRAM macros behind a wrapper (a 256x128 and a 256x34 macro per way), a 32-entry superpage array, parity that invalidates and forces a rewalk |
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
