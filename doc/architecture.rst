@@ -154,7 +154,9 @@ the miss register only in a cycle in which no waiting slot can be sent, so it ne
 and the slots' round robin is not changed by it. The slice answers a probe from an L2 hit or returns
 it absent (``s_ret_absent``), and the answer lands in the holding register, which stays reserved
 for it. While the probe is out and while its answer waits, the held miss does not move into a slot
-that frees, and ready stays low because the holding register is full.
+that frees. A slot that is free while the probe is out raises ready, and a new request takes that
+slot on the ordinary path, so hits and misses are accepted as they would be with three slots busy. A
+probe answer that waits to be picked holds ready low like a returned slot.
 
 .. list-table::
    :header-rows: 1

@@ -149,9 +149,7 @@ vector.
      - Tag returned with the response.
 
 ``s_?req_ready`` depends only on registered state. It can be low for one cycle while the side answers
-a miss, and it stays low while the side has four misses outstanding and a fifth waiting. It also stays
-low while that fifth miss waits for the answer of the one L2 lookup it is sent on (Desenzano-TLB
-microarchitecture, section L1 TLB), even if one of the four is answered meanwhile. You can
+a miss, and it stays low while the side has four misses outstanding and a fifth waiting. You can
 present a request in any cycle and hold it until it is accepted. The payload must stay stable while
 valid is high and ready is low.
 

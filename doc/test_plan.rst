@@ -43,8 +43,8 @@ Unit tests
        faults that report the whole virtual address.
 
        The probe cases also run alone as ``unit_l1_tlb_probe_hit``, ``probe_absent``,
-       ``probe_fence``, ``probe_context``, ``probe_reset``, ``probe_meet``, ``probe_no_credit`` and
-       ``random_probe``. In each the
+       ``probe_fence``, ``probe_context``, ``probe_reset``, ``probe_meet``, ``probe_no_credit``,
+       ``probe_ready``, ``probe_sweep`` and ``random_probe``. In each the
        testbench's slice answers the four slots' misses late, so a fifth miss waits in the holding
        register and probes, and it answers the probe from the L2 or absent as the case chooses
        (never for a probe with a fault or sent with nofill). ``probe_hit`` expects the held miss
@@ -60,7 +60,12 @@ Unit tests
        cycle after reset answered. ``probe_meet`` lands the probe answer and a slot's answer in one
        cycle, with a fence cycle one cycle before, with or after them, and expects one response and
        one send of the held miss. ``probe_no_credit`` withholds the credit of the probe's slice and
-       frees a slot, and expects no probe, ready high again and one ordinary send. ``random_probe`` runs random traffic with slice latencies of 8 to
+       frees a slot, and expects no probe, ready high again and one ordinary send. ``probe_ready``
+       frees a slot while the probe is out and expects ready high, a hit answered the cycle after it
+       is presented, a miss sent from the free slot and the probe still out. ``probe_sweep`` frees a
+       slot in every cycle from the probe's send to two cycles after its answer, with the answer
+       fresh and absent in turn and a miss presented behind the held one, and expects every request
+       answered once and at most one probe for each of the two. ``random_probe`` runs random traffic with slice latencies of 8 to
        60 cycles and fails if no probe was sent. The bench checks at every probe that four slots and
        the holding register hold open misses and that no earlier probe is out, and at every
        fallback that a fence covers the discarded answer.

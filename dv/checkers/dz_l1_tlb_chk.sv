@@ -150,6 +150,7 @@ module dz_l1_tlb_chk #(
   logic                     slots_taken;
   logic                     probe_fall_ok;
   logic                     held_tag_alone;
+  logic                     slot_returned;
   longint                   answer_epoch    [SLOTS+1];
   logic   [`DZ_FAULT_W-1:0] answer_fault    [SLOTS+1];
   logic   [ `DZ_SIZE_W-1:0] answer_size     [SLOTS+1];
@@ -445,6 +446,14 @@ module dz_l1_tlb_chk #(
     end
   end
 
+  // Find a slot holding an answer to pick
+  always_comb begin
+    slot_returned = 1'b0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (slot_state_reg[k] == SLOT_RETURNED) slot_returned = 1'b1;
+    end
+  end
+
   // Count probe answers in this cycle
   always_comb begin
     probe_returns = $countones(s_ret_valid & s_ret_probe);
@@ -701,7 +710,12 @@ module dz_l1_tlb_chk #(
   a_one_response_source :
   assert property (@(posedge clk) disable iff (rst) !(answer_valid && req_accept));
   a_ready_low_while_held :
-  assert property (@(posedge clk) disable iff (rst) hold_full |-> !s_req_ready);
+  assert property (@(posedge clk) disable iff (rst)
+                   hold_full && !((probe_state_reg == PROBE_OUT) && !slots_taken) |-> !s_req_ready);
+  a_ready_with_probe_out :
+  assert property (@(posedge clk) disable iff (rst)
+                   hold_full && (probe_state_reg == PROBE_OUT) && !slots_taken && !slot_returned
+                   |-> s_req_ready);
 
   // Lookup results applied one cycle late
   a_claimed_slot_free :

@@ -28,6 +28,7 @@ module dz_l1_slots #(
 
     // Ready state
     output wire hold_full,
+    output wire hold_open,
     output wire any_returned,
 
     // Returned miss answered this cycle
@@ -385,12 +386,13 @@ module dz_l1_slots #(
   end
 
   // Move the held miss into a free slot
-  // Ready is low while the holding register is full, so no new request competes for the slot. A
-  // held miss whose probe is out or whose probe answer waits stays in the holding register.
+  // A held miss whose probe is out or whose probe answer waits stays in the holding register. Ready
+  // is low while the holding register is full, so no new request competes for the slot, except while
+  // the probe is out, when a new request may take it.
   assign hold_movable = (probe_state_reg == PROBE_IDLE) || (probe_state_reg == PROBE_DONE);
   assign alloc_valid = any_free && hold_valid && hold_movable;
 
-  assign alloc_req = hold_valid ? hold_req_reg : req_word;
+  assign alloc_req = alloc_valid ? hold_req_reg : req_word;
 
   // Skip a slice sent to last cycle, because its credit does not count that miss yet
   always @* begin : check_credits
@@ -443,7 +445,8 @@ module dz_l1_slots #(
   end
 
   // Answer the probe after every returned slot, never in a fence cycle
-  assign answer_hold = (probe_state_reg == PROBE_BACK) && !fence_valid && !any_returned;
+  assign answer_hold = (probe_state_reg == PROBE_BACK) && !fence_valid &&
+      (slot_returned == {NUM_SLOTS{1'b0}});
   assign answer_valid = pick_valid || answer_hold;
 
   // Unpack the answered slot or holding register
@@ -727,7 +730,7 @@ module dz_l1_slots #(
     // Write them on every acceptance and let the valid bits decide, which keeps the lookup result
     // off these enables.
     for (k = 0; k < NUM_SLOTS; k = k + 1) begin
-      if (any_free && (free_slot == k[`DZ_SLOT_W-1:0]) && (hold_valid || req_accept)) begin
+      if (any_free && (free_slot == k[`DZ_SLOT_W-1:0]) && (alloc_valid || req_accept)) begin
         slot_req_reg[k] <= alloc_req;
       end
       if (ret_arrive[k]) begin
@@ -765,8 +768,11 @@ module dz_l1_slots #(
   assign send_stale = send_valid ? slot_stale[send_slot] : hold_stale;
 
   // Outputs stay quiet in reset
+  // A free slot opens the request port while the held miss waits for its probe, because the held
+  // miss cannot take that slot. A probe answer waiting to be picked closes it like a returned slot.
   assign hold_full = hold_valid;
-  assign any_returned = slot_returned != {NUM_SLOTS{1'b0}};
+  assign hold_open = (probe_state_reg == PROBE_OUT) && any_free;
+  assign any_returned = (slot_returned != {NUM_SLOTS{1'b0}}) || (probe_state_reg == PROBE_BACK);
 
   assign m_miss_valid = !rst && miss_valid_reg;
   assign m_miss_slice = miss_slice_reg;

@@ -138,6 +138,7 @@ module dz_l1_tlb #(
 
   // Miss slots
   wire                     hold_full;
+  wire                     hold_open;
   wire                     any_returned;
   wire                     answer_valid;
   wire [        TAG_W-1:0] answer_tag;
@@ -353,6 +354,7 @@ module dz_l1_tlb #(
       .current_atp_v0(snapshot_v0[`DZ_SNAP_ATP_W-1:0]),
       .current_atp_v1(snapshot_v1[`DZ_SNAP_ATP_W-1:0]),
       .hold_full(hold_full),
+      .hold_open(hold_open),
       .any_returned(any_returned),
       .answer_valid(answer_valid),
       .answer_tag(answer_tag),
@@ -469,7 +471,7 @@ module dz_l1_tlb #(
   end
 
   // Outputs stay quiet in reset
-  assign s_req_ready = !rst && !hold_full && !any_returned;
+  assign s_req_ready = !rst && (!hold_full || hold_open) && !any_returned;
   assign m_rsp_valid = !rst && rsp_valid_reg;
   assign m_rsp_tag = rsp_tag_reg;
   assign m_rsp_fault = rsp_fault_reg;

@@ -2041,6 +2041,117 @@ task automatic test_probe_no_credit();
   end_test("probe_no_credit");
 endtask
 
+// Slot freed while the probe is out: ready rises, a hit is answered the next cycle and a miss takes
+// the free slot, while the held miss keeps its probe
+task automatic test_probe_ready();
+  ctx_t c = load_context(16'h39);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] warm;
+  bit [63:0] va;
+  bit [63:0] cold;
+  longint base_probes;
+  longint base_answers;
+  longint base_sends;
+  int mark;
+  int k;
+  bit hit;
+  begin_test("probe_ready");
+  probe_hit_percent = 100;
+  for (int round = 0; round < 4; round++) begin
+    warm = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(warm[58:12]);
+    probe(warm, 0, c, hit);
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    cold = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(cold[58:12]);
+    base_probes  = probes;
+    base_answers = probe_answers;
+    send_held(va, c, base_probes);
+    set_due(HOLD, cyc + 40);
+
+    // Free one slot while the probe is out
+    k = urange(0, SLOTS - 1);
+    release_slot[k] = 1;
+    set_due(k, cyc);
+    wait_cycles(6);
+    if (!s_req_ready)
+      fail($sformatf("round %0d: ready low with a free slot and the probe out", round));
+    mark = response_log.size();
+    base_sends = sends;
+    warm[11:0] = 12'(rnd());
+    push_request(warm, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request(cold, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    wait_cycles(6);
+    if (response_log.size() < mark + 1 || !response_log[mark].hit ||
+        response_log[mark].answered != response_log[mark].accepted + 1) begin
+      fail($sformatf("round %0d: hit not answered the cycle after it was presented", round));
+    end
+    if (sends != base_sends + 1)
+      fail($sformatf("round %0d: miss not sent from the free slot", round));
+    if (slots[HOLD].state != SLOT_OUT) fail($sformatf("round %0d: probe no longer out", round));
+    if (probe_answers != base_answers) fail($sformatf("round %0d: probe answered early", round));
+    set_due(HOLD, cyc);
+    park_slots = 0;
+    release_slot[k] = 0;
+    wait_idle(500);
+    if (probe_answers != base_answers + 1) fail($sformatf("round %0d: probe not answered", round));
+    if (probes != base_probes + 1)
+      fail($sformatf("round %0d: %0d probes", round, probes - base_probes));
+  end
+  end_test("probe_ready");
+endtask
+
+// Slot freed at every cycle of the probe's flight, the probe answered fresh or absent, with a miss
+// waiting behind the held one: every request is answered once and probes at most once
+task automatic test_probe_sweep();
+  ctx_t c = load_context(16'h3A);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  bit [63:0] cold;
+  longint base_probes;
+  longint start;
+  int mark;
+  int k;
+  begin_test("probe_sweep");
+  latency_min = 6;
+  latency_max = 6;
+  for (int round = 0; round < 20; round++) begin
+    probe_hit_percent = (round % 2 == 0) ? 100 : 0;
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    cold = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(cold[58:12]);
+    base_probes = probes;
+    mark = response_log.size();
+    push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    push_request(cold, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+    start = cyc;
+    while (probes == base_probes && cyc < start + 100) @(posedge clk);
+    if (probes != base_probes + 1) fail($sformatf("round %0d: no probe", round));
+
+    // Free a slot in one cycle from the send to two cycles after the answer, due six after the send
+    k = urange(0, SLOTS - 1);
+    release_slot[k] = 1;
+    set_due(k, cyc + 64'(round / 2) - 1);
+    wait_cycles(16);
+    park_slots = 0;
+    release_slot[k] = 0;
+    wait_idle(500);
+    if (response_log.size() != mark + SLOTS + 2) begin
+      fail($sformatf(
+           "round %0d: %0d responses, want %0d", round, response_log.size() - mark, SLOTS + 2));
+    end
+    // The miss behind probes too when it finds every slot taken, once
+    if (probes > base_probes + 2) begin
+      fail($sformatf("round %0d: %0d probes for two held misses", round, probes - base_probes));
+    end
+  end
+  end_test("probe_sweep");
+endtask
+
 // Random traffic with slow slices, so that the holding register probes often
 task automatic test_random_probe(int count);
   longint base_probes = probes;
@@ -2069,6 +2180,8 @@ task automatic run_named(string name, int random_count);
     "probe_reset": test_probe_reset();
     "probe_meet": test_probe_meet();
     "probe_no_credit": test_probe_no_credit();
+    "probe_ready": test_probe_ready();
+    "probe_sweep": test_probe_sweep();
     "random_probe": test_random_probe(random_count);
     default: begin
       $display("[%s] ERROR: no test %s", NAME, name);
@@ -2111,6 +2224,8 @@ task automatic run_all(int random_count);
   test_probe_reset();
   test_probe_meet();
   test_probe_no_credit();
+  test_probe_ready();
+  test_probe_sweep();
   test_random(random_count);
   test_random_probe(random_count / 4);
   done = 1;
