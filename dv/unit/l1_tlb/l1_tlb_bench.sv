@@ -896,10 +896,22 @@ module l1_tlb_bench
         default:  ;
       endcase
       if (slots[k].state != SLOT_RET) begin
-        // A held miss whose probe answer a fence outdated now takes a slot
-        if (slots[HOLD].state == SLOT_RET && same_request(slots[HOLD], sent_req)) begin
+        foreach (requests[t]) begin
+          if (requests[t].open && !requests[t].local_expected && same_request(slot, requests[t]))
+            open_same++;
+        end
+        foreach (slots[j]) begin
+          if (slots[j].state != SLOT_IDLE && same_request(slots[j], sent_req)) slots_same++;
+        end
+
+        // A held miss whose probe answer a fence outdated now takes a slot, unless an equal
+        // request that no record holds yet explains the send
+        if (open_same <= slots_same && slots[HOLD].state == SLOT_RET && same_request(
+                slots[HOLD], sent_req
+            )) begin
           note_fallback();
           slots[HOLD].state = SLOT_IDLE;
+          slots_same--;
         end else begin
           foreach (fallen[i]) begin
             if (same_request(fallen[i], sent_req)) begin
@@ -907,13 +919,6 @@ module l1_tlb_bench
               break;
             end
           end
-        end
-        foreach (requests[t]) begin
-          if (requests[t].open && !requests[t].local_expected && same_request(slot, requests[t]))
-            open_same++;
-        end
-        foreach (slots[j]) begin
-          if (slots[j].state != SLOT_IDLE && same_request(slots[j], sent_req)) slots_same++;
         end
         if (open_same <= slots_same)
           fail($sformatf("miss vpn %h matches no open request", m_miss_vpn));
