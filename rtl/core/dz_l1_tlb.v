@@ -46,6 +46,7 @@ module dz_l1_tlb #(
     output wire [ `DZ_SNAP_W-1:0] m_miss_ctx,
     output wire                   m_miss_nofill,
     output wire [`DZ_EPOCH_W-1:0] m_miss_epoch,
+    output wire                   m_miss_probe,
     input  wire [ NUM_SLICES-1:0] m_miss_credit,
 
     // Return buses, one per slice, valid already decoded for this port
@@ -63,6 +64,8 @@ module dz_l1_tlb #(
     input wire [NUM_SLICES*`DZ_GPERM_W-1:0] s_ret_gperm,
     input wire [ NUM_SLICES*`DZ_SIZE_W-1:0] s_ret_s1_size,
     input wire [NUM_SLICES*`DZ_EPOCH_W-1:0] s_ret_epoch,
+    input wire [            NUM_SLICES-1:0] s_ret_probe,
+    input wire [            NUM_SLICES-1:0] s_ret_absent,
 
     // Phase-2 fence descriptor
     input  wire                         fence_valid,
@@ -135,6 +138,7 @@ module dz_l1_tlb #(
 
   // Miss slots
   wire                     hold_full;
+  wire                     hold_open;
   wire                     any_returned;
   wire                     answer_valid;
   wire [        TAG_W-1:0] answer_tag;
@@ -350,6 +354,7 @@ module dz_l1_tlb #(
       .current_atp_v0(snapshot_v0[`DZ_SNAP_ATP_W-1:0]),
       .current_atp_v1(snapshot_v1[`DZ_SNAP_ATP_W-1:0]),
       .hold_full(hold_full),
+      .hold_open(hold_open),
       .any_returned(any_returned),
       .answer_valid(answer_valid),
       .answer_tag(answer_tag),
@@ -382,6 +387,7 @@ module dz_l1_tlb #(
       .m_miss_ctx(m_miss_ctx),
       .m_miss_nofill(m_miss_nofill),
       .m_miss_epoch(m_miss_epoch),
+      .m_miss_probe(m_miss_probe),
       .m_miss_credit(m_miss_credit),
       .s_ret_valid(s_ret_valid),
       .s_ret_slot(s_ret_slot),
@@ -397,6 +403,8 @@ module dz_l1_tlb #(
       .s_ret_gperm(s_ret_gperm),
       .s_ret_s1_size(s_ret_s1_size),
       .s_ret_epoch(s_ret_epoch),
+      .s_ret_probe(s_ret_probe),
+      .s_ret_absent(s_ret_absent),
       .fence_valid(fence_valid),
       .fence_type(fence_type),
       .fence_first_base(fence_first_base),
@@ -463,7 +471,7 @@ module dz_l1_tlb #(
   end
 
   // Outputs stay quiet in reset
-  assign s_req_ready = !rst && !hold_full && !any_returned;
+  assign s_req_ready = !rst && (!hold_full || hold_open) && !any_returned;
   assign m_rsp_valid = !rst && rsp_valid_reg;
   assign m_rsp_tag = rsp_tag_reg;
   assign m_rsp_fault = rsp_fault_reg;
