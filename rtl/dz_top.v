@@ -162,6 +162,7 @@ module dz_top #(
   wire [       NUM_PORTS*`DZ_SNAP_W-1:0] miss_ctx;
   wire [                  NUM_PORTS-1:0] miss_nofill;
   wire [      NUM_PORTS*`DZ_EPOCH_W-1:0] miss_epoch;
+  wire [                  NUM_PORTS-1:0] miss_probe;
   wire [                NUM_PORTS*S-1:0] miss_credit;
 
   // Network to slices
@@ -177,6 +178,7 @@ module dz_top #(
   wire [               S*`DZ_SNAP_W-1:0] req_ctx;
   wire [                          S-1:0] req_nofill;
   wire [              S*`DZ_EPOCH_W-1:0] req_epoch;
+  wire [                          S-1:0] req_probe;
   wire [                          S-1:0] release_valid;
   wire [                  S*ENTRY_W-1:0] release_entry;
   wire [                          S-1:0] retry_valid;
@@ -199,6 +201,8 @@ module dz_top #(
   wire [               S*`DZ_PERM_W-1:0] ret_perm;
   wire [              S*`DZ_GPERM_W-1:0] ret_gperm;
   wire [               S*`DZ_SIZE_W-1:0] ret_s1_size;
+  wire [                          S-1:0] ret_probe;
+  wire [                          S-1:0] ret_absent;
   wire [                NUM_PORTS*S-1:0] port_ret_valid;
 
   // Fence descriptors at the leaves of the broadcast tree
@@ -335,6 +339,7 @@ module dz_top #(
             .m_miss_ctx(miss_ctx[PORT*`DZ_SNAP_W+:`DZ_SNAP_W]),
             .m_miss_nofill(miss_nofill[PORT]),
             .m_miss_epoch(miss_epoch[PORT*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
+            .m_miss_probe(miss_probe[PORT]),
             .m_miss_credit(miss_credit[PORT*S+:S]),
             .s_ret_valid(port_ret_valid[PORT*S+:S]),
             .s_ret_slot(ret_slot),
@@ -350,6 +355,8 @@ module dz_top #(
             .s_ret_gperm(ret_gperm),
             .s_ret_s1_size(ret_s1_size),
             .s_ret_epoch(ret_epoch),
+            .s_ret_probe(ret_probe),
+            .s_ret_absent(ret_absent),
             .fence_valid(l1_fence_valid[PORT]),
             .fence_type(l1_fence_type[PORT*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
             .fence_vpn(l1_fence_vpn[PORT*`DZ_VPN_W+:`DZ_VPN_W]),
@@ -385,6 +392,7 @@ module dz_top #(
       .s_miss_ctx(miss_ctx),
       .s_miss_nofill(miss_nofill),
       .s_miss_epoch(miss_epoch),
+      .s_miss_probe(miss_probe),
       .s_miss_credit(miss_credit),
       .m_req_valid(req_valid),
       .m_req_ready(req_ready),
@@ -398,6 +406,7 @@ module dz_top #(
       .m_req_ctx(req_ctx),
       .m_req_nofill(req_nofill),
       .m_req_epoch(req_epoch),
+      .m_req_probe(req_probe),
       .s_release_valid(release_valid),
       .s_release_entry(release_entry),
       .s_retry_valid(retry_valid),
@@ -442,6 +451,7 @@ module dz_top #(
           .s_req_ctx(req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W]),
           .s_req_nofill(req_nofill[slice]),
           .s_req_epoch(req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
+          .s_req_probe(req_probe[slice]),
           .s_release_valid(release_valid[slice]),
           .s_release_entry(release_entry[slice*ENTRY_W+:ENTRY_W]),
           .s_retry_valid(retry_valid[slice]),
@@ -462,6 +472,8 @@ module dz_top #(
           .m_ret_gperm(ret_gperm[slice*`DZ_GPERM_W+:`DZ_GPERM_W]),
           .m_ret_s1_size(ret_s1_size[slice*`DZ_SIZE_W+:`DZ_SIZE_W]),
           .m_ret_epoch(ret_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
+          .m_ret_probe(ret_probe[slice]),
+          .m_ret_absent(ret_absent[slice]),
           .s_fence_valid(slice_fence_valid[slice]),
           .s_fence_type(slice_fence_type[slice*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
           .s_fence_vpn(slice_fence_vpn[slice*`DZ_VPN_W+:`DZ_VPN_W]),

@@ -96,6 +96,10 @@ module dz_mshr_chk #(
   assert property (@(posedge clk) disable iff (rst) alloc_valid |-> free_any);
   a_alloc_written :
   assert property (@(posedge clk) disable iff (rst) alloc_valid |-> alloc_write);
+
+  // Only a missed request takes an MSHR, so a gate on the request's pass keeps it out whole
+  a_alloc_missed :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> alloc_miss);
   a_requeue_replaying :
   assert property (@(posedge clk) disable iff (rst) requeue_valid |->
       state_reg[requeue_index] == STATE_REPLAYING);

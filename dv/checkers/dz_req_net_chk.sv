@@ -16,11 +16,13 @@ module dz_req_net_chk #(
     input wire [            NUM_PORTS-1:0] s_miss_valid,
     input wire [NUM_PORTS*`DZ_SLICE_W-1:0] s_miss_slice,
     input wire [ NUM_PORTS*NUM_SLICES-1:0] s_miss_credit,
+    input wire [            NUM_PORTS-1:0] s_miss_probe,
 
     input wire [               NUM_SLICES-1:0] m_req_valid,
     input wire [               NUM_SLICES-1:0] m_req_ready,
     input wire [NUM_SLICES*(`DZ_PORT_W+1)-1:0] m_req_entry,
     input wire [    NUM_SLICES*`DZ_PORT_W-1:0] m_req_port,
+    input wire [               NUM_SLICES-1:0] m_req_probe,
 
     input wire [               NUM_SLICES-1:0] s_release_valid,
     input wire [NUM_SLICES*(`DZ_PORT_W+1)-1:0] s_release_entry,
@@ -42,6 +44,7 @@ module dz_req_net_chk #(
   bit     ref_valid   [NUM_SLICES][ENTRIES];
   bit     ref_inflight[NUM_SLICES][ENTRIES];
   bit     ref_waiting [NUM_SLICES][ENTRIES];
+  bit     ref_probe   [NUM_SLICES][ENTRIES];
   longint ref_age     [NUM_SLICES][ENTRIES];
   longint cycle;
 
@@ -51,6 +54,8 @@ module dz_req_net_chk #(
   logic   release_ok;
   logic   retry_ok;
   logic   return_ok;
+  logic   probe_ok;
+  logic   probe_kept;
 
   function automatic integer entry_of(input logic [ENTRY_W-1:0] id);
     return int'(id[ENTRY_W-1:1]) * DEPTH + int'(id[0]);
@@ -110,6 +115,40 @@ module dz_req_net_chk #(
     int entry = entry_of(id);
     return !valid || (entry < ENTRIES && inflight[entry]);
   endfunction
+
+  // A pick carries its entry's probe bit, and the slice never refuses a probe an MSHR
+  function automatic bit probe_matches(input bit req_valid, input logic [ENTRY_W-1:0] req_entry,
+                                       input bit req_probe, input bit probe[ENTRIES]);
+    int picked = entry_of(req_entry);
+    return !req_valid || picked >= ENTRIES || req_probe == probe[picked];
+  endfunction
+
+  function automatic bit probe_not_retried(
+      input bit retry_valid, input logic [ENTRY_W-1:0] retry_entry, input bit probe[ENTRIES]);
+    int entry = entry_of(retry_entry);
+    return !retry_valid || entry >= ENTRIES || !probe[entry];
+  endfunction
+
+  // Evaluate the probe rules against the reference
+  always_comb begin
+    probe_ok   = 1'b1;
+    probe_kept = 1'b1;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (!probe_matches(
+              m_req_valid[slice],
+              m_req_entry[slice*ENTRY_W+:ENTRY_W],
+              m_req_probe[slice],
+              ref_probe[slice]
+          )) begin
+        probe_ok = 1'b0;
+      end
+      if (!probe_not_retried(
+              s_retry_valid[slice], s_retry_entry[slice*ENTRY_W+:ENTRY_W], ref_probe[slice]
+          )) begin
+        probe_kept = 1'b0;
+      end
+    end
+  end
 
   // Evaluate the rules against the reference
   always_comb begin
@@ -211,6 +250,7 @@ module dz_req_net_chk #(
             if (!placed && !ref_valid[slice][port*DEPTH+index]) begin
               ref_valid[slice][port*DEPTH+index] <= 1;
               ref_age[slice][port*DEPTH+index]   <= cycle * NUM_PORTS + longint'(port);
+              ref_probe[slice][port*DEPTH+index] <= s_miss_probe[port];
               placed = 1;
             end
           end
@@ -238,6 +278,12 @@ module dz_req_net_chk #(
   assert property (@(posedge clk) disable iff (rst) retry_ok);
   a_return_decode :
   assert property (@(posedge clk) disable iff (rst) return_ok);
+
+  // Probes
+  a_pick_carries_probe :
+  assert property (@(posedge clk) disable iff (rst) probe_ok);
+  a_probe_never_retried :
+  assert property (@(posedge clk) disable iff (rst) probe_kept);
 
   initial begin
     a_depth_fits_entry_id : assert (DEPTH >= 1 && DEPTH <= 2);

@@ -31,6 +31,7 @@ dv/checkers/dz_l1_tlb_chk.sv
 dv/checkers/dz_l1_tlb_prop_chk.sv
 dv/checkers/dz_l2_fence_queue_chk.sv
 dv/checkers/dz_l2_pipe_chk.sv
+dv/checkers/dz_l2_probe_chk.sv
 dv/checkers/dz_l2_slice_prop_chk.sv
 dv/checkers/dz_mem_port_chk.sv
 dv/checkers/dz_mshr_chk.sv

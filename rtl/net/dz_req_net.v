@@ -21,6 +21,7 @@ module dz_req_net #(
     input  wire [ NUM_PORTS*`DZ_SNAP_W-1:0] s_miss_ctx,
     input  wire [            NUM_PORTS-1:0] s_miss_nofill,
     input  wire [NUM_PORTS*`DZ_EPOCH_W-1:0] s_miss_epoch,
+    input  wire [            NUM_PORTS-1:0] s_miss_probe,
     output wire [ NUM_PORTS*NUM_SLICES-1:0] s_miss_credit,
 
     // Requests to the slices
@@ -36,6 +37,7 @@ module dz_req_net #(
     output wire [    NUM_SLICES*`DZ_SNAP_W-1:0] m_req_ctx,
     output wire [               NUM_SLICES-1:0] m_req_nofill,
     output wire [   NUM_SLICES*`DZ_EPOCH_W-1:0] m_req_epoch,
+    output wire [               NUM_SLICES-1:0] m_req_probe,
 
     // Entry dispositions from the slices
     input wire [               NUM_SLICES-1:0] s_release_valid,
@@ -53,7 +55,7 @@ module dz_req_net #(
 );
 
   localparam integer PAYLOAD_W = `DZ_SLOT_W + `DZ_VPN_W + `DZ_ACC_W + `DZ_PRIV_W + `DZ_SNAP_W +
-      `DZ_EPOCH_W + 2;
+      `DZ_EPOCH_W + 3;
   localparam integer ENTRY_W = `DZ_PORT_W + 1;
 
   wire [ NUM_PORTS*PAYLOAD_W-1:0] miss_payload;
@@ -66,6 +68,7 @@ module dz_req_net #(
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       assign miss_payload[port*PAYLOAD_W+:PAYLOAD_W] = {
+        s_miss_probe[port],
         s_miss_epoch[port*`DZ_EPOCH_W+:`DZ_EPOCH_W],
         s_miss_nofill[port],
         s_miss_ctx[port*`DZ_SNAP_W+:`DZ_SNAP_W],
@@ -122,6 +125,7 @@ module dz_req_net #(
       assign m_req_entry[slice*ENTRY_W+:ENTRY_W] = pick_entry;
       assign m_req_port[slice*`DZ_PORT_W+:`DZ_PORT_W] = pick_entry[ENTRY_W-1:1];
       assign {
+        m_req_probe[slice],
         m_req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W],
         m_req_nofill[slice],
         m_req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W],

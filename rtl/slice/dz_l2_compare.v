@@ -47,6 +47,8 @@ module dz_l2_compare #(
     output wire [`DZ_GPERM_W-1:0] m_ret_gperm,
     output wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
     output wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
+    output wire                   m_ret_probe,
+    output wire                   m_ret_absent,
 
     // Phase-1 fence descriptor
     input  wire                         s_fence_valid,
@@ -98,6 +100,7 @@ module dz_l2_compare #(
     input wire [ `DZ_SNAP_W-1:0] p2_ctx,
     input wire                   p2_nofill,
     input wire [`DZ_EPOCH_W-1:0] p2_epoch,
+    input wire                   p2_probe,
     input wire [`DZ_EPOCH_W-1:0] p2_stamp,
     input wire [     MSHR_W-1:0] p2_mshr,
     input wire                   p2_marked,
@@ -238,6 +241,7 @@ module dz_l2_compare #(
   wire is_req = p2_valid && p2_op == OP_REQ;
   wire is_sweep = p2_valid && p2_op == OP_SWEEP;
   wire is_lookup = is_replay || is_req;
+  wire probe_answer = is_req && p2_probe;
 
   dz_l2_fence_op #(
       .SLICE_ID  (SLICE_ID),
@@ -453,10 +457,11 @@ module dz_l2_compare #(
   assign search_self_valid = is_replay;
   assign search_self = p2_mshr;
 
-  assign alloc_write = is_req;
+  // Keep a probe out of the miss handler, so it takes no MSHR and never joins the refused list
+  assign alloc_write = is_req && !p2_probe;
   assign alloc_entry = p2_entry;
   assign alloc_miss = req_miss;
-  assign alloc_valid = req_miss && free_any;
+  assign alloc_valid = req_miss && free_any && !p2_probe;
   assign alloc_waiter = merge;
   assign alloc_link = search_merge_index;
   assign alloc_port = p2_port;
@@ -478,11 +483,12 @@ module dz_l2_compare #(
   assign finish_index = p2_mshr;
 
   // Outputs of stage 2
-  // A marked completion answers nobody, its primary replays without fill instead.
+  // A marked completion answers nobody, its primary replays without fill instead. A probe is
+  // answered and released whatever its lookup found, absent unless it hit.
   always @(*) begin
-    ret_valid_next = lookup_hit || (is_done && !p2_marked);
-    release_valid_next = is_req && (lookup_hit || free_any);
-    retry_valid_next = req_miss && !free_any;
+    ret_valid_next = lookup_hit || (is_done && !p2_marked) || probe_answer;
+    release_valid_next = is_req && (lookup_hit || free_any || p2_probe);
+    retry_valid_next = req_miss && !free_any && !p2_probe;
     ack_next = is_fence;
   end
 
@@ -493,6 +499,8 @@ module dz_l2_compare #(
       .clk             (clk),
       .rst             (rst),
       .answer          (ret_valid_next),
+      .probe           (probe_answer),
+      .absent          (probe_answer && !lookup_hit),
       .release_entry   (release_valid_next),
       .retry_entry     (retry_valid_next),
       .fence_last      (ack_next),
@@ -540,6 +548,8 @@ module dz_l2_compare #(
       .m_ret_gperm     (m_ret_gperm),
       .m_ret_s1_size   (m_ret_s1_size),
       .m_ret_epoch     (m_ret_epoch),
+      .m_ret_probe     (m_ret_probe),
+      .m_ret_absent    (m_ret_absent),
       .s_fence_ack     (s_fence_ack),
       .event_parity    (event_parity),
       .event_way_errors(event_way_errors),

@@ -32,6 +32,7 @@ module dz_l2_issue #(
     input  wire [ `DZ_SNAP_W-1:0] s_req_ctx,
     input  wire                   s_req_nofill,
     input  wire [`DZ_EPOCH_W-1:0] s_req_epoch,
+    input  wire                   s_req_probe,
 
     // Walk completions
     input  wire                   s_done_valid,
@@ -101,6 +102,7 @@ module dz_l2_issue #(
     output reg [`DZ_SNAP_W-1:0] p2_ctx_reg,
     output reg p2_nofill_reg,
     output reg [`DZ_EPOCH_W-1:0] p2_epoch_reg,
+    output reg p2_probe_reg,
     output reg [`DZ_EPOCH_W-1:0] p2_stamp_reg,
     output reg [MSHR_W-1:0] p2_mshr_reg,
     output reg p2_marked_reg,
@@ -257,12 +259,13 @@ module dz_l2_issue #(
     end
   end
 
-  // Capture the ingress entry and its epoch only when a request is taken
+  // Capture the ingress entry, its epoch and probe bit only when a request is taken
   // The enable also keeps a gate between the slice's input ports and these flops.
   always @(posedge clk) begin
     if (sel_req) begin
       p2_entry_reg <= s_req_entry;
       p2_epoch_reg <= s_req_epoch;
+      p2_probe_reg <= s_req_probe;
     end
   end
 

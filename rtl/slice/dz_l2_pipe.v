@@ -33,6 +33,7 @@ module dz_l2_pipe #(
     input  wire [ `DZ_SNAP_W-1:0] s_req_ctx,
     input  wire                   s_req_nofill,
     input  wire [`DZ_EPOCH_W-1:0] s_req_epoch,
+    input  wire                   s_req_probe,
 
     // Entry dispositions
     output wire                s_release_valid,
@@ -56,6 +57,8 @@ module dz_l2_pipe #(
     output wire [`DZ_GPERM_W-1:0] m_ret_gperm,
     output wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
     output wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
+    output wire                   m_ret_probe,
+    output wire                   m_ret_absent,
 
     // Phase-1 fence descriptor
     input  wire                         s_fence_valid,
@@ -227,6 +230,7 @@ module dz_l2_pipe #(
   wire p2_virt;
   wire [`DZ_SNAP_W-1:0] p2_ctx;
   wire p2_nofill;
+  wire p2_probe;
   wire [`DZ_EPOCH_W-1:0] p2_epoch;
   wire [`DZ_EPOCH_W-1:0] p2_stamp;
   wire [MSHR_W-1:0] p2_mshr;
@@ -271,6 +275,7 @@ module dz_l2_pipe #(
       .s_req_ctx      (s_req_ctx),
       .s_req_nofill   (s_req_nofill),
       .s_req_epoch    (s_req_epoch),
+      .s_req_probe    (s_req_probe),
       .s_done_valid   (s_done_valid),
       .s_done_ready   (s_done_ready),
       .s_done_mshr    (s_done_mshr),
@@ -328,6 +333,7 @@ module dz_l2_pipe #(
       .p2_ctx_reg     (p2_ctx),
       .p2_nofill_reg  (p2_nofill),
       .p2_epoch_reg   (p2_epoch),
+      .p2_probe_reg   (p2_probe),
       .p2_stamp_reg   (p2_stamp),
       .p2_mshr_reg    (p2_mshr),
       .p2_marked_reg  (p2_marked),
@@ -385,6 +391,8 @@ module dz_l2_pipe #(
       .m_ret_gperm(m_ret_gperm),
       .m_ret_s1_size(m_ret_s1_size),
       .m_ret_epoch(m_ret_epoch),
+      .m_ret_probe(m_ret_probe),
+      .m_ret_absent(m_ret_absent),
       .s_fence_valid(s_fence_valid),
       .s_fence_type(s_fence_type),
       .s_fence_vpn(s_fence_vpn),
@@ -428,6 +436,7 @@ module dz_l2_pipe #(
       .p2_ctx(p2_ctx),
       .p2_nofill(p2_nofill),
       .p2_epoch(p2_epoch),
+      .p2_probe(p2_probe),
       .p2_stamp(p2_stamp),
       .p2_mshr(p2_mshr),
       .p2_marked(p2_marked),

@@ -10,6 +10,8 @@ module dz_l2_respond #(
 
     // Stage-2 outcome
     input wire                   answer,
+    input wire                   probe,
+    input wire                   absent,
     input wire                   release_entry,
     input wire                   retry_entry,
     input wire                   fence_last,
@@ -65,6 +67,8 @@ module dz_l2_respond #(
     output wire [`DZ_GPERM_W-1:0] m_ret_gperm,
     output wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
     output wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
+    output wire                   m_ret_probe,
+    output wire                   m_ret_absent,
 
     // Fence acknowledge and parity event
     output wire       s_fence_ack,
@@ -90,6 +94,8 @@ module dz_l2_respond #(
   reg [`DZ_GPERM_W-1:0] ret_gperm_reg;
   reg [`DZ_SIZE_W-1:0] ret_s1_size_reg;
   reg [`DZ_EPOCH_W-1:0] ret_epoch_reg;
+  reg ret_probe_reg;
+  reg ret_absent_reg;
   reg release_valid_reg;
   reg retry_valid_reg;
   reg [`DZ_PORT_W:0] entry_out_reg;
@@ -102,12 +108,16 @@ module dz_l2_respond #(
   always @(posedge clk) begin
     if (rst) begin
       ret_valid_reg <= 1'b0;
+      ret_probe_reg <= 1'b0;
+      ret_absent_reg <= 1'b0;
       release_valid_reg <= 1'b0;
       retry_valid_reg <= 1'b0;
       ack_reg <= 1'b0;
       parity_reg <= 4'd0;
     end else begin
       ret_valid_reg <= answer;
+      ret_probe_reg <= probe;
+      ret_absent_reg <= absent;
       release_valid_reg <= release_entry;
       retry_valid_reg <= retry_entry;
       ack_reg <= fence_last;
@@ -160,17 +170,23 @@ module dz_l2_respond #(
   assign m_ret_port = ret_port_reg;
   assign m_ret_slot = ret_slot_reg;
   assign m_ret_fault = ret_fault_reg;
-  assign m_ret_ppn = ret_ppn_reg;
-  assign m_ret_size = ret_size_reg;
-  assign m_ret_pbmt = ret_pbmt_reg;
   assign m_ret_gpa = ret_gpa_reg;
   assign m_ret_implicit = ret_implicit_reg;
-  assign m_ret_fill = ret_fill_reg;
-  assign m_ret_global = ret_global_reg;
-  assign m_ret_perm = ret_perm_reg;
-  assign m_ret_gperm = ret_gperm_reg;
-  assign m_ret_s1_size = ret_s1_size_reg;
   assign m_ret_epoch = ret_epoch_reg;
+  assign m_ret_probe = ret_probe_reg && !rst;
+  assign m_ret_absent = ret_absent_reg && !rst;
+
+  // Clear an absent answer's translation after the register
+  // The lookup result that makes an answer absent comes late in stage 2, so the clear stays off
+  // the compare path into the payload registers.
+  assign m_ret_ppn = ret_absent_reg ? {`DZ_PPN_W{1'b0}} : ret_ppn_reg;
+  assign m_ret_size = ret_absent_reg ? {`DZ_SIZE_W{1'b0}} : ret_size_reg;
+  assign m_ret_pbmt = ret_absent_reg ? {`DZ_PBMT_W{1'b0}} : ret_pbmt_reg;
+  assign m_ret_fill = ret_fill_reg && !ret_absent_reg;
+  assign m_ret_global = ret_global_reg && !ret_absent_reg;
+  assign m_ret_perm = ret_absent_reg ? {`DZ_PERM_W{1'b0}} : ret_perm_reg;
+  assign m_ret_gperm = ret_absent_reg ? {`DZ_GPERM_W{1'b0}} : ret_gperm_reg;
+  assign m_ret_s1_size = ret_absent_reg ? {`DZ_SIZE_W{1'b0}} : ret_s1_size_reg;
 
   assign s_fence_ack = ack_reg && !rst;
 

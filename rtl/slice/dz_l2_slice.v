@@ -39,6 +39,7 @@ module dz_l2_slice #(
     input  wire [ `DZ_SNAP_W-1:0] s_req_ctx,
     input  wire                   s_req_nofill,
     input  wire [`DZ_EPOCH_W-1:0] s_req_epoch,
+    input  wire                   s_req_probe,
 
     // Entry dispositions to the network
     output wire                s_release_valid,
@@ -63,6 +64,8 @@ module dz_l2_slice #(
     output wire [`DZ_GPERM_W-1:0] m_ret_gperm,
     output wire [ `DZ_SIZE_W-1:0] m_ret_s1_size,
     output wire [`DZ_EPOCH_W-1:0] m_ret_epoch,
+    output wire                   m_ret_probe,
+    output wire                   m_ret_absent,
 
     // Phase-1 fence descriptor
     input  wire                         s_fence_valid,
@@ -276,6 +279,7 @@ module dz_l2_slice #(
       .s_req_ctx         (s_req_ctx),
       .s_req_nofill      (s_req_nofill),
       .s_req_epoch       (s_req_epoch),
+      .s_req_probe       (s_req_probe),
       .s_release_valid   (s_release_valid),
       .s_release_entry   (s_release_entry),
       .s_retry_valid     (s_retry_valid),
@@ -295,6 +299,8 @@ module dz_l2_slice #(
       .m_ret_gperm       (m_ret_gperm),
       .m_ret_s1_size     (m_ret_s1_size),
       .m_ret_epoch       (m_ret_epoch),
+      .m_ret_probe       (m_ret_probe),
+      .m_ret_absent      (m_ret_absent),
       .s_fence_valid     (s_fence_valid),
       .s_fence_type      (s_fence_type),
       .s_fence_vpn       (s_fence_vpn),

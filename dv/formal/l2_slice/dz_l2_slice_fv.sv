@@ -123,6 +123,8 @@ module dz_l2_slice_fv #(
   wire [`DZ_GPERM_W-1:0] m_ret_gperm;
   wire [`DZ_SIZE_W-1:0] m_ret_s1_size;
   wire [`DZ_EPOCH_W-1:0] m_ret_epoch;
+  wire m_ret_probe;
+  wire m_ret_absent;
   wire s_fence_ack;
   wire s_fence_settle;
   wire fence_starve;
@@ -204,6 +206,7 @@ module dz_l2_slice_fv #(
       .s_req_ctx(s_req_ctx),
       .s_req_nofill(s_req_nofill),
       .s_req_epoch(s_req_epoch),
+      .s_req_probe(1'b0),
       .s_release_valid(s_release_valid),
       .s_release_entry(s_release_entry),
       .s_retry_valid(s_retry_valid),
@@ -224,6 +227,8 @@ module dz_l2_slice_fv #(
       .m_ret_gperm(m_ret_gperm),
       .m_ret_s1_size(m_ret_s1_size),
       .m_ret_epoch(m_ret_epoch),
+      .m_ret_probe(m_ret_probe),
+      .m_ret_absent(m_ret_absent),
       .s_fence_valid(s_fence_valid),
       .s_fence_type(s_fence_type),
       .s_fence_vpn(s_fence_vpn),

@@ -32,6 +32,7 @@ dv/model/dz_ref_pkg.sv
 dv/bfm/dz_bfm_pkg.sv
 dv/bfm/dz_axi_mem_bfm.sv
 dv/checkers/dz_l2_pipe_chk.sv
+dv/checkers/dz_l2_probe_chk.sv
 dv/checkers/dz_l2_fence_queue_chk.sv
 dv/checkers/dz_sp_array_chk.sv
 dv/checkers/dz_mshr_chk.sv

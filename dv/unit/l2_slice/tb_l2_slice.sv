@@ -36,6 +36,7 @@ module tb_l2_slice;
   logic [       `DZ_SNAP_W-1:0] req_ctx;
   logic                         req_nofill;
   logic [      `DZ_EPOCH_W-1:0] req_epoch;
+  logic                         req_probe;
   wire                          release_valid;
   wire  [         `DZ_PORT_W:0] release_entry;
   wire                          retry_valid;
@@ -56,6 +57,8 @@ module tb_l2_slice;
   wire  [      `DZ_GPERM_W-1:0] ret_gperm;
   wire  [       `DZ_SIZE_W-1:0] ret_s1_size;
   wire  [      `DZ_EPOCH_W-1:0] ret_epoch;
+  wire                          ret_probe;
+  wire                          ret_absent;
   logic                         fence_valid;
   logic [ `DZ_FENCE_TYPE_W-1:0] fence_type;
   logic [        `DZ_VPN_W-1:0] fence_vpn;
@@ -132,6 +135,7 @@ module tb_l2_slice;
       .s_req_ctx       (req_ctx),
       .s_req_nofill    (req_nofill),
       .s_req_epoch     (req_epoch),
+      .s_req_probe     (req_probe),
       .s_release_valid (release_valid),
       .s_release_entry (release_entry),
       .s_retry_valid   (retry_valid),
@@ -152,6 +156,8 @@ module tb_l2_slice;
       .m_ret_gperm     (ret_gperm),
       .m_ret_s1_size   (ret_s1_size),
       .m_ret_epoch     (ret_epoch),
+      .m_ret_probe     (ret_probe),
+      .m_ret_absent    (ret_absent),
       .s_fence_valid   (fence_valid),
       .s_fence_type    (fence_type),
       .s_fence_vpn     (fence_vpn),
@@ -401,6 +407,8 @@ module tb_l2_slice;
     bit global_map;
     int gperm;
     int answer_epoch;
+    bit probe;
+    bit absent;
   } treq_t;
 
   typedef struct {
@@ -415,6 +423,7 @@ module tb_l2_slice;
   int send_q[$];
   int retry_q[$];
   int live[int];
+  int probe_live[int];
   int taken_q[$];
   tfence_t fences_all[$];
   int fences_acked = 0;
@@ -505,9 +514,11 @@ module tb_l2_slice;
   endfunction
 
   // Queue a request and return its id
-  // The epoch, like an L1's, counts the fences whose phase 1 had completed when the miss was sent
+  // The epoch, like an L1's, counts the fences whose phase 1 had completed when the miss was sent.
+  // A probe is the port's held miss, so it carries slot 0 and leaves the slots alone.
   function automatic int send(int port, int slot, longint unsigned va, int access, int priv,
-                              bit virt, ref_ctx_t c, int domain, bit nofill, int epoch = -1);
+                              bit virt, ref_ctx_t c, int domain, bit nofill, int epoch = -1,
+                              bit probe = 0);
     treq_t t;
     t.port = port;
     t.slot = slot;
@@ -524,8 +535,11 @@ module tb_l2_slice;
     t.answer_cycle = 0;
     t.retries = 0;
     t.answered = 1'b0;
+    t.probe = probe;
+    t.absent = 1'b0;
+    if (probe) t.slot = 0;
     reqs_all[next_id] = t;
-    slot_busy[port*4+slot] = 1'b1;
+    if (!probe) slot_busy[port*4+slot] = 1'b1;
     send_q.push_back(next_id);
     next_id++;
     return next_id - 1;
@@ -594,7 +608,8 @@ module tb_l2_slice;
       if (req_valid && req_ready) begin
         reqs_all[cur_id].accept_cycle = cycle;
         if (!first_accept.exists(cur_id)) first_accept[cur_id] = cycle;
-        live[reqs_all[cur_id].port*4+reqs_all[cur_id].slot] = cur_id;
+        if (reqs_all[cur_id].probe) probe_live[reqs_all[cur_id].port] = cur_id;
+        else live[reqs_all[cur_id].port*4+reqs_all[cur_id].slot] = cur_id;
         taken_q.push_back(cur_id);
         cur_id = -1;
       end
@@ -648,11 +663,69 @@ module tb_l2_slice;
           req_ctx <= snapshot_bits(t.ctx, t.req.virt, t.domain);
           req_nofill <= t.nofill;
           req_epoch <= t.epoch[`DZ_EPOCH_W-1:0];
+          req_probe <= t.probe;
         end
       end
       req_valid <= cur_id >= 0;
     end
   end
+
+  // Check a probe answer: a hit is judged like any answer, an absent one carries no translation
+  function automatic void check_probe_answer();
+    int id;
+    ref_rsp_t got;
+    ref_rsp_t expected;
+    if (!probe_live.exists(int'(ret_port))) begin
+      pass_check(1'b0, $sformatf("probe answer to port %0d with no probe live", ret_port));
+      return;
+    end
+    id = probe_live[int'(ret_port)];
+    probe_live.delete(int'(ret_port));
+    reqs_all[id].answered = 1'b1;
+    reqs_all[id].answer_cycle = cycle;
+    reqs_all[id].absent = ret_absent;
+    reqs_all[id].fault = int'(ret_fault);
+    reqs_all[id].ppn = ret_ppn;
+    reqs_all[id].size = int'(ret_size);
+    reqs_all[id].fill = ret_fill;
+    reqs_all[id].answer_epoch = int'(ret_epoch);
+    pass_check(ret_epoch == `DZ_EPOCH_W'(fences_acked - int'(fence_ack)), $sformatf(
+               "probe %0d answer epoch %0d after %0d fences acknowledged",
+               id,
+               ret_epoch,
+               fences_acked - int'(fence_ack)
+               ));
+    pass_check(answer_latency(id) == 2, $sformatf(
+               "probe %0d answered %0d cycles after it was taken", id, answer_latency(id)));
+    if (ret_absent) begin
+      pass_check(
+          ret_fault == FAULT_NONE && !ret_fill && ret_ppn == 0 && ret_size == 0 &&
+                     ret_pbmt == 0 && ret_gpa == 0 && !ret_implicit && !ret_global &&
+                     ret_perm == 0 && ret_gperm == 0 && ret_s1_size == 0,
+          $sformatf("absent probe %0d answer carries no translation", id));
+      return;
+    end
+    got.fault = ret_fault;
+    got.ppn = ret_ppn;
+    got.size = ret_size;
+    got.pbmt = ret_pbmt;
+    got.gpa = ret_gpa;
+    got.implicit = ret_implicit;
+    pass_check(ret_fault == FAULT_NONE && ret_fill, $sformatf(
+               "probe %0d hit answers a translation with fill", id));
+    pass_check(response_ok(id, window_start(id), got, expected), $sformatf(
+               "probe %0d va %h access %0d: got %s, expected %s",
+               id,
+               reqs_all[id].req.va,
+               reqs_all[id].req.access,
+               rsp_string(
+                   got
+               ),
+               rsp_string(
+                   expected
+               )
+               ));
+  endfunction
 
   // Follow dispositions and responses
   always @(posedge clk) begin
@@ -683,7 +756,9 @@ module tb_l2_slice;
               "disposition entry");
           pass_check(cycle - reqs_all[id].accept_cycle inside {2, 3}, "disposition timing");
           if (release_valid && entry_owner[entry_of(id)] == id) entry_owner[entry_of(id)] = -1;
-          if (retry_valid) begin
+          if (retry_valid && reqs_all[id].probe) begin
+            pass_check(1'b0, $sformatf("probe %0d refused an MSHR", id));
+          end else if (retry_valid) begin
             retry_count++;
             reqs_all[id].retries++;
             live.delete(reqs_all[id].port * 4 + reqs_all[id].slot);
@@ -691,7 +766,9 @@ module tb_l2_slice;
           end
         end
       end
-      if (ret_valid) begin
+      if (ret_valid && ret_probe) check_probe_answer();
+      pass_check(!ret_absent || (ret_valid && ret_probe), "absent set only on a probe answer");
+      if (ret_valid && !ret_probe) begin
         int key;
         key = int'(ret_port) * 4 + int'(ret_slot);
         if (!live.exists(key)) begin
@@ -810,8 +887,8 @@ module tb_l2_slice;
   // Wait until every request is answered and the slice is idle
   task automatic drain(int limit = 50000);
     int guard = 0;
-    while ((send_q.size() > 0 || retry_q.size() > 0 || live.size() > 0 || cur_id >= 0 ||
-            taken_q.size() > 0) && guard < limit) begin
+    while ((send_q.size() > 0 || retry_q.size() > 0 || live.size() > 0 ||
+            probe_live.size() > 0 || cur_id >= 0 || taken_q.size() > 0) && guard < limit) begin
       @(posedge clk);
       guard++;
     end
@@ -843,6 +920,7 @@ module tb_l2_slice;
     send_q.delete();
     retry_q.delete();
     live.delete();
+    probe_live.delete();
     taken_q.delete();
     fences_all.delete();
     fences_acked = 0;

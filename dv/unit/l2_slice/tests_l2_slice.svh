@@ -2188,6 +2188,410 @@ task automatic test_high_merge();
   settle_memory();
 endtask
 
+// Probe lookups of a held miss
+
+int alloc_count = 0;
+int freed_count = 0;
+int done_take_count = 0;
+always @(posedge clk) begin
+  if (!rst) begin
+    if (dut.u_pipe.alloc_valid) alloc_count++;
+    if (mshr_freed) freed_count++;
+    if (dut.u_pipe.s_done_valid && dut.u_pipe.s_done_ready) done_take_count++;
+  end
+end
+
+// Send a probe, the held miss of a port, and wait for its answer
+task automatic probe_wait(int port, longint unsigned va, int access, ref_ctx_t c, bit nofill,
+                          output int id);
+  int guard = 0;
+  id = send(port, 0, va, access, PRIV_S, 0, c, 0, nofill, -1, 1);
+  while (!reqs_all[id].answered && guard < 2000) begin
+    @(posedge clk);
+    guard++;
+  end
+  pass_check(reqs_all[id].answered, $sformatf("probe %0d answered", id));
+endtask
+
+// Count the valid ways of a set
+function automatic int valid_ways(int set);
+  return $countones(dut.u_pipe.u_compare.u_lookup.u_valid.valid_reg[set*4+:4]);
+endfunction
+
+// Probes that hit a 4 KiB way and a superpage, answered like hits
+task automatic test_probe_hit();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 50), 0, 0);
+  longint unsigned va4k = fresh_va(64'h1000);
+  longint unsigned va2m = fresh_va(64'h20_0000);
+  int id;
+  int reads;
+  int allocs;
+  test_name = "probe_hit";
+  $display("tb_l2_slice: running %s", test_name);
+  void'(pt_map(PT_SV48, root, va4k, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(
+      PT_SV48, root, va2m & ~64'h1f_ffff, fresh_pa(64'h20_0000), 1, PTE_LEAF_RWX, cycle
+  ));
+
+  // Fill both pages with ordinary misses
+  void'(send(3, 0, va4k, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  void'(send(3, 1, here(va2m + 64'h3000), ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+
+  // Probe each page: a translation with fill, no memory read, no MSHR
+  reads  = ar_count;
+  allocs = alloc_count;
+  probe_wait(4, va4k, ACC_STORE, c, 0, id);
+  pass_check(!reqs_all[id].absent && reqs_all[id].size == 0, "4 KiB probe hits");
+  probe_wait(4, here(va2m + 64'h1_5000), ACC_FETCH, c, 0, id);
+  pass_check(!reqs_all[id].absent && reqs_all[id].size == 2, "2 MiB probe hits the superpage");
+  drain();
+  pass_check(ar_count == reads, "probe hits read no memory");
+  pass_check(alloc_count == allocs, "probe hits take no MSHR");
+endtask
+
+// Probes the slice cannot answer from its arrays come back absent and start nothing
+task automatic test_probe_miss();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 51), 0, 0);
+  longint unsigned va = fresh_va(64'h1000);
+  longint unsigned va_ro = fresh_va(64'h1000);
+  longint unsigned va_clean = fresh_va(64'h1000);
+  int id;
+  int reads;
+  int walks;
+  int allocs;
+  test_name = "probe_miss";
+  $display("tb_l2_slice: running %s", test_name);
+  void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(PT_SV48, root, va_ro, fresh_pa(64'h1000), 0, PTE_V | PTE_R | PTE_A, cycle));
+  void'(pt_map(
+      PT_SV48, root, va_clean, fresh_pa(64'h1000), 0, PTE_V | PTE_R | PTE_W | PTE_A, cycle
+  ));
+
+  // A page the slice never saw
+  reads  = ar_count;
+  walks  = walk_count;
+  allocs = alloc_count;
+  probe_wait(5, va, ACC_LOAD, c, 0, id);
+  wait_cycles(20);
+  pass_check(reqs_all[id].absent, "probe of an uncached page is absent");
+  pass_check(ar_count == reads && walk_count == walks, "absent probe starts no walk");
+  pass_check(alloc_count == allocs, "absent probe takes no MSHR");
+  for (int i = 0; i < MSHRS; i++) begin
+    pass_check(dut.u_miss.u_mshr.state_reg[i] == 0, $sformatf("MSHR %0d still free", i));
+  end
+
+  // The ordinary miss then walks and fills, and the next probe hits
+  void'(send(5, 1, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  pass_check(ar_count > reads, "ordinary miss walks after the absent probe");
+  probe_wait(5, va, ACC_LOAD, c, 0, id);
+  pass_check(!reqs_all[id].absent, "probe hits the page the miss filled");
+
+  // A hit whose permission check fails
+  void'(send(6, 0, va_ro, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  reads  = ar_count;
+  allocs = alloc_count;
+  probe_wait(6, va_ro, ACC_STORE, c, 0, id);
+  pass_check(reqs_all[id].absent, "probe store to a read-only hit is absent");
+  probe_wait(6, va_ro, ACC_LOAD, c, 0, id);
+  pass_check(!reqs_all[id].absent, "probe load of the read-only hit hits");
+  pass_check(ar_count == reads && alloc_count == allocs, "failed permission starts no walk");
+
+  // A hit whose dirty check fails, until a store walk sets D
+  void'(send(6, 1, va_clean, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  reads  = ar_count;
+  allocs = alloc_count;
+  probe_wait(7, va_clean, ACC_STORE, c, 0, id);
+  pass_check(reqs_all[id].absent, "probe store to a clean hit is absent");
+  pass_check(ar_count == reads && alloc_count == allocs, "failed dirty check starts no walk");
+  void'(send(7, 1, va_clean, ACC_STORE, PRIV_S, 0, c, 0, 0));
+  drain();
+  probe_wait(7, va_clean, ACC_STORE, c, 0, id);
+  pass_check(!reqs_all[id].absent, "probe store hits once the walk set D");
+
+  // A nofill probe never hits
+  reads  = ar_count;
+  allocs = alloc_count;
+  probe_wait(8, va, ACC_LOAD, c, 1, id);
+  pass_check(reqs_all[id].absent, "nofill probe is absent");
+  drain();
+  pass_check(ar_count == reads && alloc_count == allocs, "nofill probe starts no walk");
+endtask
+
+// With every MSHR busy and a miss refused, a probe is answered at once and never refused
+task automatic test_probe_busy();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 52), 0, 0);
+  longint unsigned hot = fresh_va(64'h1000);
+  longint unsigned cold = fresh_va(64'h1000);
+  logic [`DZ_PORT_W:0] refused_before[4*8];
+  logic [4*8-1:0] refused_valid_before;
+  int freed;
+  int takes;
+  int allocs;
+  int id;
+  int refused_id[2];
+  int guard = 0;
+  bit busy;
+  test_name = "probe_busy";
+  $display("tb_l2_slice: running %s", test_name);
+  void'(pt_map(PT_SV48, root, hot, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(PT_SV48, root, cold, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(send(12, 0, hot, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+
+  // Hold every MSHR with slow walks and have two more misses refused
+  axi_cfg[SLICE_ID].r_latency_min = 300;
+  axi_cfg[SLICE_ID].r_latency_max = 300;
+  for (int i = 0; i < MSHRS; i++) begin
+    longint unsigned va = fresh_va(64'h1000);
+    void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+    void'(send(i / 2, i % 2, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  end
+  for (int i = 0; i < 2; i++) begin
+    longint unsigned va = fresh_va(64'h1000);
+    void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+    refused_id[i] = send(8, i, va, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+  end
+  do begin
+    @(posedge clk);
+    guard++;
+    busy = reqs_all[refused_id[0]].retries > 0 && reqs_all[refused_id[1]].retries > 0;
+  end while (!busy && guard < 200);
+  pass_check(busy, "two misses refused with every MSHR busy");
+  pass_check(dut.u_miss.u_mshr.refused_valid_reg[1:0] == 2'b11, "refused list holds both");
+
+  // Probe a cached and an uncached page while nothing frees
+  for (int i = 0; i < 4 * 8; i++) refused_before[i] = dut.u_miss.u_mshr.refused_reg[i];
+  refused_valid_before = dut.u_miss.u_mshr.refused_valid_reg;
+  freed = freed_count;
+  takes = done_take_count;
+  allocs = alloc_count;
+  probe_wait(12, hot, ACC_LOAD, c, 0, id);
+  pass_check(!reqs_all[id].absent, "probe of a cached page hits behind busy MSHRs");
+  probe_wait(13, cold, ACC_LOAD, c, 0, id);
+  pass_check(reqs_all[id].absent, "probe of an uncached page is absent behind busy MSHRs");
+  wait_cycles(3);
+  pass_check(done_take_count == takes, "no walk ended while the probes passed");
+  pass_check(freed_count == freed, "probes pulse no MSHR freed");
+  pass_check(alloc_count == allocs, "probes take no MSHR");
+  pass_check(dut.u_miss.u_mshr.refused_valid_reg == refused_valid_before,
+             "refused list keeps its length");
+  for (int i = 0; i < 4 * 8; i++) begin
+    if (refused_valid_before[i])
+      pass_check(dut.u_miss.u_mshr.refused_reg[i] == refused_before[i], $sformatf(
+                 "refused list keeps entry %0d", i));
+  end
+  drain();
+  settle_memory();
+endtask
+
+// A probe of a way that a pending sweep covers is absent until the sweep has passed its set
+task automatic test_probe_sweep();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 53), 0, 0);
+  longint unsigned base = fresh_va(64'h100_0000);
+  longint unsigned va;
+  int set;
+  int id;
+  int reads;
+  int allocs;
+  test_name = "probe_sweep";
+  $display("tb_l2_slice: running %s", test_name);
+  while (sweep_active) @(posedge clk);
+
+  // Take the set the next sweep reads last
+  set = (int'(dut.u_sweep.check_set_reg) + SETS - 1) % SETS;
+  va  = here(base + 64'h4000 * set);
+  pass_check(set_of_va(va) == set, "page in the set swept last");
+  void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(send(9, 0, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  probe_wait(9, va, ACC_LOAD, c, 0, id);
+  pass_check(!reqs_all[id].absent, "probe hits before the sweep");
+
+  // Sweep the address space and probe before the sweep reaches the set
+  fence(FENCE_SFENCE, 0, 1, 0, 53, 0, 0, 0);
+  wait_fences();
+  pass_check(sweep_active, "sweep running");
+  pass_check(valid_ways(set) > 0, "the way is still valid in its set");
+  reads  = ar_count;
+  allocs = alloc_count;
+  probe_wait(9, va, ACC_LOAD, c, 0, id);
+  pass_check(reqs_all[id].absent, "probe blocked by the sweep filter is absent");
+  pass_check(ar_count == reads && alloc_count == allocs, "blocked probe starts no walk");
+  pass_check(sweep_active && valid_ways(set) > 0, "the sweep had not reached the set");
+  while (sweep_active) @(posedge clk);
+  pass_check(valid_ways(set) == 0, "the sweep cleared the way");
+  drain();
+endtask
+
+// A probe meeting a parity error is absent, and the way is cleared and counted
+task automatic test_probe_parity();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 54), 0, 0);
+  longint unsigned va = fresh_va(64'h1000);
+  int set = set_of_va(va);
+  int events;
+  int ways;
+  int reads;
+  int allocs;
+  int id;
+  test_name = "probe_parity";
+  $display("tb_l2_slice: running %s", test_name);
+  void'(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  flush_all();
+  void'(send(10, 0, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  pass_check(valid_ways(set) == 1, "one way of the set valid");
+  for (int w = 0; w < 4; w++) begin
+    case (w)
+      0:
+      dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[0].u_ram.g_model.mem[set][70];
+      1:
+      dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[1].u_ram.g_model.mem[set][70];
+      2:
+      dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[2].u_ram.g_model.mem[set][70];
+      default:
+      dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70] = !dut.u_pipe.gen_way_ram[3].u_ram.g_model.mem[set][70];
+    endcase
+  end
+  events = parity_count;
+  ways   = parity_way_count;
+  reads  = ar_count;
+  allocs = alloc_count;
+  probe_wait(10, va, ACC_LOAD, c, 0, id);
+  wait_cycles(4);
+  pass_check(reqs_all[id].absent, "probe meeting a parity error is absent");
+  pass_check(parity_count == events + 1 && parity_way_count == ways + 1,
+             "the probe's parity error is counted once");
+  pass_check(valid_ways(set) == 0, "the probe cleared the failing way");
+  pass_check(ar_count == reads && alloc_count == allocs, "the probe started no walk");
+
+  // The next lookup misses without a second error and walks
+  void'(send(10, 1, va, ACC_LOAD, PRIV_S, 0, c, 0, 0));
+  drain();
+  pass_check(parity_count == events + 1, "a cleared way is not counted again");
+  pass_check(ar_count > reads, "the ordinary miss walks");
+endtask
+
+// A probe and an ordinary miss of one page, back to back in both orders
+task automatic test_probe_same_page();
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 55), 0, 0);
+  longint unsigned va_a = fresh_va(64'h1000);
+  longint unsigned va_b = fresh_va(64'h1000);
+  int miss_id;
+  int probe_id;
+  int walks;
+  int allocs;
+  int merges;
+  test_name = "probe_same_page";
+  $display("tb_l2_slice: running %s", test_name);
+  void'(pt_map(PT_SV48, root, va_a, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+  void'(pt_map(PT_SV48, root, va_b, fresh_pa(64'h1000), 0, PTE_LEAF_RWX, cycle));
+
+  // Miss first: the probe finds the walk's MSHR and merges onto nothing
+  walks = walk_count;
+  allocs = alloc_count;
+  merges = merge_count;
+  miss_id = send(11, 0, va_a, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+  probe_id = send(12, 0, va_a, ACC_LOAD, PRIV_S, 0, c, 0, 0, -1, 1);
+  drain();
+  pass_check(first_accept[probe_id] == first_accept[miss_id] + 1,
+             "probe taken right after the miss");
+  pass_check(reqs_all[probe_id].absent, "probe behind a walk of its page is absent");
+  pass_check(!reqs_all[miss_id].absent && reqs_all[miss_id].fill, "the miss walks and fills");
+  pass_check(walk_count == walks + 1 && alloc_count == allocs + 1 && merge_count == merges,
+             "one walk, one MSHR and no merge");
+
+  // Probe first: absent, and the miss behind it walks as usual
+  walks = walk_count;
+  allocs = alloc_count;
+  probe_id = send(12, 0, va_b, ACC_LOAD, PRIV_S, 0, c, 0, 0, -1, 1);
+  miss_id = send(11, 1, va_b, ACC_LOAD, PRIV_S, 0, c, 0, 0);
+  drain();
+  pass_check(first_accept[miss_id] == first_accept[probe_id] + 1,
+             "miss taken right after the probe");
+  pass_check(reqs_all[probe_id].absent, "probe ahead of the miss is absent");
+  pass_check(walk_count == walks + 1 && alloc_count == allocs + 1, "the miss alone walks");
+
+  // Both pages now hit
+  probe_id = send(12, 0, va_a, ACC_LOAD, PRIV_S, 0, c, 0, 0, -1, 1);
+  drain();
+  pass_check(!reqs_all[probe_id].absent, "probe hits the first page");
+  probe_id = send(12, 0, va_b, ACC_LOAD, PRIV_S, 0, c, 0, 0, -1, 1);
+  drain();
+  pass_check(!reqs_all[probe_id].absent, "probe hits the second page");
+endtask
+
+// Probes mixed into random traffic with backpressure, errors and fences
+task automatic test_probe_random(int count);
+  longint unsigned root = pt_new_root(PT_SV48);
+  ref_ctx_t c = make_ctx(pt_atp(PT_SV48, root, 56), 0, 0);
+  longint unsigned vas[$];
+  longint unsigned leaves[$];
+  int probes = 0;
+  int absent = 0;
+  int first = next_id;
+  test_name = "probe_random";
+  $display("tb_l2_slice: running %s", test_name);
+  axi_cfg[SLICE_ID].ar_ready_pct = 60;
+  axi_cfg[SLICE_ID].r_latency_min = 2;
+  axi_cfg[SLICE_ID].r_latency_max = 60;
+  axi_cfg[SLICE_ID].reorder = 1'b1;
+  present_gap_pct = 20;
+  for (int i = 0; i < 16; i++) begin
+    longint unsigned va = fresh_va(64'h1000);
+    longint unsigned bits = PTE_V | PTE_R | PTE_W | PTE_X | PTE_A;
+    if ($urandom_range(1)) bits |= PTE_D;
+    leaves.push_back(pt_map(PT_SV48, root, va, fresh_pa(64'h1000), 0, bits, cycle));
+    vas.push_back(va);
+  end
+  for (int n = 0; n < count; n++) begin
+    int port;
+    int slot;
+    longint unsigned va = vas[$urandom_range(vas.size()-1)];
+    int access = $urandom_range(3);
+    if ($urandom_range(2) == 0) begin
+      port = 8 + $urandom_range(7);
+      if (!probe_live.exists(port) && !probe_queued(port)) begin
+        void'(send(port, 0, va, access, PRIV_S, 0, c, 0, $urandom_range(15) == 0, -1, 1));
+        probes++;
+      end
+    end else begin
+      free_slot(port, slot);
+      void'(send(port, slot, va, access, PRIV_S, 0, c, 0, 0));
+    end
+    if ($urandom_range(3) == 0) @(posedge clk);
+    if ($urandom_range(80) == 0) begin
+      int victim = $urandom_range(vas.size() - 1);
+      edit_pte(leaves[victim], mem_read(leaves[victim]) ^ PTE_W);
+      fence(FENCE_SFENCE, vas[victim], 0, 1, 0, 1, 0, 0);
+    end
+  end
+  drain();
+  for (int id = first; id < next_id; id++)
+    if (reqs_all[id].probe && reqs_all[id].absent) absent++;
+  $display("tb_l2_slice: probe_random: %0d requests, %0d probes, %0d absent", count, probes,
+           absent);
+  pass_check(absent > 0 && absent < probes, "random probes both hit and come back absent");
+  present_gap_pct = 0;
+  settle_memory();
+endtask
+
+// Return 1 when a probe of a port waits to be presented
+function automatic bit probe_queued(int port);
+  foreach (send_q[i]) if (reqs_all[send_q[i]].probe && reqs_all[send_q[i]].port == port) return 1;
+  if (cur_id >= 0 && reqs_all[cur_id].probe && reqs_all[cur_id].port == port) return 1;
+  return 0;
+endfunction
+
 task automatic run_tests(string only);
   if (only == "" || only == "basic") test_basic();
   if (only == "" || only == "merge_fault") test_merge_fault();
@@ -2223,6 +2627,13 @@ task automatic run_tests(string only);
   if (only == "" || only == "high_tag") test_high_tag();
   if (only == "" || only == "top_fences") test_top_fences();
   if (only == "" || only == "high_merge") test_high_merge();
+  if (only == "" || only == "probe" || only == "probe_hit") test_probe_hit();
+  if (only == "" || only == "probe" || only == "probe_miss") test_probe_miss();
+  if (only == "" || only == "probe" || only == "probe_busy") test_probe_busy();
+  if (only == "" || only == "probe" || only == "probe_sweep") test_probe_sweep();
+  if (only == "" || only == "probe" || only == "probe_parity") test_probe_parity();
+  if (only == "" || only == "probe" || only == "probe_same_page") test_probe_same_page();
+  if (only == "" || only == "probe" || only == "probe_random") test_probe_random(400);
   if (only == "" || only == "random") test_random(600);
   if (only == "" || only == "reset") test_reset();
 endtask

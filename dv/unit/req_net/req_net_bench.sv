@@ -38,6 +38,7 @@ module req_net_bench #(
   reg  [  NUM_PORTS*`DZ_SNAP_W-1:0] s_miss_ctx;
   reg  [             NUM_PORTS-1:0] s_miss_nofill;
   reg  [ NUM_PORTS*`DZ_EPOCH_W-1:0] s_miss_epoch;
+  reg  [             NUM_PORTS-1:0] s_miss_probe;
   wire [  NUM_PORTS*NUM_SLICES-1:0] s_miss_credit;
   wire [            NUM_SLICES-1:0] m_req_valid;
   reg  [            NUM_SLICES-1:0] m_req_ready;
@@ -51,6 +52,7 @@ module req_net_bench #(
   wire [ NUM_SLICES*`DZ_SNAP_W-1:0] m_req_ctx;
   wire [            NUM_SLICES-1:0] m_req_nofill;
   wire [NUM_SLICES*`DZ_EPOCH_W-1:0] m_req_epoch;
+  wire [            NUM_SLICES-1:0] m_req_probe;
   reg  [            NUM_SLICES-1:0] s_release_valid;
   reg  [    NUM_SLICES*ENTRY_W-1:0] s_release_entry;
   reg  [            NUM_SLICES-1:0] s_retry_valid;
@@ -77,6 +79,7 @@ module req_net_bench #(
       .s_miss_ctx(s_miss_ctx),
       .s_miss_nofill(s_miss_nofill),
       .s_miss_epoch(s_miss_epoch),
+      .s_miss_probe(s_miss_probe),
       .s_miss_credit(s_miss_credit),
       .m_req_valid(m_req_valid),
       .m_req_ready(m_req_ready),
@@ -90,6 +93,7 @@ module req_net_bench #(
       .m_req_ctx(m_req_ctx),
       .m_req_nofill(m_req_nofill),
       .m_req_epoch(m_req_epoch),
+      .m_req_probe(m_req_probe),
       .s_release_valid(s_release_valid),
       .s_release_entry(s_release_entry),
       .s_retry_valid(s_retry_valid),
@@ -114,6 +118,7 @@ module req_net_bench #(
   bit [`DZ_SNAP_W-1:0] txn_ctx[MAX_TXN];
   bit txn_nofill[MAX_TXN];
   bit [`DZ_EPOCH_W-1:0] txn_epoch[MAX_TXN];
+  bit txn_probe[MAX_TXN];
 
   // Reference model: resident transactions per slice, entry owners
   int resident[NUM_SLICES][$];
@@ -134,10 +139,13 @@ module req_net_bench #(
   int released;
   int retried;
   int picks;
+  int probe_picks;
+  int probe_released;
   int send_percent;
   int ready_percent;
   int retry_percent;
   int freed_percent;
+  int probe_percent;
   bit traffic_on;
   bit first_after_reset;
 
@@ -209,6 +217,7 @@ module req_net_bench #(
         end
         txn_nofill[id] = $urandom;
         txn_epoch[id] = $urandom;
+        txn_probe[id] = $urandom_range(99) < probe_percent;
         s_miss_valid[port] = 1'b1;
         s_miss_slice[port*`DZ_SLICE_W+:`DZ_SLICE_W] = slice[`DZ_SLICE_W-1:0];
         s_miss_slot[port*`DZ_SLOT_W+:`DZ_SLOT_W] = txn_slot[id];
@@ -219,11 +228,13 @@ module req_net_bench #(
         s_miss_ctx[port*`DZ_SNAP_W+:`DZ_SNAP_W] = txn_ctx[id];
         s_miss_nofill[port] = txn_nofill[id];
         s_miss_epoch[port*`DZ_EPOCH_W+:`DZ_EPOCH_W] = txn_epoch[id];
+        s_miss_probe[port] = txn_probe[id];
         sent++;
       end else begin
         s_miss_slice[port*`DZ_SLICE_W+:`DZ_SLICE_W] = $urandom;
         s_miss_vpn[port*`DZ_VPN_W+:`DZ_VPN_W] = {$urandom, $urandom};
         s_miss_epoch[port*`DZ_EPOCH_W+:`DZ_EPOCH_W] = $urandom;
+        s_miss_probe[port] = $urandom;
       end
     end
 
@@ -281,7 +292,8 @@ module req_net_bench #(
               m_req_virt[slice] == txn_virt[expected] &&
               m_req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W] == txn_ctx[expected] &&
               m_req_nofill[slice] == txn_nofill[expected] &&
-              m_req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W] == txn_epoch[expected],
+              m_req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W] == txn_epoch[expected] &&
+              m_req_probe[slice] == txn_probe[expected],
             $sformatf(
             "slice %0d picks oldest (expected port %0d vpn %h, got port %0d vpn %h)",
             slice,
@@ -296,12 +308,14 @@ module req_net_bench #(
             "pick port and entry id");
         check(owner[slice][entry] < 0 || owner[slice][entry] == expected,
               "entry id not shared by two transactions");
+        // A slice answers and releases a probe like a hit, and never refuses it an MSHR
         if (m_req_ready[slice]) begin
           txn_state[expected] = IN_FLIGHT;
           owner[slice][entry] = expected;
           picks++;
+          if (txn_probe[expected]) probe_picks++;
           pending[slice].push_back('{cycle + 1 + $urandom_range(1, 2), entry,
-                                   $urandom_range(99) < retry_percent});
+                                   !txn_probe[expected] && $urandom_range(99) < retry_percent});
         end
       end
     end
@@ -326,6 +340,7 @@ module req_net_bench #(
         check(id >= 0 && txn_state[id] == IN_FLIGHT, "release of an in-flight entry");
         if (id >= 0) begin
           txn_state[id] = DONE;
+          if (txn_probe[id]) probe_released++;
           remove_resident(slice, id);
           owner[slice][entry] = -1;
           released++;
@@ -365,8 +380,10 @@ module req_net_bench #(
     ready_percent = $urandom_range(20, 100);
     retry_percent = $urandom_range(0, 50);
     freed_percent = $urandom_range(2, 30);
-    $display("tb_req_net %s: cycle %0d phase send %0d%% ready %0d%% retry %0d%% freed %0d%%", NAME,
-             cycle, send_percent, ready_percent, retry_percent, freed_percent);
+    probe_percent = $urandom_range(0, 40);
+    $display(
+        "tb_req_net %s: cycle %0d phase send %0d%% ready %0d%% retry %0d%% freed %0d%% probe %0d%%",
+        NAME, cycle, send_percent, ready_percent, retry_percent, freed_percent, probe_percent);
   endtask
 
   // Whole test of this build
@@ -384,6 +401,7 @@ module req_net_bench #(
     s_retry_valid = '0;
     s_mshr_freed = '0;
     s_ret_valid = '0;
+    s_miss_probe = '0;
     reset_model();
     new_phase();
 
@@ -453,8 +471,10 @@ module req_net_bench #(
     end
     check(released + dropped_at_reset == sent, "no transaction lost or duplicated");
     check(picks > 1000 && retried > 100, "traffic exercised picks and retries");
+    check(probe_picks > 100 && probe_released > 100, "traffic exercised probes");
     $display("tb_req_net %s: sent %0d released %0d dropped at reset %0d picks %0d retries %0d",
              NAME, sent, released, dropped_at_reset, picks, retried);
+    $display("tb_req_net %s: probes picked %0d released %0d", NAME, probe_picks, probe_released);
     $display("tb_req_net %s: %0d passed, %0d failed", NAME, passed, failed);
   endtask
 
