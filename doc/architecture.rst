@@ -262,6 +262,12 @@ index is the eight VPN bits above the slice bits. A superpage can therefore be c
 Each slice owns one return bus to all 16 L1s. A response names its port and miss slot and is written
 straight into that slot. The return path has no backpressure.
 
+A probe of the holding register travels as an ordinary miss with one more bit, ``probe``, kept in
+its ingress entry and passed to the slice with the request. It takes a credit and an entry like any
+miss and is picked by age with the others. The slice never refuses a probe an MSHR, so its entry
+leaves at its first pass and the credit returns then, as for a hit. The return bus carries the
+``probe`` and ``absent`` bits of the answer to every L1, like ``fill``.
+
 L2 slice
 --------
 
@@ -301,6 +307,17 @@ treated as invalid. Its valid bit is cleared and the error is counted and logged
 and the page is walked again. The slice sends the number of failing ways with the event, and the
 register file adds it to ``PARITY_COUNT``.
 
+A probe is looked up exactly like a new request, in the same stages and with the same answer epoch.
+When the lookup would answer it from the arrays, which is a hit that passes its permission and dirty
+check and that no sweep filter entry blocks, the answer goes out as for any hit, with ``probe`` set.
+In every other case the slice answers the probe two cycles after taking it, with ``probe`` and
+``absent`` set, fault NONE, fill clear and every translation field zero, and releases its ingress
+entry. These cases are a miss, a page that an MSHR is already walking, a failed permission or dirty
+check, a parity error, a way that the sweep filter blocks and a nofill probe. A parity error that a
+probe meets clears its way and is counted as for any lookup. The lookup result reaches the absent
+bit only through the last gate in front of the response register, and the translation fields of an
+absent answer are cleared after that register, so the compare path does not change.
+
 .. list-table:: Unloaded L2 hit
    :header-rows: 1
 
@@ -331,6 +348,10 @@ entry serves it, because the ASID matches or the entry is global, and otherwise 
 completion enters the pipeline as one fill-and-respond operation for its primary requester. A valid
 leaf with A set is filled even when the primary's own permission check failed, so that merged
 requesters can hit. A walk that ends in an invalid PTE or an access fault fills nothing.
+
+A probe never enters the miss handler. Its pass through the compare stage takes no MSHR, waits on no
+walk and starts none, and it is never listed as refused, so it neither joins the refused list nor
+wakes it. An MSHR that is free when a probe passes stays free for the next miss.
 
 A miss that finds no MSHR open is refused, and its ingress entry waits in the network. The miss
 handler lists the ingress entries of refused misses in the order of their first refusal, one slot

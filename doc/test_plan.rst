@@ -43,7 +43,10 @@ Unit tests
        faults that report the whole virtual address.
    * - ``dv/unit/req_net``
      - ``dz_req_net``
-     - ``unit_req_net_seed1`` to ``seed3``
+     - ``unit_req_net_seed1`` to ``seed3``. Each phase of the random traffic marks up to 40% of the
+       misses as probes. Every pick must carry its entry's probe bit, and the behavioral slices
+       release a probe like a hit and never refuse it, so every probe entry must leave at its first
+       pick.
    * - ``dv/unit/l2_slice``
      - ``dz_l2_slice``
      - ``unit_l2_slice_seed1`` to ``seed3``. Each runs the directed cases (among them
@@ -54,6 +57,26 @@ Unit tests
        while one refused miss waits, and checks that none of them takes an MSHR first and that the
        refused miss is answered within the bound of the interface specification. ``parity_ways``
        corrupts two ways of one set and expects one event that reports two failing ways.
+
+       ``unit_l2_slice_probe4`` runs the probe cases alone, on another seed, and the three seeds run
+       them too. Every probe must be answered two cycles after it is taken, with the answer epoch of
+       any lookup. An answer that is not absent must equal the reference model's translation, with
+       fill set, and an absent one must carry fault NONE, fill clear and no translation.
+       ``probe_hit`` fills a 4 KiB and a 2 MiB page with ordinary misses, and probes of both must hit
+       without a read or an MSHR. ``probe_miss`` expects an absent answer, no walk and no MSHR for a
+       page the slice never held, for a store to a read-only page and to a clean page that the slice
+       holds, and for a nofill probe. A probe must hit once an ordinary miss has filled the page, and
+       a probe store once a store walk has set D. ``probe_busy`` holds every MSHR with 300-cycle walks
+       and has two misses refused, then probes a held and a fresh page. Both must be answered at once,
+       the fresh one absent, with no refusal, no change to the refused list and no ``s_mshr_freed``
+       pulse. ``probe_sweep`` probes a page in the set that an ASID sweep reads last, after the sweep
+       fence is acknowledged, and expects an absent answer while the way is still valid.
+       ``probe_parity`` corrupts the probed page's way and expects an absent answer, one parity event
+       of one way, the way cleared, and then a walk without a second error. ``probe_same_page`` sends
+       an ordinary miss and a probe of one page in consecutive cycles, in both orders, and expects the
+       probe absent, one walk, one MSHR and no merge. ``probe_random`` mixes probes and ordinary
+       misses of 16 pages with backpressure, reordered reads and single-page fences, and must see
+       probes both hit and come back absent.
        ``sp_256t``, ``sp_random``, ``history_256t``, ``high_tag``, ``top_fences`` and
        ``high_merge`` test 47-bit pages and 256 TiB entries. ``sp_256t`` drives the superpage array
        alone against a model of its own, with 256 TiB fills, hits and overlaps at the top of the
