@@ -254,7 +254,7 @@ Request network
 
 Each slice has two ingress entries for each of the 16 ports, and each port has a credit counter for
 each slice. A credit returns when its entry leaves, which is when the request has been answered from
-the L2 or has taken an MSHR. Each slice picks the oldest eligible entry with an age matrix. An entry
+the L2, has taken an MSHR or, for a probe, has been answered absent. Each slice picks the oldest eligible entry with an age matrix. An entry
 that the slice refused an MSHR is not eligible until the slice reports that an MSHR may be open to it
 (``s_mshr_freed``). The slice is selected by
 VPN[1:0] XOR VPN[11:10] XOR VPN[13:12] of the 4 KiB page (fewer bits for fewer slices), and the set
