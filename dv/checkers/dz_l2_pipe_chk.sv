@@ -136,7 +136,7 @@ module dz_l2_pipe_chk #(
   assert property (@(posedge clk) disable iff (rst) lookup_hit |=> m_ret_valid);
   a_answer_source :
   assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> $past(
-      lookup_hit || (is_done && !p2_marked_reg) || u_compare.probe_answer
+      lookup_hit || (is_done && !p2_marked_reg)
   ));
 
   // Answer epoch taken in stage 1, so at most the fence right behind it has entered since
