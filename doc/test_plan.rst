@@ -65,7 +65,9 @@ Unit tests
      - ``unit_req_net_seed1`` to ``seed3``. Each phase of the random traffic marks up to 40% of the
        misses as probes. Every pick must carry its entry's probe bit, and the behavioral slices
        release a probe like a hit and never refuse it, so every probe entry must leave at its first
-       pick.
+       pick. At the end, a miss of port 0 and a probe of port 1 enter slice 0 in one cycle while
+       every miss is refused and no MSHR frees. The miss must be picked first and wait, and the probe
+       must be picked next, leave and return its credit.
    * - ``dv/unit/l2_slice``
      - ``dz_l2_slice``
      - ``unit_l2_slice_seed1`` to ``seed3``. Each runs the directed cases (among them

@@ -92,6 +92,20 @@ module dz_l2_probe_chk (
   assert property (@(posedge clk) disable iff (rst) m_ret_probe && !m_ret_absent |->
       m_ret_fill && m_ret_fault == `DZ_FAULT_NONE);
 
+  // Count probe answers for the run's report
+  int probes_answered = 0;
+  int probes_absent = 0;
+  always @(posedge clk) begin
+    if (!rst && m_ret_probe) begin
+      probes_answered++;
+      if (m_ret_absent) probes_absent++;
+    end
+  end
+
+  final begin
+    $display("dz_l2_probe_chk: %m %0d probes answered, %0d absent", probes_answered, probes_absent);
+  end
+
 endmodule
 
 bind dz_l2_pipe dz_l2_probe_chk u_l2_probe_chk (

@@ -146,6 +146,8 @@ module req_net_bench #(
   int retry_percent;
   int freed_percent;
   int probe_percent;
+  longint directed_at = -1;
+  int directed_id[2];
   bit traffic_on;
   bit first_after_reset;
 
@@ -200,7 +202,12 @@ module req_net_bench #(
     for (int port = 0; port < NUM_PORTS; port++) begin
       int slice = $urandom_range(NUM_SLICES - 1);
       bit want = traffic_on && ($urandom_range(99) < send_percent);
+      bit directed_send = (cycle == directed_at) && (port < 2);
       if (first_after_reset) want = 1;
+      if (directed_send) begin
+        slice = 0;
+        want  = 1;
+      end
       if (want && s_miss_credit[port*NUM_SLICES+slice] && txn_count < MAX_TXN) begin
         int id = txn_count++;
         txn_state[id] = QUEUED;
@@ -216,8 +223,9 @@ module req_net_bench #(
           txn_ctx[id][word+:32] = $urandom;
         end
         txn_nofill[id] = $urandom;
-        txn_epoch[id] = $urandom;
-        txn_probe[id] = $urandom_range(99) < probe_percent;
+        txn_epoch[id]  = $urandom;
+        txn_probe[id]  = directed_send ? (port == 1) : ($urandom_range(99) < probe_percent);
+        if (directed_send) directed_id[port] = id;
         s_miss_valid[port] = 1'b1;
         s_miss_slice[port*`DZ_SLICE_W+:`DZ_SLICE_W] = slice[`DZ_SLICE_W-1:0];
         s_miss_slot[port*`DZ_SLOT_W+:`DZ_SLOT_W] = txn_slot[id];
@@ -237,6 +245,9 @@ module req_net_bench #(
         s_miss_probe[port] = $urandom;
       end
     end
+
+    // Hold the directed pair until both are in, then pick every cycle
+    if (directed_at >= 0) m_req_ready = (cycle >= directed_at + 2) ? '1 : '0;
 
     // Report due dispositions, at most one release and one retry per slice
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -453,6 +464,34 @@ module req_net_bench #(
       cycle++;
     end
     check(resident_total() == 0, "every entry released (watchdog)");
+
+    // Send a miss of port 0 and a probe of port 1 to slice 0 in one cycle, with every miss refused
+    // and no MSHR freed. The miss is older and picked first, then waits; the probe is picked next
+    // and leaves at its first pick.
+    $display("tb_req_net %s: cycle %0d directed miss and probe", NAME, cycle);
+    retry_percent = 100;
+    freed_percent = 0;
+    directed_at   = cycle + 1;
+    repeat (10) begin
+      @(negedge clk);
+      drive();
+      #2 check_and_update();
+      cycle++;
+    end
+    check(txn_state[directed_id[0]] == WAITING, "directed miss refused and waiting");
+    check(txn_state[directed_id[1]] == DONE, "directed probe released at its first pick");
+    check(s_miss_credit[1*NUM_SLICES] && (DEPTH > 1 || !s_miss_credit[0]),
+          "the probe's credit returned, the waiting miss keeps its own");
+    directed_at   = -1;
+    retry_percent = 20;
+    freed_percent = 20;
+    while (resident_total() != 0 && cycle < WATCHDOG_CYCLES) begin
+      @(negedge clk);
+      drive();
+      #2 check_and_update();
+      cycle++;
+    end
+    check(resident_total() == 0, "directed pair released (watchdog)");
 
     // Leave the inputs idle while other builds run on
     @(negedge clk);
