@@ -162,9 +162,7 @@ module dz_top #(
   wire [       NUM_PORTS*`DZ_SNAP_W-1:0] miss_ctx;
   wire [                  NUM_PORTS-1:0] miss_nofill;
   wire [      NUM_PORTS*`DZ_EPOCH_W-1:0] miss_epoch;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                  NUM_PORTS-1:0] miss_probe;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                NUM_PORTS*S-1:0] miss_credit;
 
   // Network to slices
@@ -180,6 +178,7 @@ module dz_top #(
   wire [               S*`DZ_SNAP_W-1:0] req_ctx;
   wire [                          S-1:0] req_nofill;
   wire [              S*`DZ_EPOCH_W-1:0] req_epoch;
+  wire [                          S-1:0] req_probe;
   wire [                          S-1:0] release_valid;
   wire [                  S*ENTRY_W-1:0] release_entry;
   wire [                          S-1:0] retry_valid;
@@ -376,10 +375,6 @@ module dz_top #(
     end
   endgenerate
 
-  // Tie the probe answer bits low until the slices drive them
-  assign ret_probe  = {S{1'b0}};
-  assign ret_absent = {S{1'b0}};
-
   // Request network
   dz_req_net #(
       .NUM_PORTS (NUM_PORTS),
@@ -397,6 +392,7 @@ module dz_top #(
       .s_miss_ctx(miss_ctx),
       .s_miss_nofill(miss_nofill),
       .s_miss_epoch(miss_epoch),
+      .s_miss_probe(miss_probe),
       .s_miss_credit(miss_credit),
       .m_req_valid(req_valid),
       .m_req_ready(req_ready),
@@ -410,6 +406,7 @@ module dz_top #(
       .m_req_ctx(req_ctx),
       .m_req_nofill(req_nofill),
       .m_req_epoch(req_epoch),
+      .m_req_probe(req_probe),
       .s_release_valid(release_valid),
       .s_release_entry(release_entry),
       .s_retry_valid(retry_valid),
@@ -454,6 +451,7 @@ module dz_top #(
           .s_req_ctx(req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W]),
           .s_req_nofill(req_nofill[slice]),
           .s_req_epoch(req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
+          .s_req_probe(req_probe[slice]),
           .s_release_valid(release_valid[slice]),
           .s_release_entry(release_entry[slice*ENTRY_W+:ENTRY_W]),
           .s_retry_valid(retry_valid[slice]),
@@ -474,6 +472,8 @@ module dz_top #(
           .m_ret_gperm(ret_gperm[slice*`DZ_GPERM_W+:`DZ_GPERM_W]),
           .m_ret_s1_size(ret_s1_size[slice*`DZ_SIZE_W+:`DZ_SIZE_W]),
           .m_ret_epoch(ret_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W]),
+          .m_ret_probe(ret_probe[slice]),
+          .m_ret_absent(ret_absent[slice]),
           .s_fence_valid(slice_fence_valid[slice]),
           .s_fence_type(slice_fence_type[slice*`DZ_FENCE_TYPE_W+:`DZ_FENCE_TYPE_W]),
           .s_fence_vpn(slice_fence_vpn[slice*`DZ_VPN_W+:`DZ_VPN_W]),

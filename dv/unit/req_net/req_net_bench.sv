@@ -38,6 +38,7 @@ module req_net_bench #(
   reg  [  NUM_PORTS*`DZ_SNAP_W-1:0] s_miss_ctx;
   reg  [             NUM_PORTS-1:0] s_miss_nofill;
   reg  [ NUM_PORTS*`DZ_EPOCH_W-1:0] s_miss_epoch;
+  reg  [             NUM_PORTS-1:0] s_miss_probe;
   wire [  NUM_PORTS*NUM_SLICES-1:0] s_miss_credit;
   wire [            NUM_SLICES-1:0] m_req_valid;
   reg  [            NUM_SLICES-1:0] m_req_ready;
@@ -51,6 +52,7 @@ module req_net_bench #(
   wire [ NUM_SLICES*`DZ_SNAP_W-1:0] m_req_ctx;
   wire [            NUM_SLICES-1:0] m_req_nofill;
   wire [NUM_SLICES*`DZ_EPOCH_W-1:0] m_req_epoch;
+  wire [            NUM_SLICES-1:0] m_req_probe;
   reg  [            NUM_SLICES-1:0] s_release_valid;
   reg  [    NUM_SLICES*ENTRY_W-1:0] s_release_entry;
   reg  [            NUM_SLICES-1:0] s_retry_valid;
@@ -77,6 +79,7 @@ module req_net_bench #(
       .s_miss_ctx(s_miss_ctx),
       .s_miss_nofill(s_miss_nofill),
       .s_miss_epoch(s_miss_epoch),
+      .s_miss_probe(s_miss_probe),
       .s_miss_credit(s_miss_credit),
       .m_req_valid(m_req_valid),
       .m_req_ready(m_req_ready),
@@ -90,6 +93,7 @@ module req_net_bench #(
       .m_req_ctx(m_req_ctx),
       .m_req_nofill(m_req_nofill),
       .m_req_epoch(m_req_epoch),
+      .m_req_probe(m_req_probe),
       .s_release_valid(s_release_valid),
       .s_release_entry(s_release_entry),
       .s_retry_valid(s_retry_valid),
@@ -114,6 +118,7 @@ module req_net_bench #(
   bit [`DZ_SNAP_W-1:0] txn_ctx[MAX_TXN];
   bit txn_nofill[MAX_TXN];
   bit [`DZ_EPOCH_W-1:0] txn_epoch[MAX_TXN];
+  bit txn_probe[MAX_TXN];
 
   // Reference model: resident transactions per slice, entry owners
   int resident[NUM_SLICES][$];
@@ -134,10 +139,15 @@ module req_net_bench #(
   int released;
   int retried;
   int picks;
+  int probe_picks;
+  int probe_released;
   int send_percent;
   int ready_percent;
   int retry_percent;
   int freed_percent;
+  int probe_percent;
+  longint directed_at = -1;
+  int directed_id[2];
   bit traffic_on;
   bit first_after_reset;
 
@@ -192,7 +202,12 @@ module req_net_bench #(
     for (int port = 0; port < NUM_PORTS; port++) begin
       int slice = $urandom_range(NUM_SLICES - 1);
       bit want = traffic_on && ($urandom_range(99) < send_percent);
+      bit directed_send = (cycle == directed_at) && (port < 2);
       if (first_after_reset) want = 1;
+      if (directed_send) begin
+        slice = 0;
+        want  = 1;
+      end
       if (want && s_miss_credit[port*NUM_SLICES+slice] && txn_count < MAX_TXN) begin
         int id = txn_count++;
         txn_state[id] = QUEUED;
@@ -208,7 +223,9 @@ module req_net_bench #(
           txn_ctx[id][word+:32] = $urandom;
         end
         txn_nofill[id] = $urandom;
-        txn_epoch[id] = $urandom;
+        txn_epoch[id]  = $urandom;
+        txn_probe[id]  = directed_send ? (port == 1) : ($urandom_range(99) < probe_percent);
+        if (directed_send) directed_id[port] = id;
         s_miss_valid[port] = 1'b1;
         s_miss_slice[port*`DZ_SLICE_W+:`DZ_SLICE_W] = slice[`DZ_SLICE_W-1:0];
         s_miss_slot[port*`DZ_SLOT_W+:`DZ_SLOT_W] = txn_slot[id];
@@ -219,13 +236,18 @@ module req_net_bench #(
         s_miss_ctx[port*`DZ_SNAP_W+:`DZ_SNAP_W] = txn_ctx[id];
         s_miss_nofill[port] = txn_nofill[id];
         s_miss_epoch[port*`DZ_EPOCH_W+:`DZ_EPOCH_W] = txn_epoch[id];
+        s_miss_probe[port] = txn_probe[id];
         sent++;
       end else begin
         s_miss_slice[port*`DZ_SLICE_W+:`DZ_SLICE_W] = $urandom;
         s_miss_vpn[port*`DZ_VPN_W+:`DZ_VPN_W] = {$urandom, $urandom};
         s_miss_epoch[port*`DZ_EPOCH_W+:`DZ_EPOCH_W] = $urandom;
+        s_miss_probe[port] = $urandom;
       end
     end
+
+    // Hold the directed pair until both are in, then pick every cycle
+    if (directed_at >= 0) m_req_ready = (cycle >= directed_at + 2) ? '1 : '0;
 
     // Report due dispositions, at most one release and one retry per slice
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -281,7 +303,8 @@ module req_net_bench #(
               m_req_virt[slice] == txn_virt[expected] &&
               m_req_ctx[slice*`DZ_SNAP_W+:`DZ_SNAP_W] == txn_ctx[expected] &&
               m_req_nofill[slice] == txn_nofill[expected] &&
-              m_req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W] == txn_epoch[expected],
+              m_req_epoch[slice*`DZ_EPOCH_W+:`DZ_EPOCH_W] == txn_epoch[expected] &&
+              m_req_probe[slice] == txn_probe[expected],
             $sformatf(
             "slice %0d picks oldest (expected port %0d vpn %h, got port %0d vpn %h)",
             slice,
@@ -296,12 +319,14 @@ module req_net_bench #(
             "pick port and entry id");
         check(owner[slice][entry] < 0 || owner[slice][entry] == expected,
               "entry id not shared by two transactions");
+        // A slice answers and releases a probe like a hit, and never refuses it an MSHR
         if (m_req_ready[slice]) begin
           txn_state[expected] = IN_FLIGHT;
           owner[slice][entry] = expected;
           picks++;
+          if (txn_probe[expected]) probe_picks++;
           pending[slice].push_back('{cycle + 1 + $urandom_range(1, 2), entry,
-                                   $urandom_range(99) < retry_percent});
+                                   !txn_probe[expected] && $urandom_range(99) < retry_percent});
         end
       end
     end
@@ -326,6 +351,7 @@ module req_net_bench #(
         check(id >= 0 && txn_state[id] == IN_FLIGHT, "release of an in-flight entry");
         if (id >= 0) begin
           txn_state[id] = DONE;
+          if (txn_probe[id]) probe_released++;
           remove_resident(slice, id);
           owner[slice][entry] = -1;
           released++;
@@ -365,8 +391,10 @@ module req_net_bench #(
     ready_percent = $urandom_range(20, 100);
     retry_percent = $urandom_range(0, 50);
     freed_percent = $urandom_range(2, 30);
-    $display("tb_req_net %s: cycle %0d phase send %0d%% ready %0d%% retry %0d%% freed %0d%%", NAME,
-             cycle, send_percent, ready_percent, retry_percent, freed_percent);
+    probe_percent = $urandom_range(0, 40);
+    $display(
+        "tb_req_net %s: cycle %0d phase send %0d%% ready %0d%% retry %0d%% freed %0d%% probe %0d%%",
+        NAME, cycle, send_percent, ready_percent, retry_percent, freed_percent, probe_percent);
   endtask
 
   // Whole test of this build
@@ -384,6 +412,7 @@ module req_net_bench #(
     s_retry_valid = '0;
     s_mshr_freed = '0;
     s_ret_valid = '0;
+    s_miss_probe = '0;
     reset_model();
     new_phase();
 
@@ -436,6 +465,34 @@ module req_net_bench #(
     end
     check(resident_total() == 0, "every entry released (watchdog)");
 
+    // Send a miss of port 0 and a probe of port 1 to slice 0 in one cycle, with every miss refused
+    // and no MSHR freed. The miss is older and picked first, then waits; the probe is picked next
+    // and leaves at its first pick.
+    $display("tb_req_net %s: cycle %0d directed miss and probe", NAME, cycle);
+    retry_percent = 100;
+    freed_percent = 0;
+    directed_at   = cycle + 1;
+    repeat (10) begin
+      @(negedge clk);
+      drive();
+      #2 check_and_update();
+      cycle++;
+    end
+    check(txn_state[directed_id[0]] == WAITING, "directed miss refused and waiting");
+    check(txn_state[directed_id[1]] == DONE, "directed probe released at its first pick");
+    check(s_miss_credit[1*NUM_SLICES] && (DEPTH > 1 || !s_miss_credit[0]),
+          "the probe's credit returned, the waiting miss keeps its own");
+    directed_at   = -1;
+    retry_percent = 20;
+    freed_percent = 20;
+    while (resident_total() != 0 && cycle < WATCHDOG_CYCLES) begin
+      @(negedge clk);
+      drive();
+      #2 check_and_update();
+      cycle++;
+    end
+    check(resident_total() == 0, "directed pair released (watchdog)");
+
     // Leave the inputs idle while other builds run on
     @(negedge clk);
     s_miss_valid = '0;
@@ -453,8 +510,10 @@ module req_net_bench #(
     end
     check(released + dropped_at_reset == sent, "no transaction lost or duplicated");
     check(picks > 1000 && retried > 100, "traffic exercised picks and retries");
+    check(probe_picks > 100 && probe_released > 100, "traffic exercised probes");
     $display("tb_req_net %s: sent %0d released %0d dropped at reset %0d picks %0d retries %0d",
              NAME, sent, released, dropped_at_reset, picks, retried);
+    $display("tb_req_net %s: probes picked %0d released %0d", NAME, probe_picks, probe_released);
     $display("tb_req_net %s: %0d passed, %0d failed", NAME, passed, failed);
   endtask
 
