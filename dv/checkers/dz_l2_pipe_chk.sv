@@ -141,7 +141,7 @@ module dz_l2_pipe_chk #(
   assert property (@(posedge clk) disable iff (rst) lookup_hit |=> m_ret_valid);
   a_answer_source :
   assert property (@(posedge clk) disable iff (rst) m_ret_valid |-> $past(
-      lookup_hit || (is_done && !p2_marked_reg)
+      lookup_hit || (is_done && !p2_marked_reg) || u_compare.probe_answer
   ));
 
   // Answer epoch taken in stage 1, so at most the side step beside it and the fence right behind

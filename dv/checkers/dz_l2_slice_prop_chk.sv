@@ -15,6 +15,7 @@ module dz_l2_slice_prop_chk #(
     input wire [   `DZ_PORT_W:0] s_req_entry,
     input wire [ `DZ_PORT_W-1:0] s_req_port,
     input wire [ `DZ_SLOT_W-1:0] s_req_slot,
+    input wire                   s_req_probe,
     input wire [  `DZ_VPN_W-1:0] s_req_vpn,
     input wire                   s_req_virt,
     input wire [ `DZ_SNAP_W-1:0] s_req_ctx,
@@ -28,6 +29,8 @@ module dz_l2_slice_prop_chk #(
     input wire                   m_ret_valid,
     input wire [ `DZ_PORT_W-1:0] m_ret_port,
     input wire [ `DZ_SLOT_W-1:0] m_ret_slot,
+    input wire                   m_ret_probe,
+    input wire                   m_ret_absent,
     input wire [`DZ_FAULT_W-1:0] m_ret_fault,
     input wire [  `DZ_PPN_W-1:0] m_ret_ppn,
     input wire [ `DZ_SIZE_W-1:0] m_ret_size,
@@ -61,7 +64,8 @@ module dz_l2_slice_prop_chk #(
 
   `include "dz_fence_cover.svh"
 
-  localparam integer SLOTS = 1 << `DZ_SLOT_W;
+  localparam integer SLOTS = (1 << `DZ_SLOT_W) + 1;
+  localparam integer PROBE_SLOT = 1 << `DZ_SLOT_W;
   localparam integer PORTS = 1 << `DZ_PORT_W;
   localparam integer IDS = 1 << `DZ_AXI_ID_W;
   localparam integer SIZES = 6;
@@ -81,7 +85,7 @@ module dz_l2_slice_prop_chk #(
   typedef struct {
     logic [`DZ_PORT_W:0]   entry;
     logic [`DZ_PORT_W-1:0] port;
-    logic [`DZ_SLOT_W-1:0] slot;
+    int slot;
     longint                at;
   } taken_t;
 
@@ -172,7 +176,7 @@ module dz_l2_slice_prop_chk #(
   // which the answer does not carry, so it is judged here for G-stage-only translations alone.
   function automatic logic stale_answer();
     int p = int'(m_ret_port);
-    int k = int'(m_ret_slot);
+    int k = m_ret_probe ? PROBE_SLOT : int'(m_ret_slot);
     longint since = -1;
     longint counted = answer_index();
     logic [`DZ_PPN_W-1:0] base;
@@ -219,7 +223,7 @@ module dz_l2_slice_prop_chk #(
   // An address HFENCE.GVMA is left to the walk marks. A miss older than the history is stale.
   function automatic logic stale_fill();
     int p = int'(m_ret_port);
-    int k = int'(m_ret_slot);
+    int k = m_ret_probe ? PROBE_SLOT : int'(m_ret_slot);
     longint counted = answer_index();
     if (counted - slot_epoch[p][k] > HISTORY) begin
       $display("dz_l2_slice_prop_chk: %m port %0d slot %0d fills after %0d fences", p, k,
@@ -306,12 +310,12 @@ module dz_l2_slice_prop_chk #(
       if (m_ret_valid) begin
         epoch_wrong <= m_ret_epoch != acks_total[`DZ_EPOCH_W-1:0];
         p = int'(m_ret_port);
-        k = int'(m_ret_slot);
+        k = m_ret_probe ? PROBE_SLOT : int'(m_ret_slot);
         if (!slot_live[p][k]) begin
           unrequested <= 1'b1;
         end else begin
           answers_checked++;
-          if (m_ret_fault == `DZ_FAULT_NONE) stale <= stale_answer();
+          if (m_ret_fault == `DZ_FAULT_NONE && !m_ret_absent) stale <= stale_answer();
           if (done_answer_reg && m_ret_fill) begin
             fills_checked++;
             fill_wrong <= stale_fill();
@@ -354,11 +358,11 @@ module dz_l2_slice_prop_chk #(
       if (s_req_valid && s_req_ready) begin
         taken_t t;
         p = int'(s_req_port);
-        k = int'(s_req_slot);
+        k = s_req_probe ? PROBE_SLOT : int'(s_req_slot);
         if (!slot_retried[p][k]) slot_epoch[p][k] <= request_index(s_req_epoch);
         t.entry = s_req_entry;
         t.port = s_req_port;
-        t.slot = s_req_slot;
+        t.slot = k;
         t.at = cycle;
         taken.push_back(t);
         slot_live[p][k] <= 1'b1;
@@ -452,6 +456,7 @@ bind dz_l2_slice dz_l2_slice_prop_chk #(
     .s_req_entry(s_req_entry),
     .s_req_port(s_req_port),
     .s_req_slot(s_req_slot),
+    .s_req_probe(s_req_probe),
     .s_req_vpn(s_req_vpn),
     .s_req_virt(s_req_virt),
     .s_req_ctx(s_req_ctx),
@@ -463,6 +468,8 @@ bind dz_l2_slice dz_l2_slice_prop_chk #(
     .m_ret_valid(m_ret_valid),
     .m_ret_port(m_ret_port),
     .m_ret_slot(m_ret_slot),
+    .m_ret_probe(m_ret_probe),
+    .m_ret_absent(m_ret_absent),
     .m_ret_fault(m_ret_fault),
     .m_ret_ppn(m_ret_ppn),
     .m_ret_size(m_ret_size),
