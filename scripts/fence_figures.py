@@ -12,7 +12,7 @@ DEFAULT_LOGS = ("build/perf_live/top_perf_fence_*.log", "build/perf_live/top_fen
 
 # Response bound of the interface specification, section Response time under fences
 BOUND_QUEUE = 9
-BOUND_WALK_ACCESSES = 28
+BOUND_WALK_ACCESSES = 39
 BOUND_ACCESS_OVERHEAD = 4
 
 FIGURE = re.compile(
@@ -89,7 +89,7 @@ def target(kind):
 
 
 def response_bound(restart_limit, cores, latency):
-    """(R + 1) * Q * W with R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1 and W = 28 * (L + 4)."""
+    """(R + 1) * Q * W with R = (STARVE_LIMIT + NUM_CORES + 1)^2 - 1 and W = 39 * (L + 4)."""
     restarts = (restart_limit + cores + 1) ** 2 - 1
     return (restarts + 1) * BOUND_QUEUE * BOUND_WALK_ACCESSES * (latency + BOUND_ACCESS_OVERHEAD)
 

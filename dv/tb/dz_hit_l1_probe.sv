@@ -19,9 +19,12 @@ module dz_hit_l1_probe #(
     input logic                                        m_miss_valid,
     input logic            [          `DZ_SLICE_W-1:0] m_miss_slice,
     input logic            [           `DZ_SLOT_W-1:0] m_miss_slot,
+    input logic                                        m_miss_probe,
     input logic            [           NUM_SLICES-1:0] s_ret_valid,
     input logic            [NUM_SLICES*`DZ_SLOT_W-1:0] s_ret_slot,
+    input logic            [           NUM_SLICES-1:0] s_ret_probe,
     input logic                                        answer_valid,
+    input logic                                        answer_hold,
     input logic                                        hold_full,
     input logic            [                      1:0] answer_slot,
     input logic            [                      1:0] slot_state_reg [4],
@@ -35,7 +38,7 @@ module dz_hit_l1_probe #(
   localparam logic [1:0] SLOT_WAIT = 2'd1;
 
   int port = -1;
-  episode_t open[SLOTS];
+  episode_t open[SLOTS+1];
   episode_t closing;
   bit answered_reg = 1'b0;
   int waited = 0;
@@ -78,12 +81,12 @@ module dz_hit_l1_probe #(
       end
       answered_reg <= answer_valid;
       if (answer_valid) begin
-        closing = open[int'(answer_slot)];
+        closing = answer_hold ? open[HOLD] : open[int'(answer_slot)];
         closing.answer = longint'(cycle);
       end
 
       for (int k = 0; k < SLOTS; k++) begin
-        automatic bit answered = answer_valid && int'(answer_slot) == k;
+        automatic bit answered = answer_valid && !answer_hold && int'(answer_slot) == k;
 
         // Open an episode when a slot is taken, also straight after its answer
         if (slot_state_next[k] != SLOT_FREE && (slot_state_reg[k] == SLOT_FREE || answered)) begin
@@ -98,9 +101,14 @@ module dz_hit_l1_probe #(
         end
       end
 
+      // Open the holding register's record at its probe, which it sends once
+      if (m_miss_valid && m_miss_probe) begin
+        open[HOLD] = '{port: port, slot: HOLD, alloc: longint'(cycle), default: 0};
+      end
+
       // Record sends and clear the slice side of the slot
       if (m_miss_valid) begin
-        automatic int k = int'(m_miss_slot);
+        automatic int k = m_miss_probe ? HOLD : int'(m_miss_slot);
         if (open[k].sends == 0) open[k].first_send = longint'(cycle);
         open[k].last_send = longint'(cycle);
         open[k].sends++;
@@ -111,7 +119,7 @@ module dz_hit_l1_probe #(
       // Record returns with the slice side of their send
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (s_ret_valid[s]) begin
-          automatic int k = int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
+          automatic int k = s_ret_probe[s] ? HOLD : int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
           automatic slice_side_t side = slice_side[port][k];
           if (side.slice_return == 0 || side.slice_return > longint'(cycle)) mismatches++;
           open[k].l1_return = longint'(cycle);
@@ -138,9 +146,12 @@ bind dz_l1_tlb dz_hit_l1_probe #(
     .m_miss_valid(m_miss_valid),
     .m_miss_slice(m_miss_slice),
     .m_miss_slot(m_miss_slot),
+    .m_miss_probe(m_miss_probe),
     .s_ret_valid(s_ret_valid),
     .s_ret_slot(s_ret_slot),
+    .s_ret_probe(s_ret_probe),
     .answer_valid(answer_valid),
+    .answer_hold(slots.answer_hold),
     .hold_full(hold_full),
     .answer_slot(slots.answer_slot),
     .slot_state_reg(slots.slot_state_reg),

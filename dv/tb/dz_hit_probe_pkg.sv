@@ -8,6 +8,9 @@ package dz_hit_probe_pkg;
 
   localparam int PORTS = 1 << `DZ_PORT_W;
   localparam int SLOTS = 1 << `DZ_SLOT_W;
+
+  // Record index of the holding register's probe, after the miss slots
+  localparam int HOLD = SLOTS;
   localparam int SLICES = 4;
   localparam int RING = 65536;
 
@@ -54,7 +57,7 @@ package dz_hit_probe_pkg;
 
   episode_t episodes[$];
   int episode_at[longint];
-  slice_side_t slice_side[PORTS][SLOTS];
+  slice_side_t slice_side[PORTS][SLOTS+1];
   byte took[SLICES][RING];
   int mismatches = 0;
 

@@ -16,11 +16,13 @@ module dz_hit_slice_probe #(
     input logic            [  `DZ_PORT_W:0] s_req_entry,
     input logic            [`DZ_PORT_W-1:0] s_req_port,
     input logic            [`DZ_SLOT_W-1:0] s_req_slot,
+    input logic                             s_req_probe,
     input logic                             s_retry_valid,
     input logic            [  `DZ_PORT_W:0] s_retry_entry,
     input logic                             m_ret_valid,
     input logic            [`DZ_PORT_W-1:0] m_ret_port,
     input logic            [`DZ_SLOT_W-1:0] m_ret_slot,
+    input logic                             m_ret_probe,
     input logic                             done_answer,
     input logic                             sel_fence,
     input logic                             done_take,
@@ -41,11 +43,11 @@ module dz_hit_slice_probe #(
     if (!rst && on() && slice_id < SLICES) begin
       byte code;
 
-      // Note what the pipeline took
-      if (sel_fence) code = TOOK_FENCE;
+      // Note what the pipeline took, a request beside a side step as a request
+      if (s_req_valid && s_req_ready) code = TOOK_REQUEST;
+      else if (sel_fence) code = TOOK_FENCE;
       else if (done_take) code = TOOK_FILL;
       else if (replay_take) code = TOOK_REPLAY;
-      else if (s_req_valid && s_req_ready) code = TOOK_REQUEST;
       else if (sweep_take) code = TOOK_SWEEP;
       else if (write_cycle) code = TOOK_WRITE;
       else code = TOOK_NOTHING;
@@ -54,7 +56,7 @@ module dz_hit_slice_probe #(
       // Follow each request through the pipeline
       if (s_req_valid && s_req_ready) begin
         automatic int p = int'(s_req_port);
-        automatic int k = int'(s_req_slot);
+        automatic int k = s_req_probe ? HOLD : int'(s_req_slot);
         if (slice_side[p][k].takes == 0) slice_side[p][k].take_first = longint'(cycle);
         slice_side[p][k].take_last = longint'(cycle);
         slice_side[p][k].takes++;
@@ -63,8 +65,9 @@ module dz_hit_slice_probe #(
       end
       if (s_retry_valid) slice_side[entry_port[s_retry_entry]][entry_slot[s_retry_entry]].retries++;
       if (m_ret_valid) begin
-        slice_side[m_ret_port][m_ret_slot].slice_return = longint'(cycle);
-        slice_side[m_ret_port][m_ret_slot].from_walk = done_answer_reg;
+        automatic int k = m_ret_probe ? HOLD : int'(m_ret_slot);
+        slice_side[m_ret_port][k].slice_return = longint'(cycle);
+        slice_side[m_ret_port][k].from_walk = done_answer_reg;
       end
     end
   end
@@ -81,11 +84,13 @@ bind dz_l2_slice dz_hit_slice_probe u_hit_probe (
     .s_req_entry(s_req_entry),
     .s_req_port(s_req_port),
     .s_req_slot(s_req_slot),
+    .s_req_probe(s_req_probe),
     .s_retry_valid(s_retry_valid),
     .s_retry_entry(s_retry_entry),
     .m_ret_valid(m_ret_valid),
     .m_ret_port(m_ret_port),
     .m_ret_slot(m_ret_slot),
+    .m_ret_probe(m_ret_probe),
     .done_answer(u_pipe.u_compare.is_done),
     .sel_fence(u_pipe.u_issue.sel_fence),
     .done_take(u_pipe.s_done_valid && u_pipe.s_done_ready),

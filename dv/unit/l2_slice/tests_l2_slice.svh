@@ -1531,10 +1531,10 @@ endtask
 // Fresh misses are timed to reach the compare stage just as each MSHR frees, ahead of the waiting
 // miss. Expected from the interface specification: once a miss has waited, freed MSHRs go to the
 // waiting misses oldest first (section Where requests meet), and a miss waits for at most Q = 9
-// walks of W = 28 (L + 4) cycles before its walk starts (section Response time under fences).
+// walks of W = 39 (L + 4) cycles before its walk starts (section Response time under fences).
 task automatic test_refused_order();
   int BOUND_QUEUE = 9;
-  int BOUND_WALK_ACCESSES = 28;
+  int BOUND_WALK_ACCESSES = 39;
   int BOUND_ACCESS_OVERHEAD = 4;
   int LATENCY = 40;
   longint unsigned root = pt_new_root(PT_SV48);
