@@ -347,6 +347,59 @@ every response with the scoreboard and compares the results it expects with the 
        of the fenced walk, the load must get the new page, and at some offset the fence must stop
        the retry that a fence one cycle later lets out, with done within 32 cycles plus drain.
      - default, c2s2
+   * - ``top_probe_hit_behind_walks``
+     - Every core is given ASID domain 0. Four loads on the D side of core 0 miss to pages that no
+       TLB holds while memory answers each read in 300 cycles (``+probe_latency``), and a fifth
+       load follows to a page that core 1 has just walked into the L2 (the I side of core 0 at one
+       core). The fifth load must be answered from the L2, with no read of its leaf PTE, within 14
+       cycles of its presentation, and the four misses must be outstanding when it is accepted and
+       must each be walked. The figure is reported as ``probe_hit_behind_walks_fifth_latency_max``.
+     - default, c1s1, no_hyp
+   * - ``top_probe_miss_then_walk``
+     - As ``top_probe_hit_behind_walks``, but no TLB holds the fifth page, and 40 loads of a page in
+       the side's own L1 are queued behind it. The fifth load must be answered after a read of its
+       leaf PTE that begins only once one of the four misses has been answered, and no sooner than
+       one read takes. A watch of the side's ready counts the cycles in which the side has five
+       misses outstanding. Ready must be low in each of them, and low in other cycles no more often
+       than the side answers a miss. Every queued load must be an L1 hit answered in the cycle after
+       its acceptance, and some must be accepted while the fifth load walks.
+     - default, c1s1
+   * - ``top_probe_fenced``
+     - Reads take 100 cycles. Behind four walks, the fifth load goes to a page the L2 holds, which
+       the second agent remaps one cycle before core 1 (core 0 at one core) presents a single-page
+       SFENCE.VMA of it. The fence is presented at each offset from 10 cycles before the fifth load
+       to 10 after (``+probe_span``), one run per offset. An answer from the done pulse on must be
+       the new page, and an earlier one the old or the new page. A load from core 0 right after
+       done, while the walks still hold its slots, must get the new page, and so must both sides of
+       core 0, the warming port and the issuing core once the walks end. The scoreboard runs with
+       ``+sb_window=fence``.
+     - default, c1s1
+   * - ``top_probe_ctx_switch``
+     - Reads take 100 cycles. A context update gives core 0 a satp with a new ASID and new tables,
+       which map the fifth page elsewhere, from 0 to 10 cycles after the fifth load, one run per
+       gap. The fifth load must get the translation of the context it was accepted with. A load and
+       a fetch of its address in the new context must get the page of the new tables, and a load
+       after the switch back the old page.
+     - default, c1s1
+   * - ``top_probe_reset``
+     - Reset is held for three cycles from each offset of 0 to 16 cycles after the fifth load's
+       presentation, one run per offset. A load and a fetch presented in the first cycle after reset
+       must be accepted in that cycle and get the Bare answer in the next. Once the domains and the
+       context are set again, the five pages must translate from core 0 and the warmed page from the
+       warming port. Tag allocation resumes after reset where it stood, so a response with the tag
+       of a request outstanding at reset is recognized, and none may come. At least one reset must
+       meet the fifth load outstanding.
+     - default, c1s1, no_hyp
+   * - ``top_probe_two_stage``
+     - ``top_probe_hit_behind_walks`` at V=1, with Sv48 over Sv48x4 and then Sv57 over Sv57x4, and
+       reads of 200 cycles. Each page has a guest-physical page of its own.
+     - default, c1s1
+   * - ``top_probe_all_ports``
+     - Every port at once, each with four walks spread over the slices and a fifth load or fetch
+       warmed by the same side of the next core (the other side at one core). The fifth pages are
+       spread evenly over the slices. All sixteen fifth requests are presented in one cycle, and
+       each must be answered from the L2 within 14 cycles of presentation.
+     - default, c1s1
 
 Corner cases
 ------------

@@ -436,6 +436,7 @@ module tb_top
   `include "dz_tests_meet.svh"
   `include "dz_tests_sv57.svh"
   `include "dz_tests_ad_fence.svh"
+  `include "dz_tests_probe.svh"
 
   // Test selection
   string test_name;
@@ -723,6 +724,27 @@ module tb_top
 `endif
 `ifdef DZ_TEST_fence_ad_mark_in_retry
   `DZ_TEST(fence_ad_mark_in_retry)
+`endif
+`ifdef DZ_TEST_probe_hit_behind_walks
+  `DZ_TEST(probe_hit_behind_walks)
+`endif
+`ifdef DZ_TEST_probe_miss_then_walk
+  `DZ_TEST(probe_miss_then_walk)
+`endif
+`ifdef DZ_TEST_probe_fenced
+  `DZ_TEST(probe_fenced)
+`endif
+`ifdef DZ_TEST_probe_ctx_switch
+  `DZ_TEST(probe_ctx_switch)
+`endif
+`ifdef DZ_TEST_probe_reset
+  `DZ_TEST(probe_reset)
+`endif
+`ifdef DZ_TEST_probe_two_stage
+  `DZ_TEST(probe_two_stage)
+`endif
+`ifdef DZ_TEST_probe_all_ports
+  `DZ_TEST(probe_all_ports)
 `endif
 
   // Watchdog
