@@ -372,7 +372,8 @@ every response with the scoreboard and compares the results it expects with the 
      - default, c2s2
    * - ``top_probe_hit_behind_walks``
      - Every core is given ASID domain 0. Four loads on the D side of core 0 miss to pages that no
-       TLB holds while memory answers each read in 300 cycles (``+probe_latency``), and a fifth
+       TLB holds while memory answers each read in 300 cycles (``+probe_latency``). Once the slices
+       have had time to look the misses up (8 cycles plus two for each miss a slice takes), a fifth
        load follows to a page that core 1 has just walked into the L2 (the I side of core 0 at one
        core). The fifth load must be answered from the L2, with no read of its leaf PTE, within 14
        cycles of its presentation, and the four misses must be outstanding when it is accepted and

@@ -233,9 +233,12 @@ task automatic hold_prepare(hold_space_t sp, ref hold_port_t ports[$], input bit
   end
 endtask
 
-// Present every port's four misses, and wait until each is accepted
+// Present every port's four misses, and wait until each is accepted and has had time for its L2
+// lookup, two cycles for each miss that its slice takes in turn, so that a fifth request meets
+// walks and not a queue of lookups
 task automatic hold_issue_misses(hold_space_t sp, ref hold_port_t ports[$]);
   bit waiting = 1'b1;
+  int settle = 8 + 2 * (HOLD_SLOTS * ports.size() + NUM_SLICES - 1) / NUM_SLICES;
   int id;
   foreach (ports[p])
     for (int k = 0; k < HOLD_SLOTS; k++) begin
@@ -249,7 +252,7 @@ task automatic hold_issue_misses(hold_space_t sp, ref hold_port_t ports[$]);
     foreach (ports[p])
     for (int k = 0; k < HOLD_SLOTS; k++) if (!reqs[ports[p].miss_id[k]].accepted) waiting = 1'b1;
   end
-  tick(4);
+  tick(settle);
 endtask
 
 // Present every port's fifth request in one cycle
