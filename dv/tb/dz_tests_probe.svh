@@ -529,93 +529,132 @@ task automatic test_probe_miss_then_walk();
   hold_fast();
 endtask
 
-// A single-page SFENCE.VMA of the fifth request's page, after the second agent remaps it,
-// presented at each offset from the fifth request
+// One run of the fence test: four walks, then after a delay the fifth request to a page the L2
+// holds, and a single-page SFENCE.VMA of that page at an offset from it, after the second agent
+// remaps it. Each outcome is counted in counts: old page, new page, within the bound.
+task automatic hold_fenced_run(hold_space_t sp, int asid, int offset, int delay, string at,
+                               ref int counts[3]);
+  hold_port_t ports[$];
+  hold_port_t port;
+  longint unsigned pa_new;
+  int fencer = NUM_CORES > 1 ? 1 : 0;
+  int first = offset - 1 < 0 ? offset - 1 : 0;
+  int last = offset > 0 ? offset : 0;
+  int fid = -1;
+  int fifth = -1;
+  int after;
+  int actual;
+  bit old_seen;
+  ports.push_back(hold_port_new(0, SIDE_D));
+  hold_prepare(sp, ports, 1'b1, at);
+  port   = ports[0];
+  pa_new = hold_new_pa();
+  hold_slow();
+  hold_issue_misses(sp, ports);
+  tick(delay);
+
+  // Present the fifth request at 0, the fence at the offset and the remap a cycle before it
+  for (int t = first; t <= last; t++) begin
+    if (t == offset - 1) u_agent.edit_at(cycle, port.fifth_leaf, pt_make_pte(pa_new, PTE_LEAF_RWX));
+    if (t == offset)
+      fid = fence_push(fencer, fence_make(`DZ_FENCE_SFENCE, port.fifth_va, 0, 1, asid, 0, 0, 0));
+    if (t == 0) begin
+      issue(0, SIDE_D, port.fifth_va + 64'h10, ACC_LOAD, PRIV_S, 0, fifth);
+      ports[0].fifth_id = fifth;
+    end
+    if (t < last) tick();
+  end
+  port = ports[0];
+
+  // Send a request of the page right after done, while the walks may still hold the slots
+  wait_fence(fid);
+  issue(0, SIDE_D, port.fifth_va + 64'h20, ACC_LOAD, PRIV_S, 0, after);
+  wait_req(fifth, 200000);
+  wait_req(after, 200000);
+  actual = int'(fences[fid].present_cycle) - int'(reqs[fifth].present_cycle);
+  check(actual == offset, $sformatf(
+        "%s: fence presented %0d cycles from the fifth request", at, actual));
+
+  // Check the answers against the fence
+  old_seen = reqs[fifth].answered && reqs[fifth].ppn == port.fifth_pa >> 12;
+  if (reqs[fifth].rsp_cycle >= fences[fid].done_cycle || !old_seen)
+    expect_ok(fifth, pa_new, `DZ_SIZE_4K, 0, {at, ": fifth request after done, or not the old page"
+              });
+  if (old_seen) counts[0]++;
+  else counts[1]++;
+  if (present_latency(fifth) <= HOLD_BOUND) counts[2]++;
+  expect_ok(after, pa_new, `DZ_SIZE_4K, 0, {at, ": core 0 right after done"});
+  $display(
+      "[%0d] %s: fifth presented %0d, answered %0d (%0d cycles) with the %s page, first walk answered %0d, fence accepted %0d, done %0d, request after done answered %0d",
+      cycle, at, reqs[fifth].present_cycle, reqs[fifth].rsp_cycle, present_latency(fifth),
+      old_seen ? "old" : "new", hold_first_answer(port), fences[fid].accept_cycle,
+      fences[fid].done_cycle, reqs[after].rsp_cycle);
+  hold_check_misses(port, at);
+  hold_fast();
+
+  // After done every port that can hold the page must see the new one
+  check_map(0, SIDE_I, port.fifth_va + 64'h28, ACC_FETCH, PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0, {
+            at, ": core 0 I side after done"});
+  check_map(0, SIDE_D, port.fifth_va + 64'h30, ACC_LOAD, PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0, {
+            at, ": core 0 D side after done"});
+  check_map(port.warm_core, port.warm_side, port.fifth_va + 64'h38, hold_access(port.warm_side),
+            PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0, {at, ": warming port after done"});
+  if (fencer != 0)
+    check_map(fencer, SIDE_D, port.fifth_va + 64'h48, ACC_LOAD, PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0, {
+              at, ": issuing core after done"});
+  wait_idle();
+endtask
+
+// A single-page SFENCE.VMA of the fifth request's page presented at each offset from the fifth
+// request, first well before the walks end, then with the fifth request timed so that its answer
+// meets the walks' answers at the L1
 task automatic test_probe_fenced();
   hold_space_t sp;
+  hold_port_t ports[$];
   int asid = 16'h53;
-  int fencer = NUM_CORES > 1 ? 1 : 0;
-  int answered_old = 0;
-  int answered_new = 0;
-  int answered_fast = 0;
+  int counts[3] = '{0, 0, 0};
+  int meet_counts[3] = '{0, 0, 0};
+  int walk_time;
+  int delay;
   string name = "probe_fenced";
   hold_begin(name, 100);
   sp = hold_space_v0(PT_SV48, asid);
   hold_set_ctx_all(sp.ctx);
-  for (int offset = -hold_span; offset <= hold_span; offset++) begin
-    hold_port_t ports[$];
-    hold_port_t port;
-    longint unsigned pa_new;
-    int first = offset - 1 < 0 ? offset - 1 : 0;
-    int last = offset > 0 ? offset : 0;
-    int fid = -1;
-    int fifth = -1;
-    int after;
-    int actual;
-    bit old_seen;
-    string at = $sformatf("%s, fence %0d cycles from the fifth request", name, offset);
-    ports.push_back(hold_port_new(0, SIDE_D));
-    hold_prepare(sp, ports, 1'b1, at);
-    port   = ports[0];
-    pa_new = hold_new_pa();
-    hold_slow();
-    hold_issue_misses(sp, ports);
-
-    // Present the fifth request at 0, the fence at the offset and the remap a cycle before it
-    for (int t = first; t <= last; t++) begin
-      if (t == offset - 1)
-        u_agent.edit_at(cycle, port.fifth_leaf, pt_make_pte(pa_new, PTE_LEAF_RWX));
-      if (t == offset)
-        fid = fence_push(fencer, fence_make(`DZ_FENCE_SFENCE, port.fifth_va, 0, 1, asid, 0, 0, 0));
-      if (t == 0) begin
-        issue(0, SIDE_D, port.fifth_va + 64'h10, ACC_LOAD, PRIV_S, 0, fifth);
-        ports[0].fifth_id = fifth;
-      end
-      if (t < last) tick();
-    end
-    port = ports[0];
-
-    // Send a request of the page right after done, while the walks still hold the slots
-    wait_fence(fid);
-    issue(0, SIDE_D, port.fifth_va + 64'h20, ACC_LOAD, PRIV_S, 0, after);
-    wait_req(fifth, 200000);
-    wait_req(after, 200000);
-    actual = int'(fences[fid].present_cycle) - int'(reqs[fifth].present_cycle);
-    check(actual == offset, $sformatf(
-          "%s: fence presented %0d cycles from the fifth request", at, actual));
-
-    // Check the answers against the fence
-    old_seen = reqs[fifth].answered && reqs[fifth].ppn == port.fifth_pa >> 12;
-    if (reqs[fifth].rsp_cycle >= fences[fid].done_cycle || !old_seen)
-      expect_ok(fifth, pa_new, `DZ_SIZE_4K, 0, {
-                at, ": fifth request after done, or not the old page"});
-    if (old_seen) answered_old++;
-    else answered_new++;
-    if (present_latency(fifth) <= HOLD_BOUND) answered_fast++;
-    expect_ok(after, pa_new, `DZ_SIZE_4K, 0, {at, ": core 0 after done, walks outstanding"});
-    $display(
-        "[%0d] %s: fifth presented %0d, answered %0d (%0d cycles) with the %s page, fence accepted %0d, done %0d, request after done answered %0d",
-        cycle, at, reqs[fifth].present_cycle, reqs[fifth].rsp_cycle, present_latency(fifth),
-        old_seen ? "old" : "new", fences[fid].accept_cycle, fences[fid].done_cycle,
-        reqs[after].rsp_cycle);
-    hold_check_misses(port, at);
-    hold_fast();
-
-    // After done every port that can hold the page must see the new one
-    check_map(0, SIDE_I, port.fifth_va + 64'h28, ACC_FETCH, PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0, {
-              at, ": core 0 I side after done"});
-    check_map(0, SIDE_D, port.fifth_va + 64'h30, ACC_LOAD, PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0, {
-              at, ": core 0 D side after done"});
-    check_map(port.warm_core, port.warm_side, port.fifth_va + 64'h38, hold_access(port.warm_side),
-              PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0, {at, ": warming port after done"});
-    if (fencer != 0)
-      check_map(fencer, SIDE_D, port.fifth_va + 64'h48, ACC_LOAD, PRIV_S, 0, pa_new, `DZ_SIZE_4K, 0,
-                {at, ": issuing core after done"});
-    wait_idle();
-  end
+  for (int offset = -hold_span; offset <= hold_span; offset++)
+    hold_fenced_run(sp, asid, offset, 0, $sformatf(
+                    "%s, fence %0d cycles from the fifth request", name, offset), counts);
   $display(
       "[%0d] %s: %0d offsets, fifth request answered with the old page at %0d, the new page at %0d, within %0d cycles at %0d",
-      cycle, name, 2 * hold_span + 1, answered_old, answered_new, HOLD_BOUND, answered_fast);
+      cycle, name, 2 * hold_span + 1, counts[0], counts[1], HOLD_BOUND, counts[2]);
+
+  // Time the first walk answer from the point where the fifth request would be presented
+  ports.push_back(hold_port_new(0, SIDE_D));
+  hold_prepare(sp, ports, 1'b0, name);
+  hold_slow();
+  hold_issue_misses(sp, ports);
+  walk_time = int'(cycle);
+  hold_check_misses(ports[0], {name, ", calibration"});
+  walk_time = int'(hold_first_answer(ports[0])) - walk_time;
+  hold_fast();
+  wait_idle();
+  $display("[%0d] %s: first walk answered %0d cycles after the fifth request would be presented",
+           cycle, name, walk_time);
+
+  // Present the fifth request so that an L2 hit would return as the walks answer
+  for (int shift = -4; shift <= 4; shift += 2)
+    for (int offset = -2; offset <= 4; offset += 2) begin
+      delay = walk_time - HOLD_BOUND / 2 + shift;
+      if (delay < 0) delay = 0;
+      hold_fenced_run(sp, asid, offset, delay, $sformatf(
+                      "%s, fifth request %0d cycles before the first walk answer, fence %0d from it",
+                      name,
+                      walk_time - delay,
+                      offset
+                      ), meet_counts);
+    end
+  $display(
+      "[%0d] %s: beside the walk answers, fifth request answered with the old page at %0d, the new page at %0d, within %0d cycles at %0d",
+      cycle, name, meet_counts[0], meet_counts[1], HOLD_BOUND, meet_counts[2]);
 endtask
 
 // A new satp, with a new ASID and other tables, right after the fifth request
