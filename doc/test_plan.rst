@@ -418,8 +418,11 @@ every response with the scoreboard and compares the results it expects with the 
        to 10 after (``+probe_span``), one run per offset. An answer from the done pulse on must be
        the new page, and an earlier one the old or the new page. A load from core 0 right after
        done, while the walks still hold its slots, must get the new page, and so must both sides of
-       core 0, the warming port and the issuing core once the walks end. The scoreboard runs with
-       ``+sb_window=fence``.
+       core 0, the warming port and the issuing core once the walks end. A second sweep times the
+       walks first and then presents the fifth load so that an L2 hit would return from 4 cycles
+       before to 4 cycles after the first walk answer, in steps of two, with the fence at -2, 0, 2
+       and 4 cycles from the fifth load, so that its answer reaches the L1 together with the walks'
+       answers. The same checks apply. The scoreboard runs with ``+sb_window=fence``.
      - default, c1s1
    * - ``top_probe_ctx_switch``
      - Reads take 100 cycles. A context update gives core 0 a satp with a new ASID and new tables,
