@@ -450,6 +450,15 @@ every response with the scoreboard and compares the results it expects with the 
        spread evenly over the slices. All sixteen fifth requests are presented in one cycle, and
        each must be answered from the L2 within 14 cycles of presentation.
      - default, c1s1
+   * - ``top_probe_ready_slot_free``
+     - Reads take 100 cycles. The walks are timed first, and then the fifth load, an L1 hit and a
+       load of a page the L2 holds are presented one after another, with the fifth load from 0 to 14
+       cycles ahead of the first walk answer, one run per lead. The ready watch of
+       ``top_probe_miss_then_walk`` applies to every run. Where a miss slot frees while the fifth
+       load waits for its answer, the hit must be accepted within two cycles of the slot's answer
+       and the load behind it within two cycles of the hit, since the side then has four misses
+       outstanding, not five. That case must arise at one lead at least.
+     - default, c1s1
 
 Corner cases
 ------------

@@ -399,6 +399,29 @@ task automatic test_probe_all_ports();
   hold_behind_walks(sp, ports, "probe_all_ports");
 endtask
 
+// Start the ready watch of one port with nothing outstanding on it
+task automatic hold_watch_start(int core, int side);
+  hold_watch_core = core;
+  hold_watch_side = side;
+  hold_watch_open = 0;
+  hold_watch_full_cycles = 0;
+  hold_watch_full_ready = 0;
+  hold_watch_low_cycles = 0;
+  hold_watch_first_bad = 0;
+  hold_watch_on = 1'b1;
+endtask
+
+// Answers of a port to requests accepted from a cycle on that were not L1 hits
+function automatic int hold_miss_answers(int core, int side, longint unsigned from);
+  int count = 0;
+  foreach (reqs[i])
+  if (reqs[i].core == core && reqs[i].side == side && reqs[i].answered && latency(
+          i
+      ) > 1 && reqs[i].accept_cycle >= from)
+    count++;
+  return count;
+endfunction
+
 // A fifth request that misses the L2 waits for a slot and walks, and the side accepts its L1 hits
 // only once the holding register is free
 task automatic test_probe_miss_then_walk();
@@ -432,14 +455,7 @@ task automatic test_probe_miss_then_walk();
 
   // Fill the slots and the holding register, then queue hits behind the fifth request
   hold_slow();
-  hold_watch_core = 0;
-  hold_watch_side = SIDE_D;
-  hold_watch_open = 0;
-  hold_watch_full_cycles = 0;
-  hold_watch_full_ready = 0;
-  hold_watch_low_cycles = 0;
-  hold_watch_first_bad = 0;
-  hold_watch_on = 1'b1;
+  hold_watch_start(0, SIDE_D);
   watch_from = cycle;
   hold_issue_misses(sp, ports);
   hold_issue_fifths(sp, ports);
@@ -491,11 +507,7 @@ task automatic test_probe_miss_then_walk();
   end
 
   // Count the misses the side answered while watched, each of which may hold ready low a cycle
-  foreach (reqs[i])
-    if (reqs[i].core == 0 && reqs[i].side == SIDE_D && reqs[i].answered && latency(
-            i
-        ) > 1 && reqs[i].accept_cycle >= watch_from)
-      miss_answers++;
+  miss_answers = hold_miss_answers(0, SIDE_D, watch_from);
 
   // Hits are L1 hits, taken only while the holding register is free
   foreach (hits[i]) begin
@@ -828,4 +840,131 @@ task automatic test_probe_reset();
       "[%0d] %s: %0d resets, %0d with the fifth request outstanding, %0d answers from before reset",
       cycle, name, hold_span + 7, fifth_open, stale_total);
   check(fifth_open > 0, $sformatf("%s: a reset met the fifth request outstanding", name));
+endtask
+
+// A slot frees while the fifth request waits for its probe's answer: an L1 hit and an L1 miss
+// presented behind it must be accepted without waiting for that answer
+task automatic test_probe_ready_slot_free();
+  hold_space_t sp;
+  hold_port_t ports[$];
+  longint unsigned hit_va;
+  longint unsigned hit_pa;
+  int walk_time;
+  int met = 0;
+  int id;
+  string name = "probe_ready_slot_free";
+  hold_begin(name, 100);
+  sp = hold_space_v0(PT_SV48, 16'h56);
+  hold_set_ctx_all(sp.ctx);
+  hit_va = hold_page(1);
+  hit_pa = hold_new_pa();
+  void'(hold_map(sp, hit_va, hit_pa));
+
+  // Time the first walk answer from the point where the fifth request would be presented, the
+  // second time with the walk caches as the runs find them
+  for (int round = 0; round < 2; round++) begin
+    ports.delete();
+    ports.push_back(hold_port_new(0, SIDE_D));
+    hold_prepare(sp, ports, 1'b1, name);
+    hold_slow();
+    hold_issue_misses(sp, ports);
+    walk_time = int'(cycle);
+    hold_check_misses(ports[0], {name, ", calibration"});
+    walk_time = int'(hold_first_answer(ports[0])) - walk_time;
+    hold_fast();
+    wait_idle();
+  end
+  $display("[%0d] %s: first walk answered %0d cycles after the fifth request would be presented",
+           cycle, name, walk_time);
+
+  // Present the fifth request, a hit and a miss at each lead on the first walk answer
+  for (int lead = 0; lead <= HOLD_BOUND; lead++) begin
+    hold_port_t run[$];
+    hold_port_t port;
+    longint unsigned miss_va = hold_page(2);
+    longint unsigned miss_pa = hold_new_pa();
+    longint unsigned watch_from;
+    longint unsigned freed;
+    int delay = walk_time - lead < 0 ? 0 : walk_time - lead;
+    int fifth;
+    int hit;
+    int miss;
+    int answers;
+    string at = $sformatf("%s, fifth request %0d cycles before the first walk answer", name, lead);
+    run.push_back(hold_port_new(0, SIDE_D));
+    hold_prepare(sp, run, 1'b1, at);
+    port = run[0];
+
+    // Put the hit page in the side's L1 and the miss page in the L2
+    void'(hold_map(sp, miss_va, miss_pa));
+    translate(0, SIDE_D, hit_va + 64'h8, ACC_LOAD, PRIV_S, 0, id);
+    expect_ok(id, hit_pa, `DZ_SIZE_4K, 0, {at, ": hit page"});
+    translate(port.warm_core, port.warm_side, miss_va, hold_access(port.warm_side), PRIV_S, 0, id);
+    expect_ok(id, miss_pa, `DZ_SIZE_4K, 0, {at, ": miss page warmed"});
+
+    hold_slow();
+    hold_watch_start(0, SIDE_D);
+    watch_from = cycle;
+    hold_issue_misses(sp, run);
+    tick(delay);
+    hold_issue_fifths(sp, run);
+    fifth = run[0].fifth_id;
+    port  = run[0];
+    issue(0, SIDE_D, hit_va + 64'h10, ACC_LOAD, PRIV_S, 0, hit);
+    issue(0, SIDE_D, miss_va + 64'h18, ACC_LOAD, PRIV_S, 0, miss);
+    wait_req(fifth, 200000);
+    wait_req(hit, 200000);
+    wait_req(miss, 200000);
+    hold_check_misses(port, at);
+    wait_idle();
+    hold_watch_on = 1'b0;
+    hold_fast();
+
+    // Check the answers, then the ready rule of the interface specification
+    expect_ok(fifth, port.fifth_pa, `DZ_SIZE_4K, 0, {at, ": fifth request"});
+    expect_model(fifth, {at, ": fifth request (model)"});
+    expect_ok(hit, hit_pa, `DZ_SIZE_4K, 0, {at, ": hit"});
+    check(latency(hit) == 1, $sformatf(
+          "%s: hit answered %0d cycles after acceptance", at, latency(hit)));
+    expect_ok(miss, miss_pa, `DZ_SIZE_4K, 0, {at, ": miss behind the hit"});
+    expect_model(miss, {at, ": miss behind the hit (model)"});
+    answers = hold_miss_answers(0, SIDE_D, watch_from);
+    freed   = hold_first_answer(port);
+    $display(
+        "[%0d] %s: fifth presented %0d, answered %0d, first slot free %0d, hit accepted %0d, miss accepted %0d and answered %0d, ready low in %0d cycles with at most four misses outstanding for %0d miss answers",
+        cycle, at, reqs[fifth].present_cycle, reqs[fifth].rsp_cycle, freed, reqs[hit].accept_cycle,
+        reqs[miss].accept_cycle, reqs[miss].rsp_cycle, hold_watch_low_cycles, answers);
+    check(hold_watch_full_ready == 0, $sformatf(
+          "%s: ready low while four misses and a fifth are outstanding (%0d cycles high, first %0d)",
+          at,
+          hold_watch_full_ready,
+          hold_watch_first_bad
+          ));
+    check(hold_watch_low_cycles <= answers, $sformatf(
+          "%s: ready low with at most four misses outstanding only while answering a miss (%0d cycles for %0d answers)",
+          at,
+          hold_watch_low_cycles,
+          answers
+          ));
+    if (reqs[fifth].accept_cycle < freed && reqs[fifth].rsp_cycle > freed) begin
+      met++;
+      check(reqs[hit].accept_cycle <= freed + 2, $sformatf(
+            "%s: hit accepted at %0d, within two cycles of the slot's answer at %0d, before the fifth request's answer at %0d",
+            at,
+            reqs[hit].accept_cycle,
+            freed,
+            reqs[fifth].rsp_cycle
+            ));
+      check(reqs[miss].accept_cycle <= reqs[hit].accept_cycle + 2, $sformatf(
+            "%s: miss accepted at %0d, within two cycles of the hit at %0d",
+            at,
+            reqs[miss].accept_cycle,
+            reqs[hit].accept_cycle
+            ));
+    end
+  end
+  $display("[%0d] %s: a slot freed while the fifth request waited at %0d of %0d leads", cycle,
+           name, met, HOLD_BOUND + 1);
+  check(met > 0, $sformatf(
+        "%s: a slot freed while the fifth request waited for its answer at %0d leads", name, met));
 endtask

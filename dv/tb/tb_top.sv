@@ -746,6 +746,9 @@ module tb_top
 `ifdef DZ_TEST_probe_all_ports
   `DZ_TEST(probe_all_ports)
 `endif
+`ifdef DZ_TEST_probe_ready_slot_free
+  `DZ_TEST(probe_ready_slot_free)
+`endif
 
   // Watchdog
   always @(posedge clk) begin
