@@ -447,8 +447,8 @@ every response with the scoreboard and compares the results it expects with the 
    * - ``top_probe_all_ports``
      - Every port at once, each with four walks spread over the slices and a fifth load or fetch
        warmed by the same side of the next core (the other side at one core). The fifth pages are
-       spread evenly over the slices. All sixteen fifth requests are presented in one cycle, and
-       each must be answered from the L2 within 14 cycles of presentation.
+       spread evenly over the slices. The fifth requests of all ports are presented in one cycle,
+       and each must be answered from the L2 within 14 cycles of presentation.
      - default, c1s1
    * - ``top_probe_ready_slot_free``
      - Reads take 100 cycles. The walks are timed first, and then the fifth load, an L1 hit and a
