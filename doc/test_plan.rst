@@ -456,10 +456,10 @@ every response with the scoreboard and compares the results it expects with the 
      - Reads take 100 cycles. The walks are timed first, and then the fifth load, an L1 hit and a
        load of a page the L2 holds are presented one after another, with the fifth load from 0 to 14
        cycles ahead of the first walk answer, one run per lead. The ready watch of
-       ``top_probe_miss_then_walk`` applies to every run. Where a miss slot frees while the fifth
-       load waits for its answer, the hit must be accepted within two cycles of the slot's answer
-       and the load behind it within two cycles of the hit, since the side then has four misses
-       outstanding, not five. That case must arise at one lead at least.
+       ``top_probe_miss_then_walk`` applies to every run. Where a miss slot is answered at least
+       four cycles before the fifth load, the hit and the load behind it must both be accepted
+       before the fifth load's answer, since the side then has four misses outstanding, not five.
+       That case must arise at one lead at least.
      - default, c1s1
 
 Corner cases

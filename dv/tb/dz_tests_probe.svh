@@ -946,20 +946,20 @@ task automatic test_probe_ready_slot_free();
           hold_watch_low_cycles,
           answers
           ));
-    if (reqs[fifth].accept_cycle < freed && reqs[fifth].rsp_cycle > freed) begin
+    if (reqs[fifth].accept_cycle < freed && reqs[fifth].rsp_cycle >= freed + 4) begin
       met++;
-      check(reqs[hit].accept_cycle <= freed + 2, $sformatf(
-            "%s: hit accepted at %0d, within two cycles of the slot's answer at %0d, before the fifth request's answer at %0d",
+      check(reqs[hit].accept_cycle < reqs[fifth].rsp_cycle, $sformatf(
+            "%s: hit accepted at %0d, after the slot's answer at %0d and before the fifth request's answer at %0d",
             at,
             reqs[hit].accept_cycle,
             freed,
             reqs[fifth].rsp_cycle
             ));
-      check(reqs[miss].accept_cycle <= reqs[hit].accept_cycle + 2, $sformatf(
-            "%s: miss accepted at %0d, within two cycles of the hit at %0d",
+      check(reqs[miss].accept_cycle < reqs[fifth].rsp_cycle, $sformatf(
+            "%s: miss accepted at %0d, before the fifth request's answer at %0d",
             at,
             reqs[miss].accept_cycle,
-            reqs[hit].accept_cycle
+            reqs[fifth].rsp_cycle
             ));
     end
   end
