@@ -437,6 +437,7 @@ module tb_top
   `include "dz_tests_sv57.svh"
   `include "dz_tests_ad_fence.svh"
   `include "dz_tests_fence_step.svh"
+  `include "dz_tests_probe.svh"
 
   // Test selection
   string test_name;
@@ -739,6 +740,30 @@ module tb_top
 `endif
 `ifdef DZ_TEST_fence_step_miss_same_cycle
   `DZ_TEST(fence_step_miss_same_cycle)
+`endif
+`ifdef DZ_TEST_probe_hit_behind_walks
+  `DZ_TEST(probe_hit_behind_walks)
+`endif
+`ifdef DZ_TEST_probe_miss_then_walk
+  `DZ_TEST(probe_miss_then_walk)
+`endif
+`ifdef DZ_TEST_probe_fenced
+  `DZ_TEST(probe_fenced)
+`endif
+`ifdef DZ_TEST_probe_ctx_switch
+  `DZ_TEST(probe_ctx_switch)
+`endif
+`ifdef DZ_TEST_probe_reset
+  `DZ_TEST(probe_reset)
+`endif
+`ifdef DZ_TEST_probe_two_stage
+  `DZ_TEST(probe_two_stage)
+`endif
+`ifdef DZ_TEST_probe_all_ports
+  `DZ_TEST(probe_all_ports)
+`endif
+`ifdef DZ_TEST_probe_ready_slot_free
+  `DZ_TEST(probe_ready_slot_free)
 `endif
 
   // Watchdog
