@@ -472,22 +472,23 @@ step shares stage 1 with one new request in every slice that the page does not h
      - High
      - The holding register has three states (held, probe out, probe answered) and moves into a
        slot only when held. A probe is never sent in a cycle in which the held miss moves.
-     - ``top_probe_answer_slot_frees``, ``unit_l1_tlb_seed1`` (case ``probe_answer_slot_frees``),
-       an L1 checker assertion that the held tag is never also in a slot
+     - ``unit_l1_tlb_probe_meet`` (the probe answer and a slot answer land in one cycle, beside a
+       fence cycle), the L1 checker's ``a_held_tag_in_no_slot`` in every run, and the protocol
+       model's deliberate counterexample ``probe_leaves_hold``
    * - Slots 0 and 1 of a port are refused in slice 2 and hold both of its ingress entries there.
        H hashes to slice 2 and is chosen as a probe without a credit. Slot 3 frees, but H stays as
        a probe, so ready stays low and the side's L1 hits wait until an MSHR of slice 2 frees.
      - Medium
      - A probe exists only from the cycle its miss is sent with a credit. Until then the held miss
        moves into a freed slot as before.
-     - ``top_probe_no_credit``, ``unit_l1_tlb_seed1`` (case ``probe_no_credit``)
+     - ``unit_l1_tlb_probe_no_credit``
    * - While a probe is out and a slot is free, ready stays low for the whole round trip of at least
        6 cycles, although only three misses are outstanding. An L1 hit presented then is late against
        the request channel rules of the interface specification.
      - Low
      - Ready rises while a slot is free. A new request takes the free slot, and a held miss whose
        probe fails waits for the next one.
-     - ``top_probe_ready_slot_free``
+     - ``top_probe_ready_slot_free``, ``unit_l1_tlb_probe_ready``
    * - An HFENCE.VVMA of one page hashes to slice 0. In slice 1 its step shares stage 1 with a
        lookup whose set has a parity error in way 2, and way X of another set is splintered. Both
        operations clear valid bits in one cycle. A write that takes one operation per cycle leaves
@@ -495,8 +496,8 @@ step shares stage 1 with one new request in every slice that the page does not h
      - High
      - In a shared cycle the valid bits and their bypass take the lookup's parity clear together
        with the step's splinter and superpage clears. The parity count comes from the lookup alone.
-     - ``top_fence_step_vvma_splinter_parity``, ``unit_l2_slice_seed1`` (case
-       ``fence_step_parity_shared``)
+     - ``unit_l2_slice_fence_step`` (case ``fence_step_parity_shared``) and the pipeline
+       checker's ``a_fence_clears_exactly`` and ``a_fence_parity_logged``
    * - A walk of a 2 MiB page holding page P fills slice 1, which P does not hash to, and its write
        cycle is the cycle in which the single-page fence of P enters stage 1 there. No reader of the
        superpage array or the valid bits entered stage 1 in a write cycle before. A superpage match
@@ -505,33 +506,37 @@ step shares stage 1 with one new request in every slice that the page does not h
      - Medium
      - Every match of a step in a slice that the page does not hash to is made at the compare stage
        or later, where the fill is in the flops or on the existing bypass.
-     - ``top_fence_step_sp_fill_offsets`` (the fill one, two and three cycles ahead, the write cycle
-       included), ``unit_l2_slice_seed1`` (case ``fence_step_fill_offsets``)
+     - ``top_fence_step_superpage_fill_race`` (the fill from 15 cycles ahead of the step to 15
+       after it, the write cycle included), ``unit_l2_slice_fence_step`` (cases
+       ``fence_step_fill_ahead`` and ``fence_step_vvma_offsets``) and the protocol model's
+       ``pipe_side`` configuration
    * - A step that may enter in a write cycle, together with a new request, would let that request
        read the macros at the write address and hit on a word of another set.
      - Low
      - In a write cycle the step enters alone, as the arbiter already keeps every write cycle free
        of set reads.
-     - ``a_no_read_in_write_cycle`` of the L2 pipeline checker in every ``fence_step_`` run,
-       ``unit_l2_slice_seed1`` (case ``fence_step_fill_offsets``)
+     - The pipeline checker's ``a_no_read_in_write_cycle`` and ``a_side_step_shared_with_request``
+       in every run, ``unit_l2_slice_fence_step`` (case ``fence_step_write_cycle``)
    * - A probe answer taken before fence F could land in the holding register in the cycle in which
        F is applied to the L1.
      - None
      - None needed. The answer leaves its slice no later than F's phase-1 acknowledgement and lands
        in the next cycle, and phase 2 reaches the L1 at least four cycles after that, so the answer
        is judged against F in the holding register like a slot's.
-     - ``top_probe_fence_overtakes``
+     - ``top_probe_fenced``, ``unit_l1_tlb_probe_fence`` and the protocol model's ``probes``
+       configuration
    * - A lookup shares stage 1 with the step of page P in a slice that P does not hash to and hits
        the 2 MiB entry holding P, which the step clears.
      - None
      - None needed. The lookup reads the entry before the clear, and its answer epoch leaves the
        fence out, so an L1 slot that still holds the answer at phase 2 discards it, and an L1 entry
        filled from it is invalidated by phase 2.
-     - ``top_fence_step_shared_covered_hit`` (the answer held in its slot behind other answers until
-       phase 2), ``unit_l2_slice_seed1`` (case ``fence_step_shared_epoch``)
+     - ``top_fence_step_same_cycle_lookup``, ``unit_l2_slice_fence_step`` (case
+       ``fence_step_hit``), the pipeline checker's ``a_side_answer_excludes_fence`` and the protocol
+       model's deliberate counterexamples ``side_after_fence`` and ``side_epoch_counts``
    * - A lookup shares stage 1 with a step, misses and takes an MSHR whose walk starts after the
        fence entered the slice.
      - None
      - None needed. The walk reads the tables as the fence found them, and the MSHR is judged
        against the fence as one that entered after it, which can only refuse a fill.
-     - ``top_fence_step_burst_lookups``, ``unit_l2_slice_seed1`` (case ``fence_step_shared_miss``)
+     - ``top_fence_step_miss_same_cycle``, ``unit_l2_slice_fence_step`` (case ``fence_step_miss``)
