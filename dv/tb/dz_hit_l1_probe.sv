@@ -43,6 +43,7 @@ module dz_hit_l1_probe #(
   bit answered_reg = 1'b0;
   int waited = 0;
   int why[WAIT_KINDS];
+  int return_index[$];
 
   initial begin
     port = port_of($sformatf("%m"));
@@ -53,8 +54,20 @@ module dz_hit_l1_probe #(
     if (rst || !on() || port < 0) begin
       answered_reg <= 1'b0;
       waited <= 0;
+      return_index.delete();
       for (int w = 0; w < WAIT_KINDS; w++) why[w] = 0;
     end else begin
+
+      // Take the slice side of last cycle's returns
+      // The slice probe writes that side at the same clock edge, so reading it in the return cycle
+      // would depend on the order in which the two blocks run.
+      foreach (return_index[j]) begin
+        automatic int k = return_index[j];
+        automatic slice_side_t side = slice_side[port][k];
+        if (side.slice_return == 0 || side.slice_return > open[k].l1_return) mismatches++;
+        open[k].side = side;
+      end
+      return_index.delete();
 
       // Count the cycles a presented request waits for ready, by what held ready low
       if (s_req_valid && s_req_ready) begin
@@ -116,14 +129,12 @@ module dz_hit_l1_probe #(
         slice_side[port][k] = '{default: 0};
       end
 
-      // Record returns with the slice side of their send
+      // Record returns
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (s_ret_valid[s]) begin
           automatic int k = s_ret_probe[s] ? HOLD : int'(s_ret_slot[s*`DZ_SLOT_W+:`DZ_SLOT_W]);
-          automatic slice_side_t side = slice_side[port][k];
-          if (side.slice_return == 0 || side.slice_return > longint'(cycle)) mismatches++;
           open[k].l1_return = longint'(cycle);
-          open[k].side = side;
+          return_index.push_back(k);
         end
       end
     end
