@@ -537,9 +537,10 @@ every response with the scoreboard and compares the results it expects with the 
        load of a page the L2 holds are presented one after another, with the fifth load from 0 to 14
        cycles ahead of the first walk answer, one run per lead. The ready watch of
        ``top_probe_miss_then_walk`` applies to every run. Where a miss slot is answered at least
-       four cycles before the fifth load, the hit and the load behind it must both be accepted
-       before the fifth load's answer, since the side then has four misses outstanding, not five.
-       That case must arise at one lead at least.
+       four cycles before the fifth load, the side has four misses outstanding, not five, so ready
+       may be low only in the cycles in which it answers a miss. The hit must be accepted within
+       one cycle plus the miss answers that fall between the slot's answer and its acceptance, and
+       the load behind it likewise after the hit. That case must arise at one lead at least.
      - default, c1s1
 
 The five ``top_fence_step_`` tests need a slice that the fenced page does not hash to, so they run

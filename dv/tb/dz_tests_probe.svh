@@ -422,6 +422,18 @@ function automatic int hold_miss_answers(int core, int side, longint unsigned fr
   return count;
 endfunction
 
+// Miss answers of a port whose response falls in a window of cycles
+function automatic int hold_answers_between(int core, int side, longint unsigned first,
+                                            longint unsigned last);
+  int count = 0;
+  foreach (reqs[i])
+  if (reqs[i].core == core && reqs[i].side == side && reqs[i].answered && latency(
+          i
+      ) > 1 && reqs[i].rsp_cycle >= first && reqs[i].rsp_cycle <= last)
+    count++;
+  return count;
+endfunction
+
 // A fifth request that misses the L2 waits for a slot and walks, and the side accepts its L1 hits
 // only once the holding register is free
 task automatic test_probe_miss_then_walk();
@@ -946,20 +958,23 @@ task automatic test_probe_ready_slot_free();
           hold_watch_low_cycles,
           answers
           ));
+    // Once a slot is free the side has four misses outstanding, so ready may be low only in the
+    // cycles in which it answers a miss, and the other walks can answer right after the first
     if (reqs[fifth].accept_cycle < freed && reqs[fifth].rsp_cycle >= freed + 4) begin
       met++;
-      check(reqs[hit].accept_cycle < reqs[fifth].rsp_cycle, $sformatf(
-            "%s: hit accepted at %0d, after the slot's answer at %0d and before the fifth request's answer at %0d",
+      check(reqs[hit].accept_cycle <= freed + hold_answers_between(
+            0, SIDE_D, freed + 1, reqs[hit].accept_cycle) + 1, $sformatf(
+            "%s: hit accepted at %0d, after the slot's answer at %0d, later than the miss answers in between allow",
             at,
             reqs[hit].accept_cycle,
-            freed,
-            reqs[fifth].rsp_cycle
+            freed
             ));
-      check(reqs[miss].accept_cycle < reqs[fifth].rsp_cycle, $sformatf(
-            "%s: miss accepted at %0d, before the fifth request's answer at %0d",
+      check(reqs[miss].accept_cycle <= reqs[hit].accept_cycle + 1 + hold_answers_between(
+            0, SIDE_D, reqs[hit].accept_cycle + 1, reqs[miss].accept_cycle) + 1, $sformatf(
+            "%s: miss accepted at %0d, after the hit at %0d, later than the miss answers in between allow",
             at,
             reqs[miss].accept_cycle,
-            reqs[fifth].rsp_cycle
+            reqs[hit].accept_cycle
             ));
     end
   end
