@@ -40,13 +40,13 @@ run that has not been made on the current RTL.
 
 | feature | what is built |
 | --- | --- |
-| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB pages, one-cycle hits back to back, four misses outstanding plus a holding register whose miss is looked up in the L2 once while the four wait, hit-under-miss, one-cycle invalidate by match |
+| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB pages, one-cycle hits back to back, four misses outstanding plus a holding register whose miss is looked up in the L2 once as a probe while the four wait, hit-under-miss, one-cycle invalidate by match |
 | request network | 16 ports to 4 slices, hashed slice select, two credited ingress entries per port and slice, oldest-first arbitration by age matrix |
 | L2 TLB | per slice 256 sets by 4 ways in single-port SRAM macros behind a wrapper (a 256x128 and a 256x34 macro per way), a 32-entry superpage array, parity that invalidates and forces a rewalk |
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
 | walkers | four per slice on one datapath, Sv39, Sv48 and Sv57, and Sv39x4, Sv48x4 and Sv57x4 with the full nested walk of up to 35 PTE reads, Svnapot, Svpbmt, Svadu by AtomicCompare with retry |
 | walk caches | per slice a 32-entry stage-1 non-leaf cache, a 32-entry G-stage non-leaf cache and a 64-entry nested TLB, keyed by the roots they were read under |
-| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, sent as an ordered stream in three phases (slices, L1s, drain) over a registered hub tree, with A/D settle that waits only for the AtomicCompares of walks a fence covers, a starvation guard, walks in flight stopped from filling by per-walk marks, single-page fences that clear only the L2 ways and L1 entries they cover, and ranges of up to 16 pages cleared in one step |
+| shootdown | SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA by address, range, ASID, VMID or all, sent as an ordered stream in three phases (slices, L1s, drain) over a registered hub tree, with A/D settle that waits only for the AtomicCompares of walks a fence covers, a starvation guard, walks in flight stopped from filling by per-walk marks, single-page fences that clear only the L2 ways and L1 entries they cover and let a new request pass beside their step in the slices the page does not hash to, and ranges of up to 16 pages cleared in one step |
 | sweeps | per-slice set sweeps with a four-entry pending-invalidation filter |
 | control | per-core context registers with ASID domains, APB4 registers, counters, parity log, register header in sw/ |
 | build options | `HYP_EN`, `SVADU_EN`, `SVNAPOT_EN` and `PARITY_EN`, each removable |
@@ -97,7 +97,7 @@ and `make gate` also needs Icarus Verilog.
 | `make formal-deep`, `make formal-deep-mutants` | the deep slice fence proof and the exact clear proof with their covers, and their deliberate bugs | no |
 | `make regress` | the seeds of dv/tb/regress.txt | no |
 | `make perf-live` | the live fence measurements of dv/tb/perf_live.txt at eight cores and four slices, each a few hundred thousand to a few million cycles | no |
-| `make model` | the Rumur protocol models, 16 configurations that must pass and 17 deliberate counterexamples | no |
+| `make model` | the Rumur protocol models, 19 configurations that must pass and 22 deliberate counterexamples | no |
 | `make synth` | synthesis of the full block with the unit hierarchy kept, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths | no |
 | `make pnr` | layout of the reduced build unit by unit, described below | no |
 | `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn synth-unit UNIT=... PARAMS=...` | timing before placement of the reduced build, of one full-size slice and of one unit | no |
@@ -229,10 +229,10 @@ because wires and buffers are not in that figure.
 | starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | 3680ad5 | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,254 cycles (a working-set page of the guest after all-VMID HFENCE.GVMA fences one at a time); 963 with single-address fences and 1,025 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | 3680ad5 | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | 1.0 | `make regress` |
-| Rumur protocol models | 16 configurations pass and each of 17 deliberate counterexamples is found | 33 passed, 0 failed (`model: 33 passed, 0 failed`), 817 s on commit d7b1021 beside a layout run | 1.0 | `make model` |
+| Rumur protocol models | 19 configurations pass and each of 22 deliberate counterexamples is found | 41 passed, 0 failed (`model: 41 passed, 0 failed`), 1,103 s with the builds and two checker threads, beside simulation builds, on commit 17b1be2, whose model/ is that of the current commit | 17b1be2 | `make model` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +449.2 / +809.0 ps, hold +21.4 / +2.8 ps, 2,278,846 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 48 minutes on commit b0e0a9e | b0e0a9e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +494.1 / +809.0 ps, hold +21.4 / +2.8 ps, 344,808 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 5.7 minutes on commit 3680ad5 beside `make synth` and `make perf-live` | 3680ad5 | `make -C syn synth-pnr` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +518.2 / +809.0 ps, hold +21.4 / +2.8 ps, 358,457 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 4.8 minutes on commit 34101ef beside `make perf-live` and `bash .ci/run` | 34101ef | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | 1.0 | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
 | `bash .ci/run` on a clean clone with an empty HOME | under 90 minutes on two cores and 30 minutes on eight | 2,336 s on eight cores on commit 4637b8d, beside `make perf-live` (three runs at a time) for its first 1,500 s and a `make synth` for its first 1,450 s, every stage passing (coverage 1,881 s with 254 of 255 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 687 s with 30 of 30 killed, formal 268 s with every proof and cover passing, lint 270 s, elab 633 s, isa 263 s with 490 of 490 cases); on release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | 4637b8d | `bash .ci/run` |
@@ -267,11 +267,7 @@ maximum and both L2-hit figures on the release 1.0 RTL, now passes. The L2-hit f
 from presentation, as the interface specification does, and the figure from acceptance is given
 beside them. The regression row comes from commit d9a9509 on the release 1.0 RTL.
 
-The full-block row comes from `make synth` on commit b0e0a9e, three ABC processes at a time beside simulation builds and runs. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk result's page size (+449.2 ps). On release 1.0 (commit 5f3071e) the same path had +458.1 ps, with 2,070,350 cells and 16 macros. The reduced-build row comes from `make -C syn synth-pnr` on commit 98e8c0d, whose RTL is that of
-this release. Its worst path runs inside the walker, from a walk context's phase register to the
-next guest-physical address of the walk step (+573.7 ps), followed by the L2 pipeline's valid-bit
-read from the same register (+654.1 ps). Before the walker change of commit 135fe48 the same path
-had +646.1 ps. The
+The full-block row comes from `make synth` on commit b0e0a9e, three ABC processes at a time beside simulation builds and runs. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk result's page size (+449.2 ps). On release 1.0 (commit 5f3071e) the same path had +458.1 ps, with 2,070,350 cells and 16 macros. Commit b0e0a9e holds the Sv57 RTL but not the holding register's probe or the side step of single-page fences, which came after it, so `make synth` has not been run on the current RTL. The reduced-build row comes from `make -C syn synth-pnr` on commit 34101ef, the current RTL. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+518.2 ps), and the L2 pipeline, which carries the probe and the side step, has +726.1 ps. On commit 3680ad5 the same walker path had +494.1 ps. The
 DTLB pre-placement row comes from the release before this one, before the L1's exact-page fence match (commit 7af86aa), so it is not a figure of this release's L1 RTL; the DTLB layout row and the slice row come from earlier
 releases, whose L1 and slice RTL this release has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
@@ -301,9 +297,9 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
-| the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the answer epoch, the slices' restart counts or the RTL's fence history depth, and run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
+| the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step, and a new request never takes a free slot while a probe is out; they run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | every simulation build keeps tasks and functions as calls, so a test shows the fault only where it changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function takes what it reads as arguments, which was checked by hand, and no check in the project enforces it |
-| the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), and the walker, the walk context and the slice pipeline changed for fence precision. The full block and the reduced build of the current RTL have been synthesized and timed before placement (`make synth` on commit b0e0a9e, `make -C syn synth-pnr` on commit 3680ad5, whose rtl/ is the same). The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
+| the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The reduced build of the current RTL has been synthesized and timed before placement (`make -C syn synth-pnr` on commit 34101ef). The full block was synthesized and timed by `make synth` on commit b0e0a9e, before the holding register's probe and the side step of single-page fences, and `make synth` has not been run on the current RTL. The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
 | one path of the HFENCE.GVMA coverage at 256 TiB G-stage leaves has no test that fails when it is broken: a G-stage translation that starts in the cycle of the fence, and the record of the VS-stage root table's page | changing that path's page size to 512 GiB by hand left every walker unit test passing. The other 256 TiB marking and coverage paths have directed unit tests |
