@@ -28,8 +28,10 @@ across the cluster in bounded time.
 ## Release
 
 The last release is 1.0, whose RTL is that of commit 98e8c0d. Since then the RTL has gained Sv57 and
-Sv57x4 and the fence precision under A/D updates described in the architecture document, and a
-fix to the order in which the two stages' Svpbmt types apply. These changes are not yet a release,
+Sv57x4, the fence precision under A/D updates described in the architecture document, a lookup
+of the L1 holding register's miss as a probe, a side step that lets requests pass single-page
+fence steps in the slices the page does not hash to, and a fix to the order in which the two
+stages' Svpbmt types apply. These changes are not yet a release,
 so the VERSION register (offset 0x004) still reads 0x00010000, major version 1 and minor version 0,
 as rtl/include/dz_defs.vh and the register header sw/dz_tlb_regs.h give. The measured results below
 say which figures come from the release 1.0 RTL and which from the current RTL, and name the commit
