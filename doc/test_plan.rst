@@ -2188,6 +2188,17 @@ when only that signal changes, in an event-driven simulator and in a call that V
 while synthesis builds the logic from everything the body reads. Simulation and the netlist would
 then disagree.
 
+``make lint`` enforces the rule with ``scripts/check_subroutines.py``. It elaborates every build
+with slang and walks the tree of each task and function in the elaborated design, in every instance
+and generate block where it occurs. It fails on any name that a body reads or writes other than the
+subroutine's own arguments, return value and local variables, a parameter or genvar, or a subroutine
+that it calls, and it names the file, line, subroutine and signal. The check is stricter than the
+rule, so a task that writes a module signal fails too. It also fails when slang fails, and on a task
+or function of ``rtl/`` that no build elaborates, because that body would go unchecked. Note that
+the script finds the declarations in the source text by pattern, so it would miss one made by a
+macro. It does not check the functions of ``dv/checkers/`` or what a system function such as
+``$random`` does, and it accepts a static local variable, which keeps its value between calls.
+
 The bound checkers in ``dv/checkers/`` follow the same rule. An ``always_comb`` block there calls
 only functions that take what they read as arguments, the checker's own fence log and reference
 arrays included. A rule that needs more of the module's state than it can pass is evaluated at the
