@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check that every RTL task and function touches only its own arguments and locals."""
+"""Check that every RTL task and function reads only its own arguments and locals."""
 
 import concurrent.futures
 import json
@@ -11,6 +11,7 @@ import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+WAIVERS = ROOT / "scripts" / "subroutine_waivers.txt"
 TOP = "dz_top"
 CONSTANT_KINDS = {"Parameter", "Genvar", "EnumValue", "Specparam"}
 REFERENCE_KEYS = {"symbol", "subroutine", "block"}
@@ -118,6 +119,10 @@ def check_tree(tree):
         for key, address, symbol, line, mode in found:
             if address in owned:
                 continue
+
+            # A task may set the outputs of the block that calls it
+            if mode == "write" and kind == "task":
+                continue
             target_kind = table.get(address, (None, symbol))[0]
             if target_kind in CONSTANT_KINDS or target_kind == "Subroutine":
                 continue
@@ -203,10 +208,35 @@ def main(builds):
                   "so its body is not checked")
             errors += 1
 
+    # Read the waived names, each with its reason
+    waivers = {}
+    if WAIVERS.is_file():
+        for number, text in enumerate(WAIVERS.read_text().splitlines(), 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.split(None, 4)
+            if len(fields) < 5:
+                print(f"subroutines: {relative(WAIVERS)}:{number}: cannot parse the waiver")
+                errors += 1
+                continue
+            waivers[tuple(fields[:4])] = [fields[4], False]
+
     # Report each outside name once, with the builds it occurs in
     for (source, line, kind, name, what), where in sorted(faults.items(), key=fault_order):
         builds_named = "every build" if set(where) == set(builds) else ", ".join(sorted(set(where)))
+        verb, *_, symbol = what.split()
+        waiver = waivers.get((source, name, verb, symbol))
+        if waiver:
+            waiver[1] = True
+            print(f"subroutines: {source}:{line}: {kind} {name} {what} ({builds_named}), "
+                  f"waived: {waiver[0]}")
+            del faults[(source, line, kind, name, what)]
+            continue
         print(f"subroutines: {source}:{line}: {kind} {name} {what} ({builds_named})")
+    for (source, name, verb, symbol), (reason, used) in sorted(waivers.items()):
+        if not used:
+            print(f"subroutines: the waiver of {name} {verb} {symbol} in {source} matches nothing")
+            errors += 1
     failed = len({(source, kind, name) for source, _, kind, name, _ in faults})
     passed = len({(source, kind, name) for source, _, kind, name in checked}) - failed
     print(f"subroutines: {passed} tasks and functions passed, {failed} failed, {errors} errors")

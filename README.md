@@ -85,7 +85,7 @@ and `make gate` also needs Icarus Verilog.
 
 | command | what it does | in CI |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build, on each build with one option removed and on the reduced layout build, and a check on slang's elaborated design of every build that each RTL task and function reads and writes only its own arguments and locals | yes |
+| `make lint` | Verilator `-Wall` and slang on the default build, on each build with one option removed and on the reduced layout build, and a check on slang's elaborated design of every build that each RTL task and function reads only its own arguments and locals, with the one waived read that scripts/subroutine_waivers.txt lists | yes |
 | `make test` | every unit test and every top-level test of dv/tb/tests.txt, ending with `test: N passed, M failed` | no, CI runs `make coverage` instead |
 | `make coverage` | the same tests on coverage builds, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt | yes |
 | `make elab` | Yosys elaboration of the default build and of the reduced layout build, which must find no latch, combinational loop, undriven or multiply driven net | yes |
