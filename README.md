@@ -300,7 +300,7 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step, and a new request never takes a free slot while a probe is out; they run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| no lint rule checks that an RTL task or function reads only its arguments, so a body that reads a module signal would make an event-driven simulator and synthesis disagree | every simulation build keeps tasks and functions as calls, so a test shows the fault only where it changes the signal between evaluations of the calling block, as the walker's unit testbench did. Every RTL task and function takes what it reads as arguments, which was checked by hand, and no check in the project enforces it |
+| the walk step's `translate` task reads `fill_next`, a signal of the block that calls it, against the rule that every RTL task and function reads only its arguments, and `make lint` waives that read in scripts/subroutine_waivers.txt | the calling block assigns `fill_next` at its top before every call, so an event-driven simulator and synthesis read the same value there. `make lint` checks every other task and function of every build on slang's elaborated design and fails on any other read outside their arguments (test plan, section Simulation builds). The read becomes an argument at the next change of the walk step, which is left out of this RTL so that its measured figures stand |
 | the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The reduced build of the current RTL has been synthesized and timed before placement (`make -C syn synth-pnr` on commit 34101ef). The full block was synthesized and timed by `make synth` on commit b0e0a9e, before the holding register's probe and the side step of single-page fences, and `make synth` has not been run on the current RTL. The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
