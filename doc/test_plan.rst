@@ -150,8 +150,8 @@ Unit tests
        ``guest``, ``caches``, ``marks``, ``reset``, ``random_1`` to ``random_3``, ``all_4``,
        ``concurrent``, ``cache_roots``, ``cache_fences``, ``fence_marks``, ``sv57``, ``sv57x4``,
        ``fence_ad_uncovered``, ``fence_ad_covered_4k``, ``fence_ad_covered_super``,
-       ``gvma_ntlb_ad``, ``gvma_2m_other_page``, ``fence_ad_mark_before_compare`` and
-       ``fence_ad_mark_in_retry``.
+       ``gvma_ntlb_ad``, ``gvma_2m_other_page``, ``fence_ad_mark_before_compare``,
+       ``fence_ad_mark_in_retry``, ``gvma256_lookup_cycle`` and ``gvma256_table_record``.
 
        ``sv57`` and ``sv57x4`` take their expected results from the translation rules of the RISC-V
        privileged architecture, applied to the tables that the testbench builds. ``sv57`` walks to a
@@ -196,6 +196,23 @@ Unit tests
        must never send its compare. ``fence_ad_mark_in_retry`` fences a walk while it checks its PTE
        again after a lost compare. The slice must settle with no compare in flight, and the walk
        must make no retry.
+
+       The two ``gvma256`` tests run a nested Sv57 over Sv57x4 walk whose VS tables all lie in one
+       256 TiB G-stage leaf, with the tables' pages in the nested TLB, and fence by HFENCE.GVMA a page
+       of that leaf that lies outside the 512 GiB page of every table. Each first times the walk
+       without a fence, from its start to its first read (the first VS table's PTE at the host
+       address the nested TLB gives) and to its completion. ``gvma256_lookup_cycle`` remaps the
+       leaf to a copy of the tables whose root leads to another data page, then fences at every
+       cycle from the walk's start to its completion, one walk per cycle. A walk that is not marked
+       must give the translation of the new mapping, and from the cycle of the root table's
+       nested-TLB lookup (the cycle before the first read) every walk must be marked and must not
+       fill. ``gvma256_table_record`` fences in the cycle after the walk has taken its first table's
+       address and before that lookup, once for the VS root table and once for the leaf table taken
+       from the stage-1 walk cache, and the walk must be marked. The same fence in the lookup cycle
+       must also mark it, while a fence of the next 256 TiB guest page in the cycle before the
+       lookup, or of the far page just before the walk starts, must not. Both tests fail when the
+       largest G-stage leaf of Sv57x4 is taken as 512 GiB, and ``gvma256_table_record`` also fails
+       when only the first table's page is recorded at 512 GiB.
    * - ``dv/unit/mem_port``
      - ``dz_mem_port``
      - ``unit_mem_port_seed1`` to ``seed3``

@@ -612,6 +612,7 @@ module tb_walker;
   `include "tb_walker_tests.svh"
   `include "tb_walker_sv57.svh"
   `include "tb_walker_fence_ad.svh"
+  `include "tb_walker_gvma256.svh"
 
   // Main
   initial begin
@@ -631,6 +632,7 @@ module tb_walker;
     repeat (2) @(negedge clk);
     run_tests(test);
     run_fence_ad_tests(test);
+    run_gvma256_tests(test);
     wait_all();
     repeat (10) @(negedge clk);
     foreach (overhead_count[kind]) begin
