@@ -507,8 +507,11 @@ table's guest-physical address), in one of six slots, one for each of the five V
 of Sv57 and one for the final address, and keeps them until it completes. A slot is compared at
 the size of its G-stage leaf once that leaf is read, and before then at the largest page the G stage
 can still return. A nested-TLB hit is compared at the leaf size the entry holds. A translation that
-starts in the cycle the fence enters is compared at once. A walk whose G stage is Bare is marked by
-VMID. A fence of all addresses marks every walk of the address spaces it covers.
+starts in the cycle the fence enters is compared at once, at the largest G-stage leaf of the mode. A
+table address taken from the stage-1 walk cache or the root is recorded in the cycle after, so a
+fence in that cycle is not compared with it. That is safe, because an address HFENCE.GVMA leaves the
+stage-1 walk cache in place and its nested-TLB clear comes before the G-stage translation of that
+address starts. A walk whose G stage is Bare is marked by VMID. A fence of all addresses marks every walk of the address spaces it covers.
 
 A walk completion waiting to enter is marked by an address SFENCE.VMA or HFENCE.VVMA when the fence's
 blocks overlap its leaf page (its VS-stage leaf at V=1), and by an address HFENCE.GVMA when they meet
