@@ -304,5 +304,5 @@ syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took
 | the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The reduced build of the current RTL has been synthesized and timed before placement (`make -C syn synth-pnr` on commit 34101ef). The full block was synthesized and timed by `make synth` on commit b0e0a9e, before the holding register's probe and the side step of single-page fences, and `make synth` has not been run on the current RTL. The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
-| two HFENCE.GVMA records of a walk cannot change whether a fence's done pulse waits for an AtomicCompare, so their coverage part has no test: a G-stage translation compared in the cycle of the fence, and the page of the VS-stage table that a walk starts from. A fence in the cycle in which a walk takes that table from the stage-1 walk cache or the root is not compared with it, and no test sends one there | no walk has a compare in flight in the cycle of its own translate step, and the start record is replaced by the walk's next step before any compare. The marking part of both records has the walker unit tests `gvma256_lookup_cycle` and `gvma256_table_record`, which fail when the 256 TiB span of either is cut to 512 GiB on a copy of the RTL. The uncompared cycle is safe by the architecture document's reasoning (section Fence precision under A/D updates), which no test checks |
+| two HFENCE.GVMA records of a walk cannot change whether a fence's done pulse waits for an AtomicCompare, so their coverage part has no test: a G-stage translation compared in the cycle of the fence, and the page of the VS-stage table that a walk starts from. A fence in the cycle in which a walk takes that table from the stage-1 walk cache or the root is not compared with it, and no test sends one there | no walk has a compare in flight in the cycle of its own translate step, and the start record is replaced by the walk's next step before any compare. The marking part of both records has the walker unit tests `gvma256_lookup_cycle` and `gvma256_table_record`, which fail when the 256 TiB span of either is cut to 512 GiB on a copy of the RTL. The uncompared cycle is safe by the reasoning of the architecture document (section Shootdown sequencer), which no test checks |
 | the reference model does not force bits 1:0 of the hgatp root PPN to zero for the x4 modes, as RISC-V specifies | no test sets those bits, so no result depends on it |
