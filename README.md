@@ -250,7 +250,7 @@ because wires and buffers are not in that figure.
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 2 port-to-port paths (APB `psel` and `penable` to `pslverr`, worst +689.6 ps) and 39 from reset, 26 minutes, 3.1 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_ctrl`) |
 | fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 12 from reset, 9 minutes, 1.4 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_fence_tree`) |
-| reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit efdc543: `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 354 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must; 68 cell types proven equal to their models; SRAM model 531 passed, 0 failed; the planted netlist fault caught by the reset run (15 failed) and by `basic` (199,968 failed checks); Icarus build 86 s, netlist conversion 35 s, Verilator build 273 s, `random` 20 s | 1.0 | `make gate` |
+| reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit e1ba69e: `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 457 passed, each with 0 failed; reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must; 68 cell types proven equal to their models; model of the 256x128 SRAM macro 531 passed, 0 failed; the planted netlist fault caught by the reset run (15 failed) and by `basic` (199,968 failed checks); Icarus build 21 s, netlist conversion 36 s, Verilator build 274 s, `random` 25 s, 1,054 s in all with the netlist made by `make -C syn synth-pnr` | e1ba69e | `make gate` |
 
 The walker was laid out on commit 135fe48 with three OpenROAD threads up to global routing (41
 minutes of steps). Its first detailed routing was stopped after 27 minutes to free memory, and the
@@ -278,9 +278,11 @@ releases, whose L1 and slice RTL this release has changed, the layout row with a
 The coverage rows come from the same run of `bash .ci/run` on commit 4637b8d. The sweep filter's
 cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
 turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of
-`make gate` on commit efdc543 with `GATE_JOBS=2`, at lower priority beside the `bash .ci/run` of
-the same commit and then beside the first steps of a layout run. It made its netlist with `make -C
-syn synth-pnr` (6.5 minutes, with the figures of the reduced-build row) and took 1,475 s in all.
+`make gate` on commit e1ba69e, whose RTL is that of commit 34101ef, with `GATE_JOBS=2` beside `make synth`
+and the end of `make perf-live`. It made its netlist with `make -C syn synth-pnr` (2.3 minutes of
+synthesis, with the figures of the reduced-build row), so the netlist holds both macros of each way,
+and the 256x34 macro's model runs inside the netlist runs; the SRAM model check runs the 256x128
+model alone.
 
 ## Known issues
 
