@@ -232,7 +232,7 @@ because wires and buffers are not in that figure.
 | longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,172 cycles (a cold page of the host during VMID-wide fences from eight cores at once); 963 with single-address fences and 1,025 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | 000881a | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | 1.0 | `make regress` |
 | Rumur protocol models | 19 configurations pass and each of 22 deliberate counterexamples is found | 41 passed, 0 failed (`model: 41 passed, 0 failed`), 1,103 s with the builds and two checker threads, beside simulation builds, on commit 17b1be2, whose model/ is that of the current commit | 17b1be2 | `make model` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +449.2 / +809.0 ps, hold +21.4 / +2.8 ps, 2,278,846 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 48 minutes on commit b0e0a9e | b0e0a9e | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +441.1 / +813.0 ps, hold +25.5 / +4.2 ps, 2,323,324 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +786.1 ps), 33 minutes of flow steps (41 minutes in all) on commit 000881a | 000881a | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +518.2 / +809.0 ps, hold +21.4 / +2.8 ps, 358,457 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 4.8 minutes on commit 34101ef beside `make perf-live` and `bash .ci/run` | 34101ef | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
@@ -270,7 +270,13 @@ L2-hit figures count latency from presentation, as the interface specification d
 from acceptance is given beside them. The regression row comes from commit d9a9509 on the release
 1.0 RTL.
 
-The full-block row comes from `make synth` on commit b0e0a9e, three ABC processes at a time beside simulation builds and runs. Its worst path runs inside each slice's walker, from the walk step's registered G-stage tag to the held walk result's page size (+449.2 ps). On release 1.0 (commit 5f3071e) the same path had +458.1 ps, with 2,070,350 cells and 16 macros. Commit b0e0a9e holds the Sv57 RTL but not the holding register's probe or the side step of single-page fences, which came after it, so `make synth` has not been run on the current RTL. The reduced-build row comes from `make -C syn synth-pnr` on commit 34101ef, the current RTL. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+518.2 ps), and the L2 pipeline, which carries the probe and the side step, has +726.1 ps. On commit 3680ad5 the same walker path had +494.1 ps. The
+The full-block row comes from `make synth` on commit 000881a, whose RTL is that of commit 34101ef,
+three ABC processes at a time beside `make perf-live` and `make gate`. Its worst path runs inside
+each slice's walker, from the walk step's registered G-stage tag to the held walk result's page size
+(+441.1 ps). The L2 pipeline, which carries the probe and the side step, has +591.9 ps and the L1
+TLBs +574.4 ps. On commit b0e0a9e, before the probe and the side step, the same walker path had
++449.2 ps with 2,278,846 cells, and on release 1.0 (commit 5f3071e) +458.1 ps with 2,070,350 cells
+and 16 macros. The reduced-build row comes from `make -C syn synth-pnr` on commit 34101ef, the current RTL, and `make gate` on commit e1ba69e made it again with the same figures. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+518.2 ps), and the L2 pipeline, which carries the probe and the side step, has +726.1 ps. On commit 3680ad5 the same walker path had +494.1 ps. The
 DTLB pre-placement row comes from the release before this one, before the L1's exact-page fence match (commit 7af86aa), so it is not a figure of this release's L1 RTL; the DTLB layout row and the slice row come from earlier
 releases, whose L1 and slice RTL this release has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
@@ -305,7 +311,7 @@ model alone.
 | the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step, and a new request never takes a free slot while a probe is out; they run V=1 walks with one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | the walk step's `translate` task reads `fill_next`, a signal of the block that calls it, against the rule that every RTL task and function reads only its arguments, and `make lint` waives that read in scripts/subroutine_waivers.txt | the calling block assigns `fill_next` at its top before every call, so an event-driven simulator and synthesis read the same value there. `make lint` checks every other task and function of every build on slang's elaborated design and fails on any other read outside their arguments (test plan, section Simulation builds). The read becomes an argument at the next change of the walk step, which is left out of this RTL so that its measured figures stand |
-| the layout runs (`make pnr`) and the gate-level runs (`make gate`) have not been made on the current RTL, so every routed row and the gate-level row come from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The reduced build of the current RTL has been synthesized and timed before placement (`make -C syn synth-pnr` on commit 34101ef). The full block was synthesized and timed by `make synth` on commit b0e0a9e, before the holding register's probe and the side step of single-page fences, and `make synth` has not been run on the current RTL. The layout of the changed units and the gate-level runs belong to the next release's sign-off. The gate-level script reads the second macro's model, which has not been run |
+| the layout runs (`make pnr`) have not been made on the current RTL, so every routed row comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` on commit 000881a and the reduced build by `make -C syn synth-pnr` on commit 34101ef, and its reduced build's netlist passes `make gate` (commit e1ba69e). The layout of the changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
 | two HFENCE.GVMA records of a walk cannot change whether a fence's done pulse waits for an AtomicCompare, so their coverage part has no test: a G-stage translation compared in the cycle of the fence, and the page of the VS-stage table that a walk starts from. A fence in the cycle in which a walk takes that table from the stage-1 walk cache or the root is not compared with it, and no test sends one there | no walk has a compare in flight in the cycle of its own translate step, and the start record is replaced by the walk's next step before any compare. The marking part of both records has the walker unit tests `gvma256_lookup_cycle` and `gvma256_table_record`, which fail when the 256 TiB span of either is cut to 512 GiB on a copy of the RTL. The uncompared cycle is safe by the reasoning of the architecture document (section Shootdown sequencer), which no test checks |
