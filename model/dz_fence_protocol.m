@@ -4,7 +4,8 @@
 -- the rule that one counterexample of this model led to, or that a rule of
 -- the fence design depends on. PROBES adds the L1 holding register and its
 -- probe. A probe in its slice is judged by fences of all addresses only, so
--- PROBES runs with a fence budget within HISTORY.
+-- PROBES runs with a fence budget within HISTORY. TRACK_OPENED marks a slot
+-- taken while the probe is out, for two covers only, because it adds states.
 const
   NC: 2;
   NS: 2;
@@ -44,6 +45,8 @@ const
   PROBES: false;
   FIX_PROBE_HOLD: true;
   FIX_PROBE_JUDGE: true;
+  FIX_PROBE_OPEN: true;
+  TRACK_OPENED: false;
 
 type
   core_t: scalarset(NC);
@@ -56,6 +59,7 @@ type
   starve_t: 0..LIMIT+NC;
   budget_t: 0..BUDGET;
   hist_t: 0..HISTORY+1;
+  accepted_t: 0..3;
 
   ctx_t: enum {CTX_R0, CTX_NONE, CTX_R1};
 
@@ -98,6 +102,7 @@ type
     rsp: trans_t;
     rsp_fill: boolean;
     count: starve_t;
+    opened: boolean;
   end;
 
   -- Holding register: a held miss, its probe out, or fallen back to an
@@ -190,6 +195,7 @@ var
   slot: array [core_t] of slot_t;
   hold: array [core_t] of hold_t;
   probe: array [core_t] of probe_t;
+  accepted: array [core_t] of accepted_t;
 
   l2_valid: array [page_t] of boolean;
   l2_tr: array [page_t] of trans_t;
@@ -228,6 +234,16 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+-- Ready of the core's request port. A full holding register closes it,
+-- except that a free slot opens it while the probe is out (FIX_PROBE_OPEN).
+function ready(c: core_t): boolean;
+begin
+  if hold[c].st = HR_IDLE then
+    return true;
+  endif;
+  return PROBES & hold[c].st = HR_PROBING & (slot[c].st = SL_IDLE | !FIX_PROBE_OPEN);
 end;
 
 function ctx_root(c: core_t): root_t;
@@ -805,6 +821,7 @@ begin
     hold[c].st := HR_IDLE;
     undefine probe[c];
     probe[c].st := PR_NONE;
+    accepted[c] := 0;
     undefine fence[c];
     fence[c].held := false;
   endfor;
@@ -851,40 +868,48 @@ begin
   fences_left := BUDGET;
 end;
 
--- Cores
+-- Cores. A configuration without probes counts each probe cover as hit.
 ruleset c: core_t; p: page_t do
   rule "core hits in its L1"
-    ctx[c] != CTX_NONE & hold[c].st = HR_IDLE & l1_valid[c] &
+    ctx[c] != CTX_NONE & ready(c) & l1_valid[c] &
     overlaps(l1_tr[c].super, l1_page[c], p)
   ==>
   begin
+    cover "core hits while the probe is out" !PROBES | hold[c].st = HR_PROBING;
     check_answer(ctx_root(c), p, l1_tr[c]);
   end;
 
   rule "core misses and takes the slot"
-    ctx[c] != CTX_NONE & slot[c].st = SL_IDLE & hold[c].st = HR_IDLE &
+    ctx[c] != CTX_NONE & slot[c].st = SL_IDLE & ready(c) &
     !(l1_valid[c] & overlaps(l1_tr[c].super, l1_page[c], p))
   ==>
   begin
+    cover "core miss takes a slot freed while the probe is out" !PROBES | hold[c].st = HR_PROBING;
+    slot[c].opened := TRACK_OPENED & hold[c].st = HR_PROBING;
+    accepted[c] := accepted[c] + 1;
     slot[c].page := p;
     slot[c].root := ctx_root(c);
     send(c);
   end;
 
-  -- Ready is low while the holding register is full
+  -- Write the register over the probing miss if ready opens without a free
+  -- slot (FIX_PROBE_OPEN off)
   rule "core misses into the holding register"
-    PROBES & ctx[c] != CTX_NONE & slot[c].st != SL_IDLE & hold[c].st = HR_IDLE &
+    PROBES & ctx[c] != CTX_NONE & slot[c].st != SL_IDLE & ready(c) &
     !(l1_valid[c] & overlaps(l1_tr[c].super, l1_page[c], p))
   ==>
   begin
-    hold[c].st := HR_HELD;
+    accepted[c] := accepted[c] + 1;
+    if hold[c].st = HR_IDLE then
+      hold[c].st := HR_HELD;
+    endif;
     hold[c].page := p;
     hold[c].root := ctx_root(c);
   end;
 end;
 
 -- L1 holding register and its probe. FIX_PROBE_HOLD keeps a held miss out
--- of a free slot while its probe is out.
+-- of a free slot while its probe is out, where a new request may take it.
 ruleset c: core_t do
   rule "L1 sends the held miss as a probe"
     PROBES & hold[c].st = HR_HELD & slot[c].st != SL_IDLE & probe[c].st = PR_NONE
@@ -901,6 +926,7 @@ ruleset c: core_t do
   begin
     slot[c].page := hold[c].page;
     slot[c].root := hold[c].root;
+    slot[c].opened := false;
     send(c);
     undefine hold[c];
     hold[c].st := HR_IDLE;
@@ -941,6 +967,7 @@ ruleset c: core_t do
       hold[c].st := HR_FALLBACK;
     else
       check_answer(hold[c].root, hold[c].page, probe[c].rsp);
+      accepted[c] := accepted[c] - 1;
       if !probe[c].l1_nofill & ctx[c] != CTX_NONE & ctx_root(c) = hold[c].root then
         l1_valid[c] := true;
         l1_page[c] := hold[c].page;
@@ -948,6 +975,9 @@ ruleset c: core_t do
       endif;
       undefine hold[c];
       hold[c].st := HR_IDLE;
+    endif;
+    if slot[c].st != SL_IDLE then
+      slot[c].opened := false;
     endif;
     undefine probe[c];
     probe[c].st := PR_NONE;
@@ -1001,6 +1031,7 @@ ruleset c: core_t do
         error "core answered with an abandoned walk";
       endif;
       check_answer(slot[c].root, slot[c].page, slot[c].rsp);
+      accepted[c] := accepted[c] - 1;
       if slot[c].rsp_fill & !slot[c].l1_nofill then
         l1_valid[c] := true;
         l1_page[c] := slot[c].page;
@@ -1425,6 +1456,11 @@ begin
 end;
 
 -- Ownership and order
+invariant "every accepted request waits in exactly one place until answered"
+  forall c: core_t do
+    accepted[c] = (slot[c].st = SL_IDLE ? 0 : 1) + (hold[c].st = HR_IDLE ? 0 : 1)
+  endforall;
+
 invariant "every slot request is held in exactly one place"
   forall s: page_t do
     (walk[s].st = WK_IDLE | walk[s].st = WK_BWAIT) = !has_primary(s)
@@ -1450,3 +1486,14 @@ liveness "every held fence can complete"
 
 liveness "every miss slot and held miss can answer its core"
   forall c: core_t do slot[c].st = SL_IDLE & hold[c].st = HR_IDLE endforall;
+
+-- Probe answers beside a request taken under the probe
+cover "probe answer from the L2 beside a request taken under the probe"
+  !TRACK_OPENED | exists c: core_t do
+    probe[c].st = PR_RET & !probe[c].absent & slot[c].st != SL_IDLE & slot[c].opened
+  endexists;
+
+cover "absent probe answer beside a request taken under the probe"
+  !TRACK_OPENED | exists c: core_t do
+    probe[c].st = PR_RET & probe[c].absent & slot[c].st != SL_IDLE & slot[c].opened
+  endexists;

@@ -55,6 +55,7 @@ run_model() {
     grep -q "$expect" "$build/$name.log" && verdict=ok
   fi
   echo "model: $name $verdict, $states in $((SECONDS - start)) s"
+  grep -o 'cover "[^"]*" not hit' "$build/$name.log" | sed "s/^/model: $name /"
   if [ $verdict = ok ]; then
     passed=$((passed + 1))
   else
@@ -92,8 +93,17 @@ run_model dz_fence_protocol gstage_return pass NS=1 GSTAGE=true G_SUPER=true G_E
   G_JUDGE_AT_RETURN=true
 run_model dz_fence_protocol probes pass NS=1 EDITS=true AD_UPDATES=false REUSE=false BUDGET=1 \
   PROBES=true
+run_model dz_fence_protocol probe_free_slot pass NS=1 EDITS=true AD_UPDATES=false REUSE=false \
+  FENCE_ALL=false BUDGET=1 PROBES=true TRACK_OPENED=true
 run_model dz_fence_protocol probe_reuse pass NS=1 EDITS=false AD_UPDATES=false REUSE=true \
   BUDGET=1 FENCE_ADDR=false FENCE_ALL=false PROBES=true
+
+# Message model, probe at two pages. These run with one core, whose own
+# fences stand for the other core's.
+run_model dz_fence_protocol probe_two_pages pass NC=1 NP=2 EDITS=true EDIT_ONE_PAGE=true \
+  AD_UPDATES=false BUDGET=2 PROBES=true
+run_model dz_fence_protocol probe_superpage pass NC=1 NP=2 INIT_SUPER=true TWO_LEVEL=true \
+  EDITS=true AD_UPDATES=false BUDGET=2 PROBES=true
 
 # Message model without each fix: each run must find its counterexample
 run_model dz_fence_protocol abandoned_answer "core answered with an abandoned walk" \
@@ -129,6 +139,8 @@ run_model dz_fence_protocol probe_leaves_hold "probe answer for a holding regist
 run_model dz_fence_protocol probe_unjudged "answer that an acknowledged fence covered" \
   NS=1 EDITS=true AD_UPDATES=false REUSE=false FENCE_ALL=false BUDGET=1 PROBES=true \
   FIX_PROBE_JUDGE=false
+run_model dz_fence_protocol probe_ready_full "every accepted request waits" \
+  NS=1 EDITS=false AD_UPDATES=false REUSE=false BUDGET=1 PROBES=true FIX_PROBE_OPEN=false
 
 # Pipeline model, fixed pipeline. Two ASIDs with superpages and side steps
 # run at one set with single-page fences only.
