@@ -2,18 +2,20 @@ Protocol models
 ===============
 
 The fence, fill and drain protocol is checked by two Murphi models before and beside the RTL. They
-run under Rumur at two cores. The message model uses two slices in the configurations with two pages
-and in two others, and one slice in the rest, and the pipeline model holds the pipeline of one slice
-(section Configurations and results says why). Both models are in ``model/``, and ``make model``
-runs every configuration listed below through ``model/run.sh``. The run is not part of CI.
+run under Rumur at two cores, except two probe configurations at one core. The message model uses
+two slices in the configurations with two pages and in two others, and one slice in the rest, and
+the pipeline model holds the pipeline of one slice (section Configurations and results says why).
+Both models are in ``model/``, and ``make model`` runs every configuration listed below through
+``model/run.sh``. The run is not part of CI.
 
 ``dz_fence_protocol.m`` is a message model. It holds the ordered fence stream with its three phases
 and counted acknowledgements, the L1 miss slots with their fence records, discard and resend, the L1
-holding register with its probe, slice lookups and fills, MSHR merging and replay, walks with
-marking and completion, A/D updates by AtomicCompare with separate read data and write response, the
-settle pulse, the sweep filter, pipelined drains, a second agent that edits PTEs, and context
-switches with ASID reuse. Each rule is one atomic step of one unit. A message that reaches a state
-that does not expect it stops the run with an error.
+holding register with its probe and the request port that a free slot opens while the probe is out,
+slice lookups and fills, MSHR merging and replay, walks with marking and completion, A/D updates by
+AtomicCompare with separate read data and write response, the settle pulse, the sweep filter,
+pipelined drains, a second agent that edits PTEs, and context switches with ASID reuse. Each rule is
+one atomic step of one unit. A message that reaches a state that does not expect it stops the run
+with an error.
 
 The page tables of the message model make the leaf and non-leaf distinction that the fence rules
 depend on. Two 4 KiB pages, P0 and P1, hash to slices 0 and 1 and lie in one 2 MiB region. The
@@ -66,12 +68,15 @@ carries these rules of the fence design.
        is recorded, and restarts the slot only if the answer's page, at its size, overlaps it.
    * - The holding register's miss may probe its slice while every slot is taken. A probe takes
        no MSHR, and its answer is judged like a slot's. An absent or stale answer turns it back
-       into an ordinary held miss that never probes again.
+       into an ordinary held miss that never probes again. A slot that frees while the probe is
+       out opens the request port to a new request.
      - The probe is sent with the nofill flag of a slot's send and judged in its slice like any
        request. It is answered from the L2 when the lookup would hit, and absent otherwise. The L1
        records the fences it applies while the probe is out as it does for a slot. The held miss
-       takes a free slot only while no probe is out, and the core's requests wait while the
-       register is full.
+       takes a free slot only while no probe is out. While the probe is out and the slot is free,
+       a new request hits in the L1, or misses, takes the slot and is sent, and the held miss keeps
+       waiting for its probe's answer. A held miss that falls back then waits for the next free
+       slot. At any other time the core's requests wait while the register is full.
 
 ``dz_slice_pipe.m`` is a cycle-by-cycle model of one slice pipeline. Each clock rule is one cycle in
 which at most one operation enters stage A, which arbitrates and reads the set, together with at
@@ -118,12 +123,14 @@ Running the models
 with ``rumur --deadlock-detection off --pack-state off`` and compiles it with
 ``gcc -std=c11 -O2 -mcx16``. Deadlock is checked by the liveness properties instead of Rumur's
 stutter test, because the cores can always hit in their L1s. A configuration passes when Rumur
-reports no error within the time limit (``MODEL_TIME_LIMIT``, 300 s by default). The configurations
-that reproduce a counterexample pass only when Rumur reports that counterexample. A setting that
-names no constant of the model fails the configuration. ``MODEL_THREADS`` sets the checker threads
-(one by default), ``BUILD_DIR`` the output folder (``build/model`` by default), and ``MODEL_FILTER``
-a regular expression that selects configurations by name (all of them by default). The script prints
-one line per configuration and closes with ``model: N passed, M failed``.
+reports no error within the time limit (``MODEL_TIME_LIMIT``, 300 s by default). Rumur reports a
+cover that no state reached as an error, so a passing configuration has reached every cover, and the
+script names each cover that was missed. The configurations that reproduce a counterexample pass
+only when Rumur reports that counterexample. A setting that names no constant of the model fails the
+configuration. ``MODEL_THREADS`` sets the checker threads (one by default), ``BUILD_DIR`` the output
+folder (``build/model`` by default), and ``MODEL_FILTER`` a regular expression that selects
+configurations by name (all of them by default). The script prints one line per configuration and
+closes with ``model: N passed, M failed``.
 
 Properties
 ----------
@@ -175,6 +182,11 @@ Properties
      - The L1 stops the run when a probe answer arrives for a holding register that holds no
        probing miss.
    * - Ownership
+     - Every request that an L1 accepts waits in exactly one place, its miss slot or its holding
+       register, until the core is answered.
+     - Each L1 counts the requests it has accepted and not yet answered, and an invariant compares
+       the count with the number of its busy slots and holding registers.
+   * - Ownership
      - No set read, a single-page fence's included, enters stage A in a fill's write cycle (pipeline
        model).
      - Invariant over the stage registers.
@@ -194,6 +206,13 @@ Properties
      - The starvation guard bounds how often one slot is restarted.
      - A slot that discards more answers than the starvation limit plus the number of cores is an
        error.
+   * - Reach
+     - Every probe configuration reaches a core hit and a core miss that takes a slot freed while the
+       probe is out, and ``probe_free_slot`` reaches an answer from the L2 and an absent answer of
+       the probe while such a request holds the slot.
+     - Rumur cover statements. A configuration without probes counts them as reached. The last two
+       need a mark on the slot that adds states, so only ``probe_free_slot`` sets it
+       (``TRACK_OPENED``), and the others count them as reached too.
 
 Decisions taken while writing the models
 -----------------------------------------
@@ -279,22 +298,34 @@ column, and the specification states it.
      - When the probe was sent without nofill and the context still matches the held miss's
        snapshot when the answer is taken.
    * - Core requests while the holding register is full
-     - None is accepted, L1 hits included, because ready is low. A held miss that has fallen back
-       waits there for the next free slot.
+     - None is accepted, L1 hits included, because ready is low, except while the probe is out and
+       a slot is free. A held miss that has fallen back waits there for the next free slot.
+   * - When a free slot opens the port during a probe
+     - From the probe's send until the L1 takes its answer, as in the RTL, which closes the port in
+       the cycle after the answer arrives. A fresh answer then waits for the picker in the RTL. The
+       model takes it and answers the core in one step, so that wait is not a state of the model.
 
 Configurations and results
 --------------------------
 
-The model with every feature enabled runs past five minutes, so it runs in the configurations
-below. Each configuration has two cores and enables one group of features. Configurations with one
-page run with one slice, except ``abandoned_answer`` and ``released_context``, which keep both
-slices. The second slice would hold no translation and only delay phase 2, which
-the model may delay anyway, so it adds states but no behavior. Configurations with two pages run
-with two slices. A superpage with non-leaf edits and both fence kinds at two pages and two fences
-ran past five minutes (it was stopped at 7.9 million states with its queue still growing), so
-non-leaf edits run at one page, and two pages run with one fence. The probe with two fences ran past
-five minutes (it was stopped at 7.3 million states, with 1.2 million still queued), so the probe
-configurations run with one fence.
+The model with every feature enabled runs past five minutes, so it runs in the configurations below.
+Each configuration enables one group of features, and all but two have two cores. Configurations
+with one page run with one slice, except ``abandoned_answer`` and ``released_context``, which keep
+both slices. The second slice would hold no translation and only delay phase 2, which the model may
+delay anyway, so it adds states but no behavior. Configurations with two pages run with two slices.
+A superpage with non-leaf edits and both fence kinds at two pages and two fences ran past five
+minutes (it was stopped at 7.9 million states with its queue still growing), so non-leaf edits run
+at one page, and two pages run with one fence. The probe with two fences ran past five minutes (it
+was stopped at 7.3 million states, with 1.2 million still queued), so the probe configurations at
+one page run with one fence. The probe at two pages and two cores ran past five minutes with one
+fence of either kind and edits of one page (it was stopped at 17.4 million states) and with address
+fences only (stopped at 18.2 million states), so ``probe_two_pages`` and ``probe_superpage`` run
+with one core. That core's own fences stand for another core's, because a fence acts on every L1 and
+slice alike, whichever core issued it. With one core no miss merges onto another core's walk, and at
+most one fence is held at a time, so these two configurations afford two fences. ``probe_free_slot``
+marks each slot that a request takes while the probe is out, for the covers of the probe answers,
+and the mark adds states. With it ``probes`` reached 2.3 million states, half again as many, so
+``probe_free_slot`` runs with address fences only.
 
 The pipeline model with two ASIDs and two fences ran past five minutes (it was stopped after ten
 minutes at 23.5 million states, with 3.3 million still queued), so it runs with one of the two. With
@@ -321,52 +352,52 @@ times that include the liveness proofs.
        fences, one slice
      - 560,046
      - 2,369,520
-     - 24 s
+     - 22 s
      - no error
    * - ``ad_updates``
      - A/D updates, one MSHR per slice (merging off, MSHR-full retry on), two fences, one slice
      - 421,462
      - 2,031,772
-     - 21 s
+     - 17 s
      - no error
    * - ``ad_retry``
      - A/D updates that lose to a PTE edit and retry, one fence, one slice
      - 104,248
      - 428,224
-     - 4 s
+     - 3 s
      - no error
    * - ``asid_reuse``
      - Context switches and an ASID recycled with its fence, two fences, one slice
      - 697,288
      - 3,190,882
-     - 31 s
+     - 28 s
      - no error
    * - ``starvation``
      - Starvation guard with a limit of one restart, four address fences, one slice
      - 155,960
      - 545,295
-     - 7 s
+     - 6 s
      - no error
    * - ``leaf_marking``
      - Two-level tables with the stage-1 non-leaf cache, leaf edits, two fences of either kind, one
        slice
      - 681,235
      - 2,873,276
-     - 31 s
+     - 28 s
      - no error
    * - ``split``
      - A superpage split into a leaf table or a leaf table merged into a superpage (a non-leaf
        edit), leaf edits, the stage-1 non-leaf cache, one fence of either kind, one slice
      - 79,259
      - 283,546
-     - 3 s
+     - 4 s
      - no error
    * - ``two_pages``
      - Two pages in two slices with 4 KiB leaves, edits of P0, one fence of either kind, naming
        either page
      - 758,796
      - 3,663,422
-     - 41 s
+     - 32 s
      - no error
    * - ``superpage``
      - A superpage cached in both slices and remapped, one address fence naming either page
@@ -378,14 +409,14 @@ times that include the liveness proofs.
      - A/D updates of a superpage leaf in both slices, one address fence naming either page
      - 280,679
      - 1,316,088
-     - 15 s
+     - 12 s
      - no error
    * - ``held_precise``
      - An ASID recycled while misses are held, fences of another address space, a fence history of
        one, two fences, one slice
      - 1,574,221
      - 7,153,484
-     - 93 s
+     - 67 s
      - no error
    * - ``gstage_super``
      - V=1 walks, a G-stage superpage over the VS table's page and the data page, remapped,
@@ -393,13 +424,13 @@ times that include the liveness proofs.
        one slice
      - 312,204
      - 1,182,127
-     - 13 s
+     - 11 s
      - no error
    * - ``gstage_small``
      - The same with one 4 KiB G-stage leaf per page
      - 2,019,435
      - 8,109,998
-     - 79 s
+     - 75 s
      - no error
    * - ``gstage_return``
      - ``gstage_super`` with address HFENCE.GVMA fences judged when the G-stage leaf returns
@@ -408,39 +439,60 @@ times that include the liveness proofs.
      - 12 s
      - no error
    * - ``probes``
-     - The holding register's probe, PTE edits by a second agent, one address fence or fence of
-       all addresses, one slice
-     - 1,534,314
-     - 7,523,676
-     - 96 s
+     - The holding register's probe, with new requests taken while the probe is out and the slot
+       is free, PTE edits by a second agent, one address fence or fence of all addresses, one slice
+     - 1,537,326
+     - 7,810,953
+     - 69 s
+     - no error
+   * - ``probe_free_slot``
+     - ``probes`` with address fences only, and a mark on each slot that a request takes while
+       the probe is out, for the covers of both probe answers beside it
+     - 558,846
+     - 2,629,988
+     - 28 s
      - no error
    * - ``probe_reuse``
      - The probe with context switches and an ASID recycled with its fence, which is the only
        fence, one slice
-     - 495,647
-     - 2,316,569
-     - 26 s
+     - 579,511
+     - 2,698,452
+     - 21 s
+     - no error
+   * - ``probe_two_pages``
+     - The probe at two pages in two slices with 4 KiB leaves, edits of P0, two fences of
+       either kind naming either page, one core
+     - 1,473,918
+     - 6,213,388
+     - 42 s
+     - no error
+   * - ``probe_superpage``
+     - The probe at two pages with a superpage over both, cached in both slices and
+       remapped, two fences of either kind naming either page, one core
+     - 899,096
+     - 3,766,693
+     - 27 s
      - no error
    * - ``pipe_one_asid``
      - Pipeline with the fence head register, the superpage array and side steps, one ASID, two
        fences of any kind (back-to-back fences, the filter full path)
      - 3,131,351
      - 12,799,476
-     - 30 s
+     - 33 s
      - no error
    * - ``pipe_one_fence``
      - Pipeline with the fence head register, two ASIDs, one fence of any kind but a side step,
        no superpages (a single-page fence in a set that holds a translation it does not cover)
      - 3,391,497
      - 15,740,089
-     - 42 s
+     - 39 s
      - no error
    * - ``pipe_side``
      - Pipeline at one set with the superpage array, two ASIDs, two single-page fences of this
        slice or of another (side steps beside lookups of either ASID)
      - 3,557,747
      - 14,974,945
-     - 37 s
+     - 33 s
      - no error
 
 Each counterexample configuration turns one rule off and passes only when Rumur reports the
@@ -457,140 +509,146 @@ counterexample that the findings below describe.
      - Result
    * - ``abandoned_answer``
      - A marked walk without a result answers its core
-     - 1,457
-     - 3,139
+     - 2,039
+     - 5,058
      - 0 s
      - counterexample found
    * - ``held_request_fill``
      - Held requests are not judged by fences
-     - 489,093
-     - 1,991,825
-     - 5 s
+     - 26,851
+     - 85,782
+     - 1 s
      - counterexample found
    * - ``released_context``
      - The walk context is freed before the A/D write response
-     - 37,836
-     - 146,187
+     - 39,397
+     - 153,287
      - 1 s
      - counterexample found
    * - ``no_starvation_guard``
      - The starvation guard is off
-     - 146,437
-     - 510,411
+     - 148,259
+     - 518,927
      - 2 s
      - counterexample found
    * - ``no_outstanding_mark``
      - A fence that enters during a stage-1 read is not recorded (with A/D updates)
-     - 6,583
-     - 17,039
+     - 15,797
+     - 48,929
      - 0 s
      - counterexample found
    * - ``leaf_size_4k``
      - A walk's superpage leaf is compared at 4 KiB (with A/D updates)
-     - 76,584
-     - 290,570
+     - 73,541
+     - 273,442
      - 1 s
      - counterexample found
    * - ``held_only_judged``
      - Requests are judged only while they have no walk
-     - 403,468
-     - 1,590,556
-     - 4 s
+     - 764,445
+     - 3,211,918
+     - 10 s
      - counterexample found
    * - ``history_forgets``
      - A held request is judged by the newest fence only, with a history of one
-     - 160,152
-     - 591,968
-     - 2 s
+     - 313,621
+     - 1,254,197
+     - 4 s
      - counterexample found
    * - ``gpa_at_leaf``
      - A guest-physical page is recorded when its G-stage leaf is consumed
-     - 21,764
-     - 65,019
+     - 12,057
+     - 34,434
      - 0 s
      - counterexample found
    * - ``gpa_size_4k``
      - A G-stage translation of unknown leaf size is compared at 4 KiB
-     - 22,655
-     - 67,917
-     - 1 s
+     - 13,507
+     - 38,221
+     - 0 s
      - counterexample found
    * - ``nested_tlb_4k``
      - The nested TLB is cleared at 4 KiB
-     - 28,894
-     - 89,474
+     - 5,619
+     - 14,498
      - 1 s
      - counterexample found
    * - ``probe_leaves_hold``
      - A held miss moves into a free slot while its probe is out
-     - 6,750
-     - 17,187
+     - 6,872
+     - 19,081
      - 0 s
      - counterexample found
    * - ``probe_unjudged``
      - A probe answer is not judged by the fences applied since it was sent
-     - 150,505
-     - 602,990
-     - 2 s
+     - 116,393
+     - 454,774
+     - 1 s
+     - counterexample found
+   * - ``probe_ready_full``
+     - The request port opens while the probe is out although no slot is free
+     - 51
+     - 92
+     - 0 s
      - counterexample found
    * - ``sweep_compare_at_b``
      - Pipeline, a sweep read compares with the filter in stage B
-     - 951,062
-     - 3,385,571
-     - 8 s
+     - 1,268,995
+     - 4,622,227
+     - 10 s
      - counterexample found
    * - ``fill_without_bypass``
      - Pipeline, a fill does not see the fill ahead of it
-     - 231,111
-     - 721,471
-     - 1 s
+     - 611,979
+     - 2,068,892
+     - 4 s
      - counterexample found
    * - ``fence_read_in_write``
      - Pipeline, a single-page fence may read its set in a fill's write cycle
-     - 731,601
-     - 2,490,720
+     - 754,930
+     - 2,575,376
      - 6 s
      - counterexample found
    * - ``marks_after_step``
      - Pipeline, the walk marks come one cycle after the fence step
-     - 7,235
-     - 16,919
+     - 1,237
+     - 2,137
      - 0 s
      - counterexample found
    * - ``fence_without_bypass``
      - Pipeline, a single-page fence does not see the fill ahead of it
-     - 42,235
-     - 128,224
+     - 41,853
+     - 128,586
      - 0 s
      - counterexample found
    * - ``one_write_cycle``
      - Pipeline, the head register may wait out only one write cycle
-     - 27,454
-     - 79,928
-     - 1 s
+     - 23,825
+     - 71,019
+     - 0 s
      - counterexample found
    * - ``side_after_fence``
      - Pipeline, the lookup beside a side step is ordered after it
-     - 22,915
-     - 68,191
-     - 0 s
+     - 22,260
+     - 64,875
+     - 1 s
      - counterexample found
    * - ``side_epoch_counts``
      - Pipeline, the answer epoch of the lookup beside a side step counts the step
-     - 3,167
-     - 6,335
-     - 1 s
+     - 586
+     - 805
+     - 0 s
      - counterexample found
    * - ``side_with_completion``
      - Pipeline, a walk completion may share a side step's cycle
-     - 20,524
-     - 59,995
+     - 19,425
+     - 55,811
      - 0 s
      - counterexample found
 
-The full run ended with ``model: 29 passed, 0 failed`` and took about 13 minutes, builds included.
-It held the pipeline model before the fence head register, whose four configurations the later run
-replaced. The later run ended with ``model: 8 passed, 0 failed`` and took about four minutes.
+The run ended with ``model: 45 passed, 0 failed`` and took 1,094 s, builds included. The
+counterexample configurations stop at their first error, and with two checker threads the states
+they explore before it differ from run to run.
 
 What the models leave out
 -------------------------
@@ -617,9 +675,16 @@ What the models leave out
   took after the fence. This restarts more misses than the RTL, so the models do not check that the
   L1's epoch comparison keeps only safe answers. Simulation asserts it. The pipeline model checks
   only that each answer epoch equals the number of acknowledgements sent before the answer.
-* The probe configurations run with one fence. A probe in its slice is judged by fences of all
-  addresses only, which is exact while no fence leaves the history. The probe's network credit and
-  ingress entry, and a reset with a probe in flight, are not modeled. Neither model has a reset.
+* The probe configurations at one page run with one fence, and those at two pages with one core. A
+  probe in its slice is judged by fences of all addresses only, which is exact while no fence leaves
+  the history. The probe's network credit and ingress entry, and a reset with a probe in flight, are
+  not modeled. Neither model has a reset.
+* With one miss slot, at most one request at a time is taken under a probe, and the probe is
+  always sent behind that one slot. The RTL can take a request into each of several slots that free
+  while the probe is out, and a held miss that falls back then waits for whichever frees first. The
+  cycle in which ready is low while a returned slot waits to be answered is not modeled, so the
+  model also accepts requests then, and it takes a fresh probe answer and answers the core in one
+  step.
 * The slices' restart counts and the slice starvation flag are not modeled. The starvation bound is
   checked for the L1 slot's count only, which counts its discarded answers.
 * The drain is one step. The memory accesses that cores drain are not modeled.
@@ -970,7 +1035,7 @@ Findings of the side step and the probe
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The pipeline model with side steps and the superpage array, and the message model with the probe of
-the holding register, found the five cases below. Each confirms a rule of the side step or of the
+the holding register, found the six cases below. Each confirms a rule of the side step or of the
 probe by turning it off.
 
 Lookup beside a side step ordered after it (pipeline model)
@@ -1037,3 +1102,18 @@ Probe answer not judged by fences
   in the L2, and issue a single-page SFENCE.VMA of that page after a remap at offsets around the
   probe. An answer from done on must carry the new page. The top-level test ``top_probe_fenced``
   applies this stimulus with the fence from 10 cycles before the fifth load to 10 after.
+
+Request port opened by the probe alone
+  Every miss slot of a side is taken, and the held miss is sent as a probe. If the request port
+  opened while the probe is out whether or not a slot is free, a new miss accepted with every slot
+  taken would be written into the holding register over the held miss. The held miss would never be
+  answered, and the probe's answer would go to the new request. This confirms the rule that only a
+  slot that frees while the probe is out opens the port (``probe_ready_full``).
+
+  To reproduce it, hold the four slots of one side with walks, send a fifth miss that probes, and
+  present a sixth request that misses the L1 while the probe is out and no slot is free. Ready must
+  stay low until a slot frees, and the fifth and sixth requests must each be answered exactly once,
+  with their own pages. The ready watch of ``top_probe_miss_then_walk`` fails when ready is high
+  while five misses are outstanding, and the L1 checker's ``a_ready_low_while_held`` asserts in
+  every simulation that ready is low while the holding register is full, unless the probe is out
+  and a slot is free.

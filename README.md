@@ -97,7 +97,7 @@ and `make gate` also needs Icarus Verilog.
 | `make formal-deep`, `make formal-deep-mutants` | the deep slice fence proof and the exact clear proof with their covers, and their deliberate bugs | no |
 | `make regress` | the seeds of dv/tb/regress.txt | no |
 | `make perf-live` | the live fence measurements of dv/tb/perf_live.txt at eight cores and four slices, each a few hundred thousand to a few million cycles | no |
-| `make model` | the Rumur protocol models, 19 configurations that must pass and 22 deliberate counterexamples | no |
+| `make model` | the Rumur protocol models, 22 configurations that must pass and 23 deliberate counterexamples | no |
 | `make synth` | synthesis of the full block with the unit hierarchy kept, then timing before placement at the slow and fast corners and a table of each unit's cells and worst paths | no |
 | `make pnr` | layout of the reduced build unit by unit, described below | no |
 | `make -C syn synth-pnr`, `make -C syn synth-slice`, `make -C syn synth-unit UNIT=... PARAMS=...` | timing before placement of the reduced build, of one full-size slice and of one unit | no |
@@ -229,7 +229,7 @@ because wires and buffers are not in that figure.
 | starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | 3680ad5 | `make perf-live` |
 | longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,254 cycles (a working-set page of the guest after all-VMID HFENCE.GVMA fences one at a time); 963 with single-address fences and 1,025 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | 3680ad5 | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | 1.0 | `make regress` |
-| Rumur protocol models | 19 configurations pass and each of 22 deliberate counterexamples is found | 41 passed, 0 failed (`model: 41 passed, 0 failed`), 1,103 s with the builds and two checker threads, beside simulation builds, on commit 17b1be2, whose model/ is that of the current commit | 17b1be2 | `make model` |
+| Rumur protocol models | 22 configurations pass and each of 23 deliberate counterexamples is found | 45 passed, 0 failed (`model: 45 passed, 0 failed`), 1,094 s with the builds and two checker threads, beside two other flow runs, on branch modelprobe at commit <COMMIT> | <COMMIT> | `make model` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +449.2 / +809.0 ps, hold +21.4 / +2.8 ps, 2,278,846 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 48 minutes on commit b0e0a9e | b0e0a9e | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +518.2 / +809.0 ps, hold +21.4 / +2.8 ps, 358,457 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 4.8 minutes on commit 34101ef beside `make perf-live` and `bash .ci/run` | 34101ef | `make -C syn synth-pnr` |
