@@ -1807,8 +1807,8 @@ array before the fence arrives. It leaves out the fences that race a walk, which
 covers, and in return reaches 36 cycles, enough for a lookup accepted after the acknowledgement to
 be answered from the set array or to start its walk (the exact clear traces below). It took 354 s
 alone at a load average of about 12. With it, ``make formal-deep`` with one job passed all seven of
-its runs in 1,121 s at a load average of about 10, the exact clear proof taking 457 s and task
-``late`` 355 s.
+its runs in 1,119 s on commit e1ba69e at a load average of about 6, the exact clear proof taking
+446 s, task ``late`` 416 s, and the deep proof and its covers 73 s and 38 s.
 
 The fence properties are checked with a marked value. The harness picks a fence descriptor and a
 marker, a value of PPN bits 43 to 27. Because those bits never come from the virtual address, a
@@ -1982,7 +1982,7 @@ open and no other request is accepted while it is live, so a PTE read in its lif
 the shortest traces two walks of three reads each answer at steps 23 and 24, the fence arrives at step
 24 or 25 and is acknowledged at step 28 or 29, the lookup that keeps its way is answered at step 32,
 and the lookups that miss send their first read at step 35. The three runs took 75 s, 113 s and 89 s
-alone, and 45 s, 75 s and 68 s in ``make formal-deep``.
+alone, and 38 s, 55 s and 52 s in ``make formal-deep`` on commit e1ba69e.
 These lookups lie beyond the 27 cycles of the exact clear proof and within the 36 cycles of its
 task ``late``, whose fence assumption they also meet.
 
@@ -2072,8 +2072,8 @@ counterexample a walk for a 4 KiB page reads its leaf at step 18, the fence arri
 walk fills the page and answers at step 23, the slice acknowledges the fence at step 24, and a
 request for the page accepted in that cycle hits the old translation at step 26. The slice fence and
 deep proofs fill no 4 KiB page within their depths, and both pass with F16 applied, so it is not
-listed for them. ``make formal-deep-mutants`` with one job passed all four of its bugs, F16 in 431 s.
-A later run with F17 added passed all five, F16 in 451 s and F17 in 58 s. In the counterexample of
+listed for them. ``make formal-deep-mutants`` with one job passed all five of its bugs in 521 s on
+commit e1ba69e at a load average of about 6, F16 taking 399 s and F17 54 s. In the counterexample of
 F17 the page is answered and filled at step 23, before
 the fence arrives at step 24, so the fence's clear reads the way from the set array, and a lookup
 accepted at step 27 hits the old translation at step 29 with an answer epoch that counts the fence.
