@@ -308,7 +308,7 @@ model alone.
 | paths run from an input port through logic to an output port in seven laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed) 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) and 40 in the request network (worst +679.4 ps routed, `s_ret_port` to `m_ret_valid`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
-| the slice proofs run without two-stage translation, at V=0 and without A/D updates, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
+| the slice proofs run without two-stage translation, at V=0, without A/D updates and without probes (their harnesses hold the probe input low), only the slice fence proof of `make formal` lets a fence's page hash to another slice and so reach the side step, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step; with one miss slot per L1 they take at most one new request while a probe is out, the probe runs at two pages with one core only, and V=1 walks have one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | the walk step's `translate` task reads `fill_next`, a signal of the block that calls it, against the rule that every RTL task and function reads only its arguments, and `make lint` waives that read in scripts/subroutine_waivers.txt | the calling block assigns `fill_next` at its top before every call, so an event-driven simulator and synthesis read the same value there. `make lint` checks every other task and function of every build on slang's elaborated design and fails on any other read outside their arguments (test plan, section Simulation builds). The read becomes an argument at the next change of the walk step, which is left out of this RTL so that its measured figures stand |
 | the layout runs (`make pnr`) have not been made on the current RTL, so every routed row comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` on commit 000881a and the reduced build by `make -C syn synth-pnr` on commit 34101ef, and its reduced build's netlist passes `make gate` (commit e1ba69e). The layout of the changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
