@@ -179,7 +179,8 @@ probe answer that waits to be picked holds ready low like a returned slot.
 
 A probe answer is judged against the fences applied since the probe was sent exactly as a slot's
 answer is, by its epoch and page class, on arrival and again in every fence cycle while it waits.
-The answer picker takes the holding register after the four slots and never in a fence cycle. A
+The answer picker takes the holding register only while no slot holds an answer, and in a fence
+cycle it answers the holding register unless that fence discards the probe answer. A
 fresh answer is returned to the core and fills the array, unless the probe was sent with nofill or
 the snapshot's address-translation fields differ from the current ones in the cycle it is answered.
 An absent answer, or one that a fence makes stale, turns the held miss back into an ordinary held
@@ -277,8 +278,17 @@ class, and otherwise returns to waiting and sends the miss again. A slot that al
 answer is judged in the fence cycle against its known page. It keeps the answer if the fence does not
 reach that page or if the stored epoch is at or after the fence's own index, and otherwise sends the
 miss again. A fence that reaches no page of a slot neither restarts it nor counts toward its restarts.
-No answer is picked in a fence cycle. The page compares read the slots' registered addresses and the
-fence descriptor only, so they add nothing to the lookup path.
+The answer picker chooses the lowest slot that holds an answer, from registered state only, so the
+answer mux and the fill data never wait for a fence compare. In a fence cycle the chosen answer
+goes to the core and fills the array unless this fence restarts its slot, that is, unless the fence
+reaches the answer's page and the answer predates it. A slot that the fence restarts is never
+answered, and no other slot is answered in that cycle. The fence compare therefore reaches only the
+answer's valid bit and the fill enable, through the page class select of the chosen slot and two
+gates. In the array the fence clear is applied before the fill. The fill takes its victim even when
+the fence matches the entry there, and it clears every other entry that its page overlaps, as in
+any cycle. An answer that the fence cannot restart was taken after the fence or lies outside its
+reach, so an entry filled from it needs no clear by that fence. The page compares read the slots'
+registered addresses and the fence descriptor only, so they add nothing to the lookup path.
 
 Epochs are five bits wide and compared by the sign of their difference modulo 32, so the comparison is
 exact while the two epochs lie less than 16 apart. A slice runs at most eight fences ahead of the L1s,

@@ -540,3 +540,54 @@ step shares stage 1 with one new request in every slice that the page does not h
      - None needed. The walk reads the tables as the fence found them, and the MSHR is judged
        against the fence as one that entered after it, which can only refuse a fill.
      - ``top_fence_step_miss_same_cycle``, ``unit_l2_slice_fence_step`` (case ``fence_step_miss``)
+
+Later review: L1 answers in fence cycles
+----------------------------------------
+
+Under bursts of single-page fences from eight cores, an L1 answered no returned miss in a cycle in
+which it applied a phase-2 fence, so a returned answer waited through every fence of a burst. The
+change that lets such an answer go out in the fence cycle was reviewed in the same way before it
+was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - Eight single-page fences reach an L1 back to back while four returned slots wait. No answer
+       leaves for eight cycles, and the L2-hit latency at the 99th percentile reaches 15 cycles
+       against the target of 14.
+     - Medium
+     - The picker answers a returned slot in a fence cycle unless that fence restarts it, and the
+       holding register likewise.
+     - ``unit_l1_tlb_fence_burst``, ``unit_l1_tlb_fence_answer_uncovered`` and the live fence runs
+   * - Slot 0 holds an answer for page P taken before fence F, which covers P. Slot 0 is picked in
+       the cycle F is applied, answered and filled, and the entry outlives F's done pulse.
+     - High
+     - A slot that the fence restarts is never answered or filled in that cycle. The picker's
+       choice is cancelled instead, and no other slot is answered then.
+     - ``unit_l1_tlb_fence_answer_mixed``, ``unit_l1_tlb_fence_answer_probe``, the L1 checker's
+       ``a_fence_answer_not_restarted`` and ``a_fence_beats_fill``
+   * - F covers P, but the slice took the answer for P after F entered it. Cancelling every
+       covered answer in the fence cycle would restart a fresh answer for nothing.
+     - Low
+     - A covered answer whose epoch includes F is answered and filled in the fence cycle.
+     - ``unit_l1_tlb_fence_answer_fresh``
+   * - Every entry is valid and the victim of a fill in a fence cycle is an entry that the fence
+       matches. A clear applied after the fill would remove the new entry, and one computed from
+       the cleared bits would pick another victim and evict a second entry.
+     - Medium
+     - The fence clear is applied first and the fill writes its victim over it. The victim and the
+       overlap clear read the valid bits from before the fence.
+     - ``unit_l1_tlb_fence_fill_victim``, the L1 checker's ``a_fence_clears_by_rule`` with the fill
+       of the same cycle
+   * - Choosing among the slots that the fence does not restart would put the page class compare in
+       front of the priority pick and the answer mux, on the path to the fill data and the response
+       register.
+     - Medium
+     - The choice reads registered state only. The fence reaches the answer valid bit and the fill
+       enable through the chosen slot's class select and two gates.
+     - ``make synth`` timing report, not yet run for this change

@@ -138,12 +138,12 @@ module dz_l1_tlb_chk #(
   // Fence stream as this L1 sees it, counted without wrap
   longint                   fence_count;
   longint                   fence_index;
-  longint                   send_epoch      [SLOTS+1];
-  longint                   send_index      [SLOTS+1];
-  logic                     slot_virt       [SLOTS+1];
-  logic   [ `DZ_ASID_W-1:0] slot_asid       [SLOTS+1];
-  logic   [ `DZ_VMID_W-1:0] slot_vmid       [SLOTS+1];
-  logic   [  `DZ_VPN_W-1:0] slot_vpn        [SLOTS+1];
+  longint                   send_epoch        [SLOTS+1];
+  longint                   send_index        [SLOTS+1];
+  logic                     slot_virt         [SLOTS+1];
+  logic   [ `DZ_ASID_W-1:0] slot_asid         [SLOTS+1];
+  logic   [ `DZ_VMID_W-1:0] slot_vmid         [SLOTS+1];
+  logic   [  `DZ_VPN_W-1:0] slot_vpn          [SLOTS+1];
   bit     [        SLOTS:0] slot_live;
   int                       probes_out;
   int                       probe_returns;
@@ -151,11 +151,11 @@ module dz_l1_tlb_chk #(
   logic                     probe_fall_ok;
   logic                     held_tag_alone;
   logic                     slot_returned;
-  longint                   answer_epoch    [SLOTS+1];
-  logic   [`DZ_FAULT_W-1:0] answer_fault    [SLOTS+1];
-  logic   [ `DZ_SIZE_W-1:0] answer_size     [SLOTS+1];
-  logic   [ `DZ_SIZE_W-1:0] answer_leaf     [SLOTS+1];
-  int                       restarts        [  SLOTS];
+  longint                   answer_epoch      [SLOTS+1];
+  logic   [`DZ_FAULT_W-1:0] answer_fault      [SLOTS+1];
+  logic   [ `DZ_SIZE_W-1:0] answer_size       [SLOTS+1];
+  logic   [ `DZ_SIZE_W-1:0] answer_leaf       [SLOTS+1];
+  int                       restarts          [  SLOTS];
   logic                     epochs_ok;
   logic                     window_ok;
   logic                     answer_ok;
@@ -167,6 +167,8 @@ module dz_l1_tlb_chk #(
   logic   [    ENTRIES-1:0] valid_after_reg;
   logic   [    ENTRIES-1:0] apart_reg;
   logic                     fence_one_page;
+  logic                     answer_fenced_now;
+  logic                     answer_released;
 
   // Address space covered by a fence, restated apart from the RTL
   function automatic logic space_of(fence_rec_t f, logic virt, logic [`DZ_ASID_W-1:0] asid,
@@ -377,6 +379,29 @@ module dz_l1_tlb_chk #(
         end
         log_ok = log_ok && log_holds(fences, answer_epoch[k], send_index[k]);
       end
+    end
+  end
+
+  // Find an answer that this cycle's fence reaches and that predates it
+  // Such an answer is restarted by the fence, so it must be neither answered nor filled.
+  always_comb begin
+    int k;
+    answer_fenced_now = 1'b0;
+    answer_released   = 1'b1;
+    if (answer_valid) begin
+      k = answer_hold ? HOLD : int'(answer_slot);
+      answer_fenced_now = fence_valid && (fence_index > answer_epoch[k]) && reaches_page(
+        fence_now,
+        slot_virt[k],
+        slot_asid[k],
+        slot_vmid[k],
+        slot_vpn[k],
+        answer_fault[k],
+        answer_size[k],
+        answer_leaf[k]
+      );
+      answer_released = answer_hold ? (probe_state_next == PROBE_IDLE) :
+          (slot_state_next[answer_slot] == SLOT_FREE);
     end
   end
 
@@ -592,10 +617,31 @@ module dz_l1_tlb_chk #(
   // Evaluate the rule at the clock edge, because an always_comb block does not wake on the entry
   // fields that entry_rule and entry_offset read outside their arguments, and a refilled entry
   // would otherwise keep the result of the page it held before.
+  // A fill in the fence cycle takes its victim whatever the fence matched there, and clears every
+  // other entry that one lookup could match with the new page.
   always @(posedge clk) begin
+    logic meets_fill;
     for (int i = 0; i < ENTRIES; i++) begin
-      valid_after_reg[i] <= entry_valid[i] && !entry_rule(i);
-      apart_reg[i] <= entry_valid[i] && ((longint'(fence_vpn) & ~entry_offset(
+      meets_fill = fill_valid && !fill_slot[i] && lookups_meet(
+        entry_virt[i],
+        entry_global[i],
+        entry_asid[i],
+        entry_vmid[i],
+        entry_s1bare[i],
+        entry_vpn[i],
+        entry_size[i],
+        fill_virt,
+        fill_global,
+        fill_asid,
+        fill_vmid,
+        fill_s1bare,
+        fill_vpn,
+        fill_size
+      );
+      valid_after_reg[i] <= (entry_valid[i] && !entry_rule(
+          i
+      ) && !meets_fill) || (fill_valid && fill_slot[i]);
+      apart_reg[i] <= entry_valid[i] && !meets_fill && ((longint'(fence_vpn) & ~entry_offset(
           i
       )) != (longint'(entry_vpn[i]) & ~entry_offset(
           i
@@ -773,7 +819,18 @@ module dz_l1_tlb_chk #(
   a_ack_has_fence :
   assert property (@(posedge clk) disable iff (rst) fence_ack |-> $past(fence_valid));
   a_fence_beats_fill :
-  assert property (@(posedge clk) disable iff (rst) !(fill_valid && fence_valid));
+  assert property (@(posedge clk) disable iff (rst) fill_valid |-> !answer_fenced_now);
+  a_fence_answer_not_restarted :
+  assert property (@(posedge clk) disable iff (rst)
+                   answer_valid && fence_valid |-> !answer_fenced_now && answer_released);
+  a_answer_releases_entry :
+  assert property (@(posedge clk) disable iff (rst) answer_valid |-> answer_released);
+  c_answer_in_fence_cycle :
+  cover property (@(posedge clk) disable iff (rst) answer_valid && fence_valid);
+  c_fill_in_fence_cycle :
+  cover property (@(posedge clk) disable iff (rst) fill_valid && fence_valid);
+  c_probe_answer_in_fence_cycle :
+  cover property (@(posedge clk) disable iff (rst) answer_hold && fence_valid);
   a_fence_clears_by_rule :
   assert property (@(posedge clk) disable iff (rst) fence_valid |=> entry_valid == valid_after_reg);
   a_single_page_fence_exact :

@@ -249,8 +249,12 @@ module dz_l1_slots #(
   reg  [ `DZ_SLOT_W-1:0] send_index;
   reg  [ `DZ_SLOT_W-1:0] send_pointer_reg;
   reg  [ `DZ_SLOT_W-1:0] send_pointer_next;
+  reg                    pick_first;
   reg                    pick_valid;
   reg  [ `DZ_SLOT_W-1:0] answer_slot;
+  wire [  NUM_SLOTS-1:0] slot_restart_held;
+  wire                   probe_restart_held;
+  wire                   answer_hold_first;
   wire                   answer_hold;
 
   // Answered slot or holding register
@@ -431,27 +435,36 @@ module dz_l1_slots #(
       credit_free[hold_req_reg[REQ_SLICE_LO+:`DZ_SLICE_W]];
   assign probe_send = probe_ready && !send_valid;
 
-  // Pick a returned slot to answer, never in a fence cycle, because the fence may restart it
+  // Pick the first returned slot to answer
+  // The choice reads registered state only, so the fence compare never reaches the answer mux.
+  // A fence that restarts the chosen slot cancels the answer for this cycle, and the slot is sent
+  // again. Every other fence leaves the answer and its fill in place.
   always @* begin : pick_answer
     integer k;
-    pick_valid  = 1'b0;
+    pick_first  = 1'b0;
     answer_slot = {`DZ_SLOT_W{1'b0}};
     for (k = NUM_SLOTS - 1; k >= 0; k = k - 1) begin
       if (slot_returned[k]) begin
-        pick_valid  = !fence_valid;
+        pick_first  = 1'b1;
         answer_slot = k[`DZ_SLOT_W-1:0];
       end
     end
+    pick_valid = pick_first && !slot_restart_held[answer_slot];
   end
 
-  // Answer the probe after every returned slot, never in a fence cycle
-  assign answer_hold = (probe_state_reg == PROBE_BACK) && !fence_valid &&
+  // Find the returned slots and the probe answer that this cycle's fence restarts
+  assign slot_restart_held = held_covered & ~held_fresh;
+  assign probe_restart_held = probe_held_covered && !probe_held_fresh;
+
+  // Answer the probe after every returned slot, unless this cycle's fence restarts it
+  assign answer_hold_first = (probe_state_reg == PROBE_BACK) &&
       (slot_returned == {NUM_SLOTS{1'b0}});
+  assign answer_hold = answer_hold_first && !probe_restart_held;
   assign answer_valid = pick_valid || answer_hold;
 
   // Unpack the answered slot or holding register
-  assign answer_req = answer_hold ? hold_req_reg : slot_req_reg[answer_slot];
-  assign answer_ret = answer_hold ? probe_ret_reg : slot_ret_reg[answer_slot];
+  assign answer_req = answer_hold_first ? hold_req_reg : slot_req_reg[answer_slot];
+  assign answer_ret = answer_hold_first ? probe_ret_reg : slot_ret_reg[answer_slot];
   assign answer_tag = answer_req[REQ_TAG_LO+:TAG_W];
   assign answer_fault = answer_ret[RET_FAULT_LO+:`DZ_FAULT_W];
   assign answer_ok = answer_fault == `DZ_FAULT_NONE;
@@ -469,7 +482,7 @@ module dz_l1_slots #(
 
   // Fill only a clean, fresh translation
   // A probe answer also stays out of the array when the context changed while the probe was out.
-  assign answer_nofill = answer_hold ? (probe_nofill_reg || hold_stale) :
+  assign answer_nofill = answer_hold_first ? (probe_nofill_reg || hold_stale) :
       slot_nofill_reg[answer_slot];
   assign fill_valid = answer_valid && answer_ok && answer_ret[RET_FILL] && !answer_nofill;
 
@@ -612,7 +625,7 @@ module dz_l1_slots #(
         end
       end
       PROBE_BACK: begin
-        if (probe_held_covered && !probe_held_fresh) begin
+        if (probe_restart_held) begin
           probe_state_next = PROBE_DONE;
         end else if (answer_hold) begin
           hold_valid_next  = 1'b0;
@@ -671,7 +684,7 @@ module dz_l1_slots #(
           end
         end
         default: begin
-          if (held_covered[k] && !held_fresh[k]) begin
+          if (slot_restart_held[k]) begin
             slot_state_next[k] = SLOT_WAIT;
             slot_restart[k] = 1'b1;
           end else if (pick_valid && (answer_slot == k[`DZ_SLOT_W-1:0])) begin

@@ -563,6 +563,8 @@ module dz_l1_tlb_fv #(
         cover (star_done && m_rsp_valid && !event_hit && (m_rsp_fault == `DZ_FAULT_NONE));
         // A response with no request accepted in the cycle before comes from a miss slot
         c_kept_beside_fence : cover (star_done && m_rsp_valid && rsp_beside && !req_accepted);
+        // A slot answered in the watched fence's own cycle responds in the next one
+        c_answer_in_fence_cycle : cover (star_seen && !star_acked && m_rsp_valid && !req_accepted);
         c_fresh_return_after_fence :
         cover (star_acked && s_ret_valid[0] && !ret_marked[0] &&
                                             slot_early[s_ret_slot[0+:`DZ_SLOT_W]] &&

@@ -288,6 +288,7 @@ module l1_tlb_bench
   longint             probe_absents;
   longint             probe_fallbacks;
   longint             probe_answers;
+  longint             victim_fenced;
   longint             reset_end;
   int                 open_misses;
   bit                 previous_rst;
@@ -329,6 +330,7 @@ module l1_tlb_bench
     probe_absents = 0;
     probe_fallbacks = 0;
     probe_answers = 0;
+    victim_fenced = 0;
     probe_hit_percent = 50;
     park_slots = 0;
     foreach (release_slot[k]) release_slot[k] = 0;
@@ -1038,6 +1040,14 @@ module l1_tlb_bench
     end
     previous_ctx = ctx;
     cyc = cyc + 1;
+  end
+
+  // Count fills whose victim entry the fence of the same cycle clears
+  always @(posedge clk) begin
+    if (!rst && dut.fill_valid && fence_valid &&
+        ((dut.array.victim & dut.array.fence_hit & dut.array.valid_reg) != '0)) begin
+      victim_fenced++;
+    end
   end
 
   // Find a free tag

@@ -2170,6 +2170,399 @@ task automatic test_random_probe(int count);
   end_test("random_probe");
 endtask
 
+// Send one load with the slices held and return the slot it took
+task automatic send_parked(bit [63:0] va, ctx_t c, output int slot);
+  longint base_sends = sends;
+  hold_all(1);
+  push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+  wait_sends(base_sends + 1, 200);
+  slot = slot_of_vpn(va[58:12]);
+endtask
+
+// Cycle of the response to a load of a VA after a log mark, or -1
+function automatic longint answered_at(bit [63:0] va, int mark);
+  for (int i = mark; i < response_log.size(); i++) begin
+    if (requests[response_log[i].tag].va == va) return response_log[i].answered;
+  end
+  return -1;
+endfunction
+
+// Single-page fence of another address space, or of a page apart from the answer's page
+function automatic fence_t fence_apart(bit [63:0] va, ctx_t c, bit other_space);
+  ret_t   ret = translate(va[58:12], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
+  fence_t f = fence_at_page(`DZ_FENCE_SFENCE, va[58:12], 0, c);
+  if (other_space) f.asid = f.asid ^ 16'h100;
+  else f.vpn = other_page(va[58:12], ret.size);
+  return f;
+endfunction
+
+// Answer returned in the cycle before a fence that cannot restart it: it is answered in the fence
+// cycle, fills the array and is then found by a lookup
+task automatic test_fence_answer_uncovered();
+  ctx_t c = load_context(16'h3B);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  fence_t f;
+  int slot;
+  int mark;
+  longint at;
+  longint got;
+  longint base_resends;
+  bit hit;
+  begin_test("fence_answer_uncovered");
+  for (int round = 0; round < 8; round++) begin
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    f = fence_apart(va, c, round % 2 == 0);
+    mark = response_log.size();
+    base_resends = resends;
+    send_parked(va, c, slot);
+    at   = cyc + 64'(fence_lead) + 3;
+    f.at = at;
+    fence_queue.push_back(f);
+    set_due(slot, at - 1);
+    hold_all(0);
+    while (cyc <= at + 1) @(negedge clk);
+    if (outdated(slots[slot], at))
+      fail($sformatf("round %0d: model says the fence reaches", round));
+    wait_idle(500);
+    got = answered_at(va, mark);
+    if (got != at + 1) begin
+      fail($sformatf(
+           "round %0d: response in cycle %0d, want %0d (fence in %0d)", round, got, at + 1, at));
+    end
+    if (resends != base_resends) fail($sformatf("round %0d: answer restarted", round));
+    probe(va, 0, c, hit);
+    if (!hit) fail($sformatf("round %0d: answer filled in the fence cycle not found", round));
+  end
+  end_test("fence_answer_uncovered");
+endtask
+
+// An answer that predates a covering fence and lands with an uncovered one in the fence cycle:
+// the covered slot is restarted, never answered, and the uncovered one is answered
+task automatic test_fence_answer_mixed();
+  ctx_t c = load_context(16'h3C);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] kept_va;
+  bit [63:0] fenced_va;
+  bit [63:0] first_va;
+  bit [63:0] second_va;
+  fence_t f;
+  int kept_slot;
+  int fenced_slot;
+  int slot;
+  int mark;
+  longint at;
+  longint got;
+  longint base_resends;
+  longint base_sends;
+  bit hit;
+  begin_test("fence_answer_mixed");
+  retake_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    kept_va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(kept_va[58:12]);
+    do begin
+      fenced_va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    end while (slice_of(
+        fenced_va[58:12], NUM_SLICES
+    ) == slice_of(
+        kept_va[58:12], NUM_SLICES
+    ));
+    avoid.push_back(fenced_va[58:12]);
+
+    // Take the lower slot with the kept answer in even rounds, with the fenced one in odd rounds
+    first_va = (round % 2 == 0) ? kept_va : fenced_va;
+    second_va = (round % 2 == 0) ? fenced_va : kept_va;
+    mark = response_log.size();
+    base_resends = resends;
+    base_sends = sends;
+    send_parked(first_va, c, slot);
+    send_parked(second_va, c, slot);
+    kept_slot = slot_of_vpn(kept_va[58:12]);
+    fenced_slot = slot_of_vpn(fenced_va[58:12]);
+    at = cyc + 64'(fence_lead) + 3;
+    f = fence_at_page(`DZ_FENCE_SFENCE, fenced_va[58:12], 0, c);
+    f.at = at;
+    fence_queue.push_back(f);
+    set_due(kept_slot, at - 1);
+    set_due(fenced_slot, at - 1);
+    hold_all(0);
+    wait_idle(500);
+    got = answered_at(kept_va, mark);
+    if ((kept_slot < fenced_slot) ? (got != at + 1) : (got < 0 || got > at + 2)) begin
+      fail(
+          $sformatf(
+          "round %0d: kept answer of slot %0d in cycle %0d, fence in %0d", round, kept_slot, got, at
+          ));
+    end
+    if (resends != base_resends + 1) begin
+      fail($sformatf("round %0d: %0d restarts, want 1", round, resends - base_resends));
+    end
+    if (sends != base_sends + 3)
+      fail($sformatf("round %0d: %0d sends, want 3", round, sends - base_sends));
+    probe(kept_va, 0, c, hit);
+    if (!hit) fail($sformatf("round %0d: kept answer not filled", round));
+  end
+  end_test("fence_answer_mixed");
+endtask
+
+// An answer taken after a covering fence is fresh: it is answered in the fence cycle and filled
+task automatic test_fence_answer_fresh();
+  ctx_t c = load_context(16'h3D);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  fence_t f;
+  int slot;
+  int mark;
+  longint at;
+  longint got;
+  longint base_resends;
+  longint base_retakes;
+  bit hit;
+  begin_test("fence_answer_fresh");
+  retake_percent = 100;
+  for (int round = 0; round < 8; round++) begin
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    f = fence_at_page(`DZ_FENCE_SFENCE, va[58:12], 0, c);
+    mark = response_log.size();
+    base_resends = resends;
+    base_retakes = retakes;
+    send_parked(va, c, slot);
+    at   = cyc + 64'(fence_lead) + 3;
+    f.at = at;
+    fence_queue.push_back(f);
+    set_due(slot, at - 1);
+    hold_all(0);
+    while (cyc <= at + 1) @(negedge clk);
+    if (retakes != base_retakes + 1) fail($sformatf("round %0d: answer not taken again", round));
+    if (outdated(slots[slot], at))
+      fail($sformatf("round %0d: model says the answer is stale", round));
+    wait_idle(500);
+    got = answered_at(va, mark);
+    if (got != at + 1) begin
+      fail($sformatf("round %0d: response in cycle %0d, want %0d", round, got, at + 1));
+    end
+    if (resends != base_resends) fail($sformatf("round %0d: fresh answer restarted", round));
+    probe(va, 0, c, hit);
+    if (!hit) fail($sformatf("round %0d: fresh answer not filled", round));
+  end
+  end_test("fence_answer_fresh");
+endtask
+
+// Probe answer in a fence cycle: answered there and filled when the fence cannot restart it, and
+// discarded, never answered, when it predates a fence that reaches its page
+task automatic test_fence_answer_probe();
+  ctx_t c = load_context(16'h3E);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  fence_t f;
+  longint base_probes;
+  longint base_answers;
+  longint base_fallbacks;
+  longint at;
+  longint got;
+  int mark;
+  bit fresh;
+  bit stale;
+  bit hit;
+  begin_test("fence_answer_probe");
+  probe_hit_percent = 100;
+  for (int round = 0; round < 9; round++) begin
+    fresh = round % 3 == 1;
+    stale = round % 3 == 2;
+    retake_percent = fresh ? 100 : 0;
+    park_four(c, avoid);
+    va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+    avoid.push_back(va[58:12]);
+    f = (fresh || stale) ? fence_at_page(`DZ_FENCE_SFENCE, va[58:12], 0, c) :
+        fence_apart(va, c, round % 4 == 0);
+    base_probes = probes;
+    base_answers = probe_answers;
+    base_fallbacks = probe_fallbacks;
+    mark = response_log.size();
+    send_held(va, c, base_probes);
+    at   = cyc + 64'(fence_lead) + 3;
+    f.at = at;
+    fence_queue.push_back(f);
+    set_due(HOLD, at - 1);
+    wait_cycles(12);
+    got = answered_at(va, mark);
+    if (stale ? (got >= 0 && got <= at + 1) : (got != at + 1)) begin
+      fail($sformatf(
+           "round %0d: probe answer in cycle %0d, fence in %0d, stale %0d", round, got, at, stale));
+    end
+    if (probe_answers != base_answers + 64'(!stale)) begin
+      fail($sformatf("round %0d: %0d probe answers", round, probe_answers - base_answers));
+    end
+    park_slots = 0;
+    wait_idle(500);
+    if (probe_fallbacks != base_fallbacks + 64'(stale)) begin
+      fail($sformatf(
+           "round %0d: %0d probe answers discarded", round, probe_fallbacks - base_fallbacks));
+    end
+    probe(va, 0, c, hit);
+    if (!hit) fail($sformatf("round %0d: probe answer not filled", round));
+  end
+  end_test("fence_answer_probe");
+endtask
+
+// Fill in a fence cycle whose victim the fence also clears: the new page is found, the fenced
+// page is gone
+task automatic test_fence_fill_victim();
+  ctx_t c = load_context(16'h3F);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] va;
+  bit [63:0] oldest;
+  fence_t f;
+  int slot;
+  int mark;
+  longint at;
+  longint base_cases;
+  bit hit;
+  begin_test("fence_fill_victim");
+
+  // Fill every entry from empty, so that the first page filled is the next victim
+  mark = response_log.size();
+  for (int i = 0; i < ENTRIES; i++) begin
+    do begin
+      va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, `DZ_SIZE_4K, avoid);
+    end while (!plain_page(
+        va[58:12], c
+    ));
+    avoid.push_back(va[58:12]);
+    push_request(va, `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c, 0);
+  end
+  // Take the first answer's address before its tag is used again
+  while (response_log.size() == mark) @(posedge clk);
+  oldest = requests[response_log[mark].tag].va;
+  wait_idle(5000);
+  if (response_log.size() != mark + ENTRIES) fail("array fill incomplete");
+
+  // Fill a new page in the cycle of a fence of the oldest page
+  va = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, `DZ_SIZE_4K, avoid);
+  avoid.push_back(va[58:12]);
+  base_cases = victim_fenced;
+  send_parked(va, c, slot);
+  at = cyc + 64'(fence_lead) + 3;
+  f = fence_at_page(`DZ_FENCE_SFENCE, oldest[58:12], 0, c);
+  f.range = 1;
+  f.at = at;
+  fence_queue.push_back(f);
+  set_due(slot, at - 1);
+  hold_all(0);
+  wait_idle(500);
+  if (victim_fenced != base_cases + 1) begin
+    fail($sformatf("%0d fills took a victim the fence cleared, want 1", victim_fenced - base_cases
+         ));
+  end
+  probe(va, 0, c, hit);
+  if (!hit) fail("page filled in the fence cycle not found");
+  probe(oldest, 0, c, hit);
+  if (hit) fail("fenced page still hits");
+  end_test("fence_fill_victim");
+endtask
+
+// Eight fences back to back while answers land one per cycle: every answer that no fence
+// restarts is answered in the cycle after it lands, and a restarted one is sent again
+// The model decides which answers a fence reaches. Every fence of the slots' own address space
+// leaves their answers older than it, so each fence that reaches an answer by the cycle it would
+// be answered restarts it.
+task automatic test_fence_burst();
+  ctx_t c = load_context(16'h40);
+  bit [`DZ_VPN_W-1:0] avoid[$];
+  bit [63:0] vas[SLOTS];
+  ret_t rets[SLOTS];
+  int slot_of[SLOTS];
+  longint due[SLOTS];
+  bit restart[SLOTS];
+  fence_t burst[8];
+  int stale_index;
+  int want_restarts;
+  int mark;
+  int flowed = 0;
+  longint at;
+  longint got;
+  longint base_resends;
+  bit want_hit;
+  bit hit;
+  begin_test("fence_burst");
+  retake_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    stale_index = (round % 2 == 0) ? -1 : urange(0, SLOTS - 1);
+    mark = response_log.size();
+    base_resends = resends;
+    for (int i = 0; i < SLOTS; i++) begin
+      vas[i] = find_page(0, c, `DZ_ACC_LOAD, `DZ_PRIV_S, -1, avoid);
+      avoid.push_back(vas[i][58:12]);
+      rets[i] = translate(vas[i][58:12], `DZ_ACC_LOAD, `DZ_PRIV_S, 0, c);
+      send_parked(vas[i], c, slot_of[i]);
+    end
+    at = cyc + 64'(fence_lead) + 3;
+    for (int n = 0; n < 8; n++) begin
+      burst[n] = fence_apart(vas[n%SLOTS], c, n % 3 == 0);
+      if (n == 2 && stale_index >= 0) begin
+        burst[n] = fence_at_page(`DZ_FENCE_SFENCE, vas[stale_index][58:12], 0, c);
+      end
+      burst[n].at = at + 64'(n);
+      fence_queue.push_back(burst[n]);
+    end
+    want_restarts = 0;
+    for (int i = 0; i < SLOTS; i++) begin
+      due[i] = at - 1 + 64'(i);
+      set_due(slot_of[i], due[i]);
+      restart[i] = 0;
+      foreach (burst[n]) begin
+        if (burst[n].at <= due[i] + 1 && fence_reaches_answer(
+                burst[n], 0, c, vas[i][58:12], rets[i]
+            )) begin
+          restart[i] = 1;
+        end
+      end
+      want_restarts += int'(restart[i]);
+    end
+    hold_all(0);
+    wait_idle(500);
+    for (int i = 0; i < SLOTS; i++) begin
+      got = answered_at(vas[i], mark);
+      if (restart[i] ? (got >= 0 && got <= due[i] + 2) : (got != due[i] + 2)) begin
+        fail($sformatf(
+             "round %0d: answer %0d in cycle %0d, restart %0d, landed in %0d",
+             round,
+             i,
+             got,
+             restart[i],
+             due[i]
+             ));
+      end
+      if (!restart[i] && got > at) flowed++;
+    end
+    if (resends != base_resends + 64'(want_restarts)) begin
+      fail($sformatf(
+           "round %0d: %0d restarts, want %0d", round, resends - base_resends, want_restarts));
+    end
+    // An answer filled before a later fence of the burst that clears its entry is gone
+    for (int i = 0; i < SLOTS; i++) begin
+      want_hit = 1;
+      foreach (burst[n]) begin
+        if (!restart[i] && burst[n].at > due[i] + 1 && rule_clears(
+                burst[n], held_entry(vas[i], 0, c)
+            )) begin
+          want_hit = 0;
+        end
+      end
+      probe(vas[i], 0, c, hit);
+      if (hit != want_hit) begin
+        fail($sformatf("round %0d: answer %0d hit %0d, want %0d", round, i, hit, want_hit));
+      end
+    end
+  end
+  $display("[%s] %0d: fence_burst: %0d answers returned during the fences", NAME, cyc, flowed);
+  if (flowed == 0) fail("no answer returned during a fence burst");
+  end_test("fence_burst");
+endtask
+
 // Run one named case
 task automatic run_named(string name, int random_count);
   case (name)
@@ -2183,6 +2576,12 @@ task automatic run_named(string name, int random_count);
     "probe_ready": test_probe_ready();
     "probe_sweep": test_probe_sweep();
     "random_probe": test_random_probe(random_count);
+    "fence_answer_uncovered": test_fence_answer_uncovered();
+    "fence_answer_mixed": test_fence_answer_mixed();
+    "fence_answer_fresh": test_fence_answer_fresh();
+    "fence_answer_probe": test_fence_answer_probe();
+    "fence_fill_victim": test_fence_fill_victim();
+    "fence_burst": test_fence_burst();
     default: begin
       $display("[%s] ERROR: no test %s", NAME, name);
       failed++;
@@ -2226,6 +2625,12 @@ task automatic run_all(int random_count);
   test_probe_no_credit();
   test_probe_ready();
   test_probe_sweep();
+  test_fence_answer_uncovered();
+  test_fence_answer_mixed();
+  test_fence_answer_fresh();
+  test_fence_answer_probe();
+  test_fence_fill_victim();
+  test_fence_burst();
   test_random(random_count);
   test_random_probe(random_count / 4);
   done = 1;
