@@ -283,12 +283,13 @@ answer mux and the fill data never wait for a fence compare. In a fence cycle th
 goes to the core and fills the array unless this fence restarts its slot, that is, unless the fence
 reaches the answer's page and the answer predates it. A slot that the fence restarts is never
 answered, and no other slot is answered in that cycle. The fence compare therefore reaches only the
-answer's valid bit and the fill enable, through the page class select of the chosen slot and two
-gates. In the array the fence clear is applied before the fill. The fill takes its victim even when
-the fence matches the entry there, and it clears every other entry that its page overlaps, as in
-any cycle. An answer that the fence cannot restart was taken after the fence or lies outside its
-reach, so an entry filled from it needs no clear by that fence. The page compares read the slots'
-registered addresses and the fence descriptor only, so they add nothing to the lookup path.
+answer's valid bit and the fill enable, through the chosen slot's page class select and a few gates.
+The array applies the fill enable as the last select of its valid and recently used bits, and it
+applies the fence clear before the fill. The fill takes its victim even when the fence matches the
+entry there, and it clears every other entry that its page overlaps, as in any cycle. An answer
+that the fence cannot restart was taken after the fence or lies outside its reach, so an entry
+filled from it needs no clear by that fence. The page compares read the slots' registered addresses
+and the fence descriptor only, so they add nothing to the lookup path.
 
 Epochs are five bits wide and compared by the sign of their difference modulo 32, so the comparison is
 exact while the two epochs lie less than 16 apart. A slice runs at most eight fences ahead of the L1s,

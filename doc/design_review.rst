@@ -589,5 +589,6 @@ was built.
        register.
      - Medium
      - The choice reads registered state only. The fence reaches the answer valid bit and the fill
-       enable through the chosen slot's class select and two gates.
+       enable through the chosen slot's class select and a few gates. The array forms its recently
+       used bits for a fill and for a lookup apart and picks one by the fill enable last.
      - ``make synth`` timing report, not yet run for this change

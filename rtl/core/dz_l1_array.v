@@ -103,6 +103,8 @@ module dz_l1_array #(
   reg  [    ENTRIES-1:0] valid_next;
   reg  [    ENTRIES-1:0] used_reg;
   reg  [    ENTRIES-1:0] used_next;
+  reg  [    ENTRIES-1:0] used_fill;
+  reg  [    ENTRIES-1:0] used_lookup;
   reg  [    ENTRIES-1:0] virt_reg;
   reg  [    ENTRIES-1:0] global_reg;
   reg  [    ENTRIES-1:0] s1bare_reg;
@@ -281,16 +283,18 @@ module dz_l1_array #(
   end
 
   // Update recently used bits
+  // Form the fill and the lookup update apart and pick one last, because the fill valid bit can
+  // arrive late from a fence compare in the miss slots.
   always @* begin
-    used_next = used_reg;
-    if (fill_valid) begin
-      used_next = used_reg | victim;
-    end else if (lookup_valid) begin
-      used_next = used_reg | hit_vector;
+    used_fill = used_reg | victim;
+    if (&used_fill) begin
+      used_fill = victim;
     end
-    if (&used_next) begin
-      used_next = fill_valid ? victim : hit_vector;
+    used_lookup = lookup_valid ? (used_reg | hit_vector) : used_reg;
+    if (&used_lookup) begin
+      used_lookup = hit_vector;
     end
+    used_next = fill_valid ? used_fill : used_lookup;
   end
 
   // Registers
