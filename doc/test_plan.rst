@@ -42,6 +42,22 @@ Unit tests
        across it to page 0, and ``sv57_local`` checks the Sv57 canonical rule and the guest page
        faults that report the whole virtual address.
 
+       The cases of answers in fence cycles run alone as ``unit_l1_tlb_fence_answer_uncovered``,
+       ``fence_answer_mixed``, ``fence_answer_fresh``, ``fence_answer_probe``,
+       ``fence_fill_victim`` and ``fence_burst``. ``fence_answer_uncovered`` lands an answer in the
+       cycle before a single-page fence of another address space or of another page, and expects it
+       answered in the fence cycle, filled and then hit. ``fence_answer_mixed`` lands an answer that
+       predates a covering fence together with one that the fence does not reach, in either slot
+       order, and expects the covered slot sent again and never answered and the other answered.
+       ``fence_answer_fresh`` expects an answer taken after a covering fence answered and filled in
+       that fence's cycle. ``fence_answer_probe`` does the same for the holding register's probe
+       answer, which must be discarded, never answered, when it predates a fence that reaches its
+       page. ``fence_fill_victim`` fills a page in the cycle of a fence of the entry that the fill
+       replaces, and expects the new page found and the fenced one gone. ``fence_burst`` presents
+       eight fences back to back while answers land one per cycle, and expects every answer that the
+       reference model says no fence restarts answered in the cycle after it lands, the others sent
+       again, and entries that a later fence of the burst clears gone.
+
        The probe cases also run alone as ``unit_l1_tlb_probe_hit``, ``probe_absent``,
        ``probe_fence``, ``probe_context``, ``probe_reset``, ``probe_meet``, ``probe_no_credit``,
        ``probe_ready``, ``probe_sweep`` and ``random_probe``. In each the
@@ -2057,6 +2073,9 @@ checked in simulation only, by the twin checker below and by the scoreboard.
    * - F17: F16 in task ``late`` of the exact clear proof
      - slice exact ``a_no_stale_after_fence`` (task ``late``)
      - fails at step 29
+   * - F18: the L1 answers a returned slot in a fence cycle even when that fence restarts it
+     - L1 ``a_no_stale_after_fence``
+     - fails at step 8
 
 F5 to F8 are faults at the slice's ports, written into the copy of the harness, because the proofs
 and their bugs are written from the specification and the module ports alone. F9 changes the stage-1
