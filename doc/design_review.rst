@@ -546,8 +546,8 @@ Later review: L1 answers in fence cycles
 
 Under bursts of single-page fences from eight cores, an L1 answered no returned miss in a cycle in
 which it applied a phase-2 fence, so a returned answer waited through every fence of a burst. The
-change that lets such an answer go out in the fence cycle was reviewed in the same way before it
-was built.
+rows below give the cases worked through for the change that lets such an answer go out in the
+fence cycle.
 
 .. list-table::
    :header-rows: 1
@@ -563,7 +563,8 @@ was built.
      - Medium
      - The picker answers a returned slot in a fence cycle unless that fence restarts it, and the
        holding register likewise.
-     - ``unit_l1_tlb_fence_burst``, ``unit_l1_tlb_fence_answer_uncovered`` and the live fence runs
+     - ``unit_l1_tlb_fence_burst``, ``unit_l1_tlb_fence_answer_uncovered``,
+       ``top_fence_step_hits_in_burst`` and ``top_perf_fence_burst_single`` of ``make perf-live``
    * - Slot 0 holds an answer for page P taken before fence F, which covers P. Slot 0 is picked in
        the cycle F is applied, answered and filled, and the entry outlives F's done pulse.
      - High
