@@ -27,22 +27,22 @@ across the cluster in bounded time.
 
 ## Release
 
-The last release is 1.0, whose RTL is that of commit 98e8c0d. Since then the RTL has gained Sv57 and
-Sv57x4, the fence precision under A/D updates described in the architecture document, a lookup
-of the L1 holding register's miss as a probe, a side step that lets requests pass single-page
-fence steps in the slices the page does not hash to, and a fix to the order in which the two
-stages' Svpbmt types apply. These changes are not yet a release,
-so the VERSION register (offset 0x004) still reads 0x00010000, major version 1 and minor version 0,
-as rtl/include/dz_defs.vh and the register header sw/dz_tlb_regs.h give. The measured results below
-say which figures come from the release 1.0 RTL and which from the current RTL, and name the commit
-of each. The known issues list every figure that is missed, with its best value, and every sign-off
-run that has not been made on the current RTL.
+The last release is 1.0, whose RTL is that of commit 98e8c0d. Since then the RTL has gained Sv57
+and Sv57x4, the fence precision under A/D updates described in the architecture document, a lookup
+of the L1 holding register's miss as a probe, a side step that lets requests pass single-page fence
+steps in the slices the page does not hash to, L1 answers in the cycle of a fence that cannot
+restart them, and a fix to the order in which the two stages' Svpbmt types apply. These changes are
+not yet a release, so the VERSION register (offset 0x004) still reads 0x00010000, major version 1
+and minor version 0, as rtl/include/dz_defs.vh and the register header sw/dz_tlb_regs.h give. The
+measured results below say which figures come from the release 1.0 RTL and which from the current
+RTL, and name the commit of each. The known issues list every figure that is missed, with its best
+value, and every sign-off run that has not been made on the current RTL.
 
 ## Features
 
 | feature | what is built |
 | --- | --- |
-| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB pages, one-cycle hits back to back, four misses outstanding plus a holding register whose miss is looked up in the L2 once as a probe while the four wait, hit-under-miss, one-cycle invalidate by match |
+| L1 TLBs | per core a 32-entry ITLB and a 48-entry DTLB, fully associative over 4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512 GiB and 256 TiB pages, one-cycle hits back to back, four misses outstanding plus a holding register whose miss is looked up in the L2 once as a probe while the four wait, hit-under-miss, one-cycle invalidate by match, and a returned miss answered in a fence cycle unless that fence restarts it |
 | request network | 16 ports to 4 slices, hashed slice select, two credited ingress entries per port and slice, oldest-first arbitration by age matrix |
 | L2 TLB | per slice 256 sets by 4 ways in single-port SRAM macros behind a wrapper (a 256x128 and a 256x34 macro per way), a 32-entry superpage array, parity that invalidates and forces a rewalk |
 | miss handler | 16 MSHRs per slice, merging across cores within an ASID domain, replay however a walk ends |
