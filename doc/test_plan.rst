@@ -2224,20 +2224,9 @@ when only that signal changes, in an event-driven simulator and in a call that V
 while synthesis builds the logic from everything the body reads. Simulation and the netlist would
 then disagree.
 
-``make lint`` enforces the rule with ``scripts/check_subroutines.py``. It elaborates every build
-with slang and walks the tree of each task and function in the elaborated design, in every instance
-and generate block where it occurs. It fails on any name that a body reads other than the
-subroutine's own arguments, return value and local variables, a parameter or genvar, or a subroutine
-that it calls, and it names the file, line, subroutine and signal. A function must not write a
-module signal either, while a task may set the outputs of the block that calls it. A name listed
-with its reason in ``scripts/subroutine_waivers.txt`` is reported as waived, and a waiver that
-matches nothing fails the check. One read is waived there: the walk step's ``translate`` task reads
-``fill_next``, which its calling block assigns at its top before every call, so the simulator and
-synthesis read the same value. The check also fails when slang fails, and on a task or function of
-``rtl/`` that no build elaborates, because that body would go unchecked. Note that the script finds
-the declarations in the source text by pattern, so it would miss one made by a macro. It does not
-check the functions of ``dv/checkers/`` or what a system function such as ``$random`` does, and it
-accepts a static local variable, which keeps its value between calls.
+No lint rule in ``make lint`` checks the rule, so it holds by reading. One body breaks it: the walk
+step's ``translate`` task reads ``fill_next``, which its calling block assigns at its top before
+every call, so the simulator and synthesis read the same value there.
 
 The bound checkers in ``dv/checkers/`` follow the same rule. An ``always_comb`` block there calls
 only functions that take what they read as arguments, the checker's own fence log and reference

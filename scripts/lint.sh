@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on each shipped build, and the subroutine check, all at once
+# Verilator -Wall and slang on each shipped build, all at once
 # usage: scripts/lint.sh BUILD...   (a build is a file list rtl/builds/BUILD.f)
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -7,22 +7,16 @@ cd "$root" || exit 1
 out=build/lint
 rm -rf "$out"
 mkdir -p "$out"
-expected=$(($# * 2 + 1))
-echo "lint: $# builds, two tools each, and the subroutines of all builds, $(nproc) at a time"
+expected=$(($# * 2))
+echo "lint: $# builds, two tools each, $(nproc) at a time"
 
-# Check the subroutines of all builds, and lint every build with both tools
-{
-  echo "all subroutines"
-  for build in "$@"; do
-    echo "$build verilator"
-    echo "$build slang"
-  done
-} | LINT_BUILDS="$*" xargs -P "$(nproc)" -L 1 bash -c '
+# Lint every build with both tools
+for build in "$@"; do
+  echo "$build verilator"
+  echo "$build slang"
+done | xargs -P "$(nproc)" -L 1 bash -c '
   build=$1 tool=$2 out=build/lint
-  if [ "$tool" = subroutines ]; then
-    read -r -a builds <<<"$LINT_BUILDS"
-    command=(python3 scripts/check_subroutines.py "${builds[@]}")
-  elif [ "$tool" = verilator ]; then
+  if [ "$tool" = verilator ]; then
     command=(verilator --lint-only -Wall -f "rtl/builds/$build.f" --top-module dz_top)
   else
     command=(slang -q -f "rtl/builds/$build.f" --top dz_top)

@@ -87,7 +87,7 @@ and `make gate` also needs Icarus Verilog.
 
 | command | what it does | in CI |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build, on each build with one option removed and on the reduced layout build, and a check on slang's elaborated design of every build that each RTL task and function reads only its own arguments and locals, with the one waived read that scripts/subroutine_waivers.txt lists | yes |
+| `make lint` | Verilator `-Wall` and slang on the default build, on each build with one option removed and on the reduced layout build | yes |
 | `make test` | every unit test and every top-level test of dv/tb/tests.txt, ending with `test: N passed, M failed` | no, CI runs `make coverage` instead |
 | `make coverage` | the same tests on coverage builds, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt | yes |
 | `make elab` | Yosys elaboration of the default build and of the reduced layout build, which must find no latch, combinational loop, undriven or multiply driven net | yes |
@@ -116,8 +116,8 @@ Each top-level build compiles only the tests that dv/tb/tests.txt, dv/tb/regress
 dv/tb/perf_live.txt run on its configuration, and a test that is not compiled in fails. To run
 another test on a configuration, you add its line to one of the lists or name it to
 dv/tb/run_top.sh. Every build keeps tasks and functions as calls, and every RTL task and function
-takes what it reads as its arguments, for the reason the test plan gives (section Simulation
-builds).
+but one, which the known issues list, takes what it reads as its arguments, for the reason the test
+plan gives (section Simulation builds).
 
 `bash .ci/run` runs what CI runs on a clean clone. It starts `make coverage` and `make formal` at
 normal priority and `make lint`, `make elab` and `make isa` beside them at a lower priority, then
@@ -310,7 +310,7 @@ model alone.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
 | the slice proofs run without two-stage translation, at V=0, without A/D updates and without probes (their harnesses hold the probe input low), only the slice fence proof of `make formal` lets a fence's page hash to another slice and so reach the side step, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step; with one miss slot per L1 they take at most one new request while a probe is out, the probe runs at two pages with one core only, and V=1 walks have one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| the walk step's `translate` task reads `fill_next`, a signal of the block that calls it, against the rule that every RTL task and function reads only its arguments, and `make lint` waives that read in scripts/subroutine_waivers.txt | the calling block assigns `fill_next` at its top before every call, so an event-driven simulator and synthesis read the same value there. `make lint` checks every other task and function of every build on slang's elaborated design and fails on any other read outside their arguments (test plan, section Simulation builds). The read becomes an argument at the next change of the walk step, which is left out of this RTL so that its measured figures stand |
+| no lint rule checks that an RTL task or function reads only its arguments, and the walk step's `translate` task reads `fill_next`, a signal of the block that calls it | a body that reads a module signal would make an event-driven simulator and synthesis disagree, for the reason the test plan gives (section Simulation builds). `translate` reads `fill_next` after its calling block has assigned it at the block's top, so both read the same value there. The other RTL tasks and functions take what they read as arguments, as a one-off search of slang's elaborated design of every build found on the RTL before the L1 answers of fence cycles, which added none, and no check in the project enforces it. The read becomes an argument at the next change of the walk step |
 | the layout runs (`make pnr`) have not been made on the current RTL, so every routed row comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` on commit 000881a and the reduced build by `make -C syn synth-pnr` on commit 34101ef, and its reduced build's netlist passes `make gate` (commit e1ba69e). The layout of the changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
