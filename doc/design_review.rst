@@ -340,12 +340,12 @@ reviewed against the slice's stage-1 arbitration before it was built.
        ``unit_walker_all_4`` (the unit testbench keeps the slice's rule), ``make formal``
        ``slice_fence``
 
-Release 1.1 review: fence precision under A/D updates
------------------------------------------------------
+Later review: fence precision under A/D updates
+-----------------------------------------------
 
 With A/D updates in the load, a one-page fence waited for the AtomicCompares of every walk of its
 aligned 16-page block, because a slice reported settle only once every walk the fence marked had
-left its AtomicCompare phase. Release 1.1 lets the settle report wait only for walks the fence
+left its AtomicCompare phase. The current RTL lets the settle report wait only for walks the fence
 covers, stops a marked walk from issuing a new AtomicCompare and holds only the done pulse on the
 settle report. The plan was reviewed against the requirements before it was built.
 
@@ -398,8 +398,8 @@ settle report. The plan was reviewed against the requirements before it was buil
        ``unit_walker_fence_ad_covered_4k``, ``unit_walker_fence_ad_covered_super``,
        ``make perf-live FILTER=top_perf_fence_serial_ad``
 
-Release 1.1 review: Sv57 and Sv57x4
------------------------------------
+Later review: Sv57 and Sv57x4
+-----------------------------
 
 The plan for Sv57 and Sv57x4 was reviewed in the same way before it was built. Two cases below are
 fixed and one needs no change. The slow L2 hits behind full miss slots are not fixed, and the README

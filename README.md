@@ -277,8 +277,8 @@ each slice's walker, from the walk step's registered G-stage tag to the held wal
 TLBs +574.4 ps. On commit b0e0a9e, before the probe and the side step, the same walker path had
 +449.2 ps with 2,278,846 cells, and on release 1.0 (commit 5f3071e) +458.1 ps with 2,070,350 cells
 and 16 macros. The reduced-build row comes from `make -C syn synth-pnr` on commit 34101ef, the current RTL, and `make gate` on commit e1ba69e made it again with the same figures. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+518.2 ps), and the L2 pipeline, which carries the probe and the side step, has +726.1 ps. On commit 3680ad5 the same walker path had +494.1 ps. The
-DTLB pre-placement row comes from the release before this one, before the L1's exact-page fence match (commit 7af86aa), so it is not a figure of this release's L1 RTL; the DTLB layout row and the slice row come from earlier
-releases, whose L1 and slice RTL this release has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
+DTLB pre-placement row comes from the release before 1.0, before the L1's exact-page fence match (commit 7af86aa), so it is not a figure of the release 1.0 L1 RTL, and the DTLB layout row and the slice row come from earlier
+releases, whose L1 and slice RTL release 1.0 has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
 The coverage rows come from the same run of `bash .ci/run` on commit 4637b8d. The sweep filter's
@@ -301,13 +301,13 @@ model alone.
 | a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the rule of the customer's requirements that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard checks that a fence's done pulse follows the R beat and B response of every AtomicCompare of a walk that the fence covers, but only for fences accepted after the transaction before that AtomicCompare on its AXI ID, because the start of a walk is not seen at the ports. It cannot place an AtomicCompare with no transaction on its ID since its request was accepted (5 of the 652 of `top_perf_fence_serial_ad`), nor judge an HFENCE.VVMA against a G-stage AtomicCompare made before the walk's VS-stage leaf is known, and it counts both in its report. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
-| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only the row `perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit 000881a, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
+| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only `top_perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit 000881a, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but `make -C syn pnr-check` has not passed over all ten in one folder: on commit 5ac8045 it gives 9 passed and 1 failed, the walker, which was not laid out there | every unit except the walker was laid out on commit 5ac8045, and each passes. The walker was laid out on commit 135fe48 and passed, and its RTL is unchanged since, but that folder was not kept. Laying out all ten one after another takes about six hours on this machine of 24 GB, because each pipeline needs 18 to 20 GB and the walker 16.5 GB in detailed routing, so none of the three can run beside another. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The release 1.0 pipeline holds its four set-array macros, so the RAM read data does not enter it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
-| paths run from an input port through logic to an output port in seven laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed) 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) and 40 in the request network (worst +679.4 ps routed, `s_ret_port` to `m_ret_valid`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
+| paths run from an input port through logic to an output port in seven laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed), 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) and 40 in the request network (worst +679.4 ps routed, `s_ret_port` to `m_ret_valid`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
 | the 48-entry DTLB has not finished detailed routing, so it has no routed DRC count or sign-off figure | the run reached global routing with positive slack after 2 h 31 min on a loaded machine and was stopped there. A second run, on the release before this one, was stopped at clock-tree synthesis after two hours on the same loaded machine |
-| the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails only the simulation twin and the scoreboard check |
+| the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails are checked only by the simulation twin and the scoreboard |
 | the slice proofs run without two-stage translation, at V=0, without A/D updates and without probes (their harnesses hold the probe input low), only the slice fence proof of `make formal` lets a fence's page hash to another slice and so reach the side step, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step; with one miss slot per L1 they take at most one new request while a probe is out, the probe runs at two pages with one core only, and V=1 walks have one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
 | no lint rule checks that an RTL task or function reads only its arguments, and the walk step's `translate` task reads `fill_next`, a signal of the block that calls it | a body that reads a module signal would make an event-driven simulator and synthesis disagree, for the reason the test plan gives (section Simulation builds). `translate` reads `fill_next` after its calling block has assigned it at the block's top, so both read the same value there. The other RTL tasks and functions take what they read as arguments, as a one-off search of slang's elaborated design of every build found on the RTL before the L1 answers of fence cycles, which added none, and no check in the project enforces it. The read becomes an argument at the next change of the walk step |
