@@ -402,8 +402,8 @@ Later review: Sv57 and Sv57x4
 -----------------------------
 
 The plan for Sv57 and Sv57x4 was reviewed in the same way before it was built. Two cases below are
-fixed and one needs no change. The slow L2 hits behind full miss slots are not fixed, and the README
-lists the missed L2-hit figures among its known issues.
+fixed and one needs no change. The slow L2 hits behind full miss slots were not fixed by this change. The later review of L2 hits
+past walks and fence bursts below takes them up.
 
 .. list-table::
    :header-rows: 1
@@ -546,8 +546,8 @@ Later review: L1 answers in fence cycles
 
 Under bursts of single-page fences from eight cores, an L1 answered no returned miss in a cycle in
 which it applied a phase-2 fence, so a returned answer waited through every fence of a burst. The
-rows below give the cases worked through for the change that lets such an answer go out in the
-fence cycle.
+L1 now answers such a miss in the fence cycle unless that fence restarts it. These cases were worked
+through when that change was built, not before it, and each has its test or run.
 
 .. list-table::
    :header-rows: 1

@@ -211,7 +211,7 @@ unloaded block. With all sixteen ports each missing their L1 once per 20
 cycles on random pages, 99% of the misses that hit the L2 are answered within 14 cycles. A walk
 adds at most 4 cycles per PTE read to the memory's read latency, from the R beat of one read to the
 AR of the next read of the same walk, in single-stage and nested walks alike. Misses and walks have
-no fixed latency otherwise. The measured figures are in the README.
+no fixed latency otherwise. The measured figures are in the project overview (section Measured results).
 
 Context channel
 ---------------

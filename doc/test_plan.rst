@@ -1245,7 +1245,7 @@ Measurements
 ------------
 
 These top-level tests measure the latency targets of the interface specification (section Latency,
-and section Fences for the fence targets) in ``make test``. The README gives their figures. A
+and section Fences for the fence targets) in ``make test``. The project overview gives their figures (section Measured results). A
 request's latency runs from the first cycle in which its core presents it to the cycle of its
 response, so any cycles it waits for ready count. Each test also prints the latency from acceptance
 and the number of requests that waited for acceptance, with the longest wait.
@@ -1463,7 +1463,7 @@ models executed, and when the counter differs from the number of lost compares t
 models saw. The fence figures, the response bound and the L2-hit figures are measured and checked as
 in the other runs. ``top_live_serial_ad_c2s2`` runs this in CI with 30 single-address fences, and
 ``perf_fence_serial_ad`` in ``dv/tb/perf_live.txt`` runs the same at the default build with 100
-fences. Both have been run, and the README gives their figures. A PTE read in flight at a fence's
+fences. Both have been run, and the project overview gives their figures (section Measured results). A PTE read in flight at a fence's
 issue is counted from the AR and R channels, leaving out the R beat that returns an AtomicCompare's
 original value.
 
