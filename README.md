@@ -216,21 +216,21 @@ because wires and buffers are not in that figure.
 | walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles; 4 cycles over the five reads of an Sv57 walk and the 35 reads of a nested Sv57x4 walk | 3680ad5 | `make test FILTER=top_perf_walk`, `make test FILTER=top_sv57x4_full_walk` |
 | fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | 4637b8d | `make test FILTER=top_perf_fence` |
 | a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 21 cycles at eight cores and four slices, 20 at two cores and two slices | 4637b8d | `make test FILTER=top_perf_fence_crossing` |
-| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 27 / 26 cycles | 000881a | `make perf-live FILTER=top_perf_fence_burst_single` |
-| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | 000881a | `make perf-live FILTER=top_perf_fence_burst_gpa` |
-| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 19 cycles | 000881a | `make perf-live FILTER=top_perf_fence_serial_single` |
-| single-address fences of live pages, one at a time, same load with A/D updates (`+live_ad=25`), over 100 | at most 32 cycles | 20 / 20 cycles | 000881a | `make perf-live FILTER=top_perf_fence_serial_ad` |
-| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | 000881a | `make perf-live FILTER=top_perf_fence_serial_gpa` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide, 27 / 26 for VMID-wide and 27 / 27 for all-VMID HFENCE.GVMA | 000881a | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for ASID-wide, 20 / 20 for VMID-wide and 20 / 20 for all-VMID HFENCE.GVMA | 000881a | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
-| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 27 / 26 cycles | 000881a | `make perf-live FILTER=top_perf_fence_b2b` |
+| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 26 / 26 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_single` |
+| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_gpa` |
+| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 19 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_single` |
+| single-address fences of live pages, one at a time, same load with A/D updates (`+live_ad=25`), over 100 | at most 32 cycles | 20 / 20 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_ad` |
+| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_gpa` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide, 27 / 26 for VMID-wide and 27 / 27 for all-VMID HFENCE.GVMA | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for ASID-wide, 20 / 20 for VMID-wide and 20 / 20 for all-VMID HFENCE.GVMA | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
+| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 27 / 27 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_b2b` |
 | back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | 4637b8d | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | 000881a | `make perf-live FILTER=top_perf_fence_serial_single` |
-| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 15 cycles from presentation (missed), 15 from acceptance | 000881a | `make perf-live FILTER=top_perf_fence_burst_single` |
-| L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 and 9 cycles from presentation, 9 and 9 from acceptance | 000881a | `make perf-live FILTER=top_perf_fence_serial_ad` |
-| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it: single-page HFENCE.GVMA one at a time 518 / 315 cycles (refill 11), eight at once 289 / 205 (refill 23); one at a time: ASID-wide 88 / 15 (refill 2,766), VMID-wide 182 / 48 (8,755), all-VMID HFENCE.GVMA 667 / 329 (10,836); eight at once: ASID-wide 199 / 75 (4,829), VMID-wide 230 / 105 (11,350), all-VMID HFENCE.GVMA 325 / 45 (11,171); back-to-back ASID-wide 115 / 27 (4,704) | 000881a | `make perf-live` |
-| starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | 000881a | `make perf-live` |
-| longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,172 cycles (a cold page of the host during VMID-wide fences from eight cores at once); 963 with single-address fences and 1,025 with single-address fences and A/D updates; no request open at the end of any run and none past the scoreboard's time-out | 000881a | `make perf-live` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 13 cycles from presentation (10 from acceptance) | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 and 9 cycles from presentation, 9 and 9 from acceptance | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_ad` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it, and the refill time in parentheses. Single-page HFENCE.GVMA one at a time 577 / 300 cycles (9), eight at once 304 / 217 (53). One at a time, ASID-wide 88 / 15 (2,766), VMID-wide 182 / 48 (8,755) and all-VMID HFENCE.GVMA 555 / 329 (10,884). Eight at once, ASID-wide 271 / 151 (4,711), VMID-wide 230 / 105 (11,350) and all-VMID HFENCE.GVMA 283 / 121 (10,305). Back-to-back ASID-wide 189 / 115 (4,596) | a9510e7 | `make perf-live` |
+| starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | a9510e7 | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,172 cycles (a cold page of the host during VMID-wide fences from eight cores at once), 963 with single-address fences and 1,025 with single-address fences and A/D updates. No request was open at the end of any run, and none passed the scoreboard's time-out | a9510e7 | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | 1.0 | `make regress` |
 | Rumur protocol models | 22 configurations pass and each of 23 deliberate counterexamples is found | 45 passed, 0 failed (`model: 45 passed, 0 failed`), 1,094 s with the builds and two checker threads, beside two other flow runs, on commit 37b70b8, whose model/ is that of the current commit | 37b70b8 | `make model` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +441.1 / +813.0 ps, hold +25.5 / +4.2 ps, 2,323,324 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +786.1 ps), 33 minutes of flow steps (41 minutes in all) on commit 000881a | 000881a | `make synth` |
@@ -262,14 +262,12 @@ stopped route (8.4 GB) and simulation builds, and the kernel ended it at 14.9 GB
 so a pipeline must be routed with no other layout beside it.
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-commit 000881a, whose RTL is that of commit 34101ef, three runs at a time beside `make synth` and a
-gate-level run, in 1,527 s with the build (542 s). Memory answers in 50 to 70 cycles, and 5% of the
-requests go to cold pages and walk: with single-address fences from eight cores at once, 310 of the
+commit a9510e7, whose RTL is the current one, three runs at a time beside `make synth` and `make
+regress`, in 1,418 s with the build (470 s). Memory answers in 50 to 70 cycles, and 5% of the
+requests go to cold pages and walk. With single-address fences from eight cores at once, 313 of the
 5,584 requests walked or waited on a walk, and with A/D updates 672 of 10,501. All 13 runs ended and
-twelve pass. `top_perf_fence_burst_single` fails only its L2-hit figure, which is listed below. The
-L2-hit figures count latency from presentation, as the interface specification does, and the figure
-from acceptance is given beside them. The regression row comes from commit d9a9509 on the release
-1.0 RTL.
+all pass. The L2-hit figures count latency from presentation, as the interface specification does,
+and the figure from acceptance is given beside them.
 
 The full-block row comes from `make synth` on commit 000881a, whose RTL is that of commit 34101ef,
 three ABC processes at a time beside `make perf-live` and `make gate`. Its worst path runs inside
@@ -295,14 +293,12 @@ model alone.
 
 | issue | reason |
 | --- | --- |
-| the L2-hit 99th percentile of the stated load after single-address fences from all eight cores at once misses its 14 cycles at 15 cycles counted from presentation and 15 from acceptance (`make perf-live FILTER=top_perf_fence_burst_single`, commit 000881a); one fence at a time meets it at 9 cycles, the fences meet their targets, no starvation guard engages and every response passes its check. `top_fence_step_hits_in_burst` fails for the same reason and is listed in dv/known_failing.txt | two changes were built against this figure, which was 40 cycles on the RTL before them (33 on release 1.0): the holding register's miss is looked up in its slice as a probe that takes no MSHR, and a request passes a single-page fence step in every slice that the page does not hash to. The L2 hits that take more than 14 cycles were broken down from presentation with `+hit_probe` (test plan, section Stress) at seed 1 on commit 7b6fda4, whose RTL is that of the measured commit. 32 of the 2,229 L2 hits after single-address fences took more than 14 cycles, against 108 before the two changes. 16 of them mostly waited for their L1 to answer them, because an L1 picks no answer in a cycle in which it applies a phase-2 fence, since the fence may restart the slot, and a burst brings eight such fences back to back. 6 waited for ready behind a holding register whose probe found its page absent, 5 waited in an MSHR behind a walk of their own guest page fenced 125 to 863 cycles before, 2 waited in ingress, 2 were sent again after their L1 restarted the slot and 1 waited in the holding register. Letting the L1 answer, in a fence cycle, a returned slot that the fence cannot restart would remove most of the 16; it needs the fence's compare a cycle ahead of the answer, and it is not built |
-| `top_fence_step_hits_in_burst` fails in `make test` and `make coverage` and is listed in dv/known_failing.txt, which lets CI pass with it: at eight cores and four slices the L2-hit 99th percentile during its bursts of single-page fences is 15 cycles for bursts to one slice and 16 for bursts spread over the slices, against 14, while `top_fence_step_hits_in_burst_c2s2` passes | the slices that do not own a fence's page take requests beside its step, and the test checks that no hit waits in their ingress behind a step, which holds. The remaining wait is in the L1, which picks no answer in a cycle in which it applies one of the burst's eight phase-2 fences, as the row above explains |
-| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 88 to 667 cycles counted from presentation and 15 to 329 from acceptance (`make perf-live`, commit 000881a); the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,766 to 11,350 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 11 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer; it is not built |
+| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 88 to 577 cycles counted from presentation and 15 to 329 from acceptance (`make perf-live`, commit a9510e7), and the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,766 to 11,350 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 9 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer. It is not built |
 | `top_perf_fence_serial_c1s1` fails in `make test` and `make coverage` and is listed in dv/known_failing.txt, which lets CI pass with it: the fences meet their targets (20 cycles beyond drain) and every response passes its check, but the run fails its check that most misses of the stated load hit the L2 (646 of 1,438 do) | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice most of the load is measured while the working set refills. The L2-hit 99th percentile is 16 cycles after the single-address fences and 77 after the ASID-wide ones, reported without a target at one core |
 | a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the rule of the customer's requirements that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard checks that a fence's done pulse follows the R beat and B response of every AtomicCompare of a walk that the fence covers, but only for fences accepted after the transaction before that AtomicCompare on its AXI ID, because the start of a walk is not seen at the ports. It cannot place an AtomicCompare with no transaction on its ID since its request was accepted (5 of the 652 of `top_perf_fence_serial_ad`), nor judge an HFENCE.VVMA against a G-stage AtomicCompare made before the walk's VS-stage leaf is known, and it counts both in its report. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
-| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only `top_perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit 000881a, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
+| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only `top_perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit a9510e7, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but `make -C syn pnr-check` has not passed over all ten in one folder: on commit 5ac8045 it gives 9 passed and 1 failed, the walker, which was not laid out there | every unit except the walker was laid out on commit 5ac8045, and each passes. The walker was laid out on commit 135fe48 and passed, and its RTL is unchanged since, but that folder was not kept. Laying out all ten one after another takes about six hours on this machine of 24 GB, because each pipeline needs 18 to 20 GB and the walker 16.5 GB in detailed routing, so none of the three can run beside another. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The release 1.0 pipeline holds its four set-array macros, so the RAM read data does not enter it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
