@@ -233,7 +233,7 @@ because wires and buffers are not in that figure.
 | longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,172 cycles (a cold page of the host during VMID-wide fences from eight cores at once), 963 with single-address fences and 1,025 with single-address fences and A/D updates. No request was open at the end of any run, and none passed the scoreboard's time-out | a9510e7 | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 1,694 s with the builds (1,248 s of tests) at three tests at a time beside layout runs, on commit d9a9509 | 1.0 | `make regress` |
 | Rumur protocol models | 22 configurations pass and each of 23 deliberate counterexamples is found | 45 passed, 0 failed (`model: 45 passed, 0 failed`), 1,094 s with the builds and two checker threads, beside two other flow runs, on commit 37b70b8, whose model/ is that of the current commit | 37b70b8 | `make model` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +441.1 / +813.0 ps, hold +25.5 / +4.2 ps, 2,323,324 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +786.1 ps), 33 minutes of flow steps (41 minutes in all) on commit 000881a | 000881a | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +416.0 / +813.0 ps, hold +25.5 / +4.2 ps, 2,331,240 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +786.1 ps), 30 minutes of flow steps (41 minutes in all) on commit a9510e7 | a9510e7 | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +518.2 / +809.0 ps, hold +21.4 / +2.8 ps, 358,457 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 4.8 minutes on commit 34101ef beside `make perf-live` and `bash .ci/run` | 34101ef | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
@@ -269,13 +269,16 @@ requests go to cold pages and walk. With single-address fences from eight cores 
 all pass. The L2-hit figures count latency from presentation, as the interface specification does,
 and the figure from acceptance is given beside them.
 
-The full-block row comes from `make synth` on commit 000881a, whose RTL is that of commit 34101ef,
-three ABC processes at a time beside `make perf-live` and `make gate`. Its worst path runs inside
-each slice's walker, from the walk step's registered G-stage tag to the held walk result's page size
-(+441.1 ps). The L2 pipeline, which carries the probe and the side step, has +591.9 ps and the L1
-TLBs +574.4 ps. On commit b0e0a9e, before the probe and the side step, the same walker path had
-+449.2 ps with 2,278,846 cells, and on release 1.0 (commit 5f3071e) +458.1 ps with 2,070,350 cells
-and 16 macros. The reduced-build row comes from `make -C syn synth-pnr` on commit 34101ef, the current RTL, and `make gate` on commit e1ba69e made it again with the same figures. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+518.2 ps), and the L2 pipeline, which carries the probe and the side step, has +726.1 ps. On commit 3680ad5 the same walker path had +494.1 ps. The
+The full-block row comes from `make synth` on commit a9510e7, whose RTL is the current one, three
+ABC processes at a time beside `make perf-live` and `make regress`. Its worst path runs inside each
+slice's walker, from the walk step's registered G-stage tag to the held walk result's page size
+(+416.0 ps). The walker's RTL is unchanged since commit 000881a, where the same path had +441.1 ps,
+so the difference comes from synthesis alone. The L1 TLBs have +472.2 ps, from the fence
+descriptor of their hub to the page size of the array entry that a fill in a fence cycle writes,
+and the L2 pipeline, which carries the probe and the side step, +591.9 ps. On commit b0e0a9e,
+before the probe, the side step and the L1 answers of fence cycles, the walker path had +449.2 ps
+with 2,278,846 cells, and on release 1.0 (commit 5f3071e) +458.1 ps with 2,070,350 cells and 16
+macros. The reduced-build row comes from `make -C syn synth-pnr` on commit 34101ef, the current RTL, and `make gate` on commit e1ba69e made it again with the same figures. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+518.2 ps), and the L2 pipeline, which carries the probe and the side step, has +726.1 ps. On commit 3680ad5 the same walker path had +494.1 ps. The
 DTLB pre-placement row comes from the release before 1.0, before the L1's exact-page fence match (commit 7af86aa), so it is not a figure of the release 1.0 L1 RTL, and the DTLB layout row and the slice row come from earlier
 releases, whose L1 and slice RTL release 1.0 has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
