@@ -199,23 +199,24 @@ Each row names the make target that measured it, and its RTL column says whether
 the release 1.0 RTL or on the current RTL, by the commit. The release 1.0 rows were measured on
 commit 98e8c0d or on a later commit with the same RTL (321ab00, 5ac8045, d7b1021, efdc543, d9a9509,
 c0cbb15, 7fdc633), or on the earlier commits that the text below the table names. The current RTL
-is that of commit 3680ad5. Later commits change only the reset test's fence counter check, the
-layout of the Spike cross-check's generator (its cases are unchanged), the documents and this file, so the figures of commit 3680ad5 hold for them. The `make test`,
-`make coverage` and `bash .ci/run` rows of the current RTL come from one run of `bash .ci/run` on
-commit 4637b8d, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds. A
+is that of commit a774370, and the later commits named in the table (a9510e7 and 1e8b5ee) change
+only the tests, the documents and this file, so their figures are figures of the current RTL. The
+`make test`, `make coverage` and `bash .ci/run` rows of the current RTL come from one run of `bash
+.ci/run` on commit 1e8b5ee, whose coverage stage ran every test of dv/tb/tests.txt on coverage
+builds. A
 pre-placement path with less than 300 ps of setup slack at the slow corner is counted as failing,
 because wires and buffers are not in that figure.
 
 | figure | target | measured | RTL | make target |
 | --- | --- | --- | --- | --- |
-| L1 hit latency | the cycle after the request | 1 cycle | 4637b8d | `make test FILTER=top_perf_l1` |
-| 32 back-to-back L1 hits, I and D | 32 cycles | 32 cycles | 4637b8d | `make test FILTER=top_perf_l1` |
-| L1 hit with four misses outstanding | 1 cycle | 1 cycle | 4637b8d | `make test FILTER=top_perf_hit_under_miss` |
-| L2 hit, unloaded | at most 8 cycles | 7 cycles | 4637b8d | `make test FILTER=top_perf_l2` |
-| L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | 4637b8d | `make test FILTER=top_perf_l2_load` |
-| walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles; 4 cycles over the five reads of an Sv57 walk and the 35 reads of a nested Sv57x4 walk | 3680ad5 | `make test FILTER=top_perf_walk`, `make test FILTER=top_sv57x4_full_walk` |
-| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | 4637b8d | `make test FILTER=top_perf_fence` |
-| a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 21 cycles at eight cores and four slices, 20 at two cores and two slices | 4637b8d | `make test FILTER=top_perf_fence_crossing` |
+| L1 hit latency | the cycle after the request | 1 cycle | 1e8b5ee | `make test FILTER=top_perf_l1` |
+| 32 back-to-back L1 hits, I and D | 32 cycles | 32 cycles | 1e8b5ee | `make test FILTER=top_perf_l1` |
+| L1 hit with four misses outstanding | 1 cycle | 1 cycle | 1e8b5ee | `make test FILTER=top_perf_hit_under_miss` |
+| L2 hit, unloaded | at most 8 cycles | 7 cycles | 1e8b5ee | `make test FILTER=top_perf_l2` |
+| L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | 1e8b5ee | `make test FILTER=top_perf_l2_load` |
+| walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles, also over the five reads of an Sv57 walk and the 35 reads of a nested Sv57x4 walk | 1e8b5ee | `make test FILTER=top_perf_walk`, `make test FILTER=top_sv57x4_full_walk` |
+| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | 1e8b5ee | `make test FILTER=top_perf_fence` |
+| a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 22 cycles at eight cores and four slices, 20 at two cores and two slices | 1e8b5ee | `make test FILTER=top_perf_fence_crossing` |
 | single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 26 / 26 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_single` |
 | single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_gpa` |
 | single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 19 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_single` |
@@ -224,7 +225,7 @@ because wires and buffers are not in that figure.
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide, 27 / 26 for VMID-wide and 27 / 27 for all-VMID HFENCE.GVMA | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
 | ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for ASID-wide, 20 / 20 for VMID-wide and 20 / 20 for all-VMID HFENCE.GVMA | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
 | back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 27 / 27 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_b2b` |
-| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | 4637b8d | `make test FILTER=top_perf_fence_b2b_c1s1` |
+| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | 1e8b5ee | `make test FILTER=top_perf_fence_b2b_c1s1` |
 | L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_single` |
 | L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 13 cycles from presentation (10 from acceptance) | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_single` |
 | L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 and 9 cycles from presentation, 9 and 9 from acceptance | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_ad` |
@@ -238,10 +239,10 @@ because wires and buffers are not in that figure.
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +518.2 / +809.0 ps, hold +21.4 / +2.8 ps, 358,457 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 4.8 minutes on commit 34101ef beside `make perf-live` and `bash .ci/run` | 34101ef | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | 1.0 | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | about half an hour | 2,336 s on eight cores on commit 4637b8d, beside `make perf-live` (three runs at a time) for its first 1,500 s and a `make synth` for its first 1,450 s, every stage passing (coverage 1,881 s with 254 of 255 tests passing and the one failure the listed `top_perf_fence_serial_c1s1`, mutants 687 s with 30 of 30 killed, formal 268 s with every proof and cover passing, lint 270 s, elab 633 s, isa 263 s with 490 of 490 cases); on release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, which ran fewer tests, with a layout on the other six cores | 4637b8d | `bash .ci/run` |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,432 of 2,435) on commit 4637b8d | 4637b8d | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (654 of 656) on commit 4637b8d | 4637b8d | `make coverage` |
-| cover points of the test plan | every bin at its goal | 22 of 22 cover points complete on commit 4637b8d, none listed short | 4637b8d | `make coverage` |
+| `bash .ci/run` on a clean clone with an empty HOME | about half an hour | 1,398 s on eight cores on commit 1e8b5ee, beside `make regress` (three runs at a time) and, for its last ten minutes, `make gate`, every stage passing (coverage 893 s with 303 of 303 tests passing, mutants 585 s with 30 of 30 killed, formal 159 s with every proof and cover passing, lint 152 s, elab 345 s, isa 130 s with 490 of 490 cases). On release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, before release 1.0, which ran fewer tests, with a layout on the other six cores | 1e8b5ee | `bash .ci/run` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,495 of 2,497) on commit 1e8b5ee | 1e8b5ee | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (700 of 702) on commit 1e8b5ee | 1e8b5ee | `make coverage` |
+| cover points of the test plan | every bin at its goal | 25 of 25 cover points complete on commit 1e8b5ee, none listed short | 1e8b5ee | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 172 port-to-port paths (worst +243.8 ps, `check_set` to `check_way_match`) and 1 from reset, 5 minutes, 1.1 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mem_port`) |
 | L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 7 from reset, 32 minutes with three OpenROAD threads, 8.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_l1_tlb`) |
@@ -283,7 +284,7 @@ DTLB pre-placement row comes from the release before 1.0, before the L1's exact-
 releases, whose L1 and slice RTL release 1.0 has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from the same run of `bash .ci/run` on commit 4637b8d. The sweep filter's
+The coverage rows come from the same run of `bash .ci/run` on commit 1e8b5ee. The sweep filter's
 cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
 turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of
 `make gate` on commit e1ba69e, whose RTL is that of commit 34101ef, with `GATE_JOBS=2` beside `make synth`
@@ -297,7 +298,7 @@ model alone.
 | issue | reason |
 | --- | --- |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 88 to 577 cycles counted from presentation and 15 to 329 from acceptance (`make perf-live`, commit a9510e7), and the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,766 to 11,350 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 9 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer. It is not built |
-| `top_perf_fence_serial_c1s1` fails in `make test` and `make coverage` and is listed in dv/known_failing.txt, which lets CI pass with it: the fences meet their targets (20 cycles beyond drain) and every response passes its check, but the run fails its check that most misses of the stated load hit the L2 (646 of 1,438 do) | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice most of the load is measured while the working set refills. The L2-hit 99th percentile is 16 cycles after the single-address fences and 77 after the ASID-wide ones, reported without a target at one core |
+| `top_perf_fence_serial_c1s1` passes its check that most misses of the stated load hit the L2 by a narrow margin, 710 of 1,400 on commit 1e8b5ee, so a change of timing can make it fail | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice much of the load is measured while the working set refills. The fences meet their targets (20 cycles beyond drain). The L2-hit 99th percentile is 23 cycles from presentation (9 from acceptance) after the single-address fences and 81 (10) after the ASID-wide ones, reported without a target at one core |
 | a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the rule of the customer's requirements that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard checks that a fence's done pulse follows the R beat and B response of every AtomicCompare of a walk that the fence covers, but only for fences accepted after the transaction before that AtomicCompare on its AXI ID, because the start of a walk is not seen at the ports. It cannot place an AtomicCompare with no transaction on its ID since its request was accepted (5 of the 652 of `top_perf_fence_serial_ad`), nor judge an HFENCE.VVMA against a G-stage AtomicCompare made before the walk's VS-stage leaf is known, and it counts both in its report. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
