@@ -302,6 +302,7 @@ model check runs the 256x128 model alone.
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard checks that a fence's done pulse follows the R beat and B response of every AtomicCompare of a walk that the fence covers, but only for fences accepted after the transaction before that AtomicCompare on its AXI ID, because the start of a walk is not seen at the ports. It cannot place an AtomicCompare with no transaction on its ID since its request was accepted (5 of the 652 of `top_perf_fence_serial_ad`), nor judge an HFENCE.VVMA against a G-stage AtomicCompare made before the walk's VS-stage leaf is known, and it counts both in its report. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | the live fence runs make A/D updates only with `+live_ad`, and at eight cores only `top_perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit a9510e7, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
+| in a fence cycle an L1 answers no returned miss when the fence restarts the slot that its picker chose, even if another returned slot could be answered | the picker chooses from registered state only, so the fence compare reaches only the answer's valid bit and the fill enable and stays off the answer and fill data paths. A restart in a single-page burst is rare, and `make perf-live` meets the L2-hit target after such bursts at 13 cycles, so choosing among the slots that the fence leaves is not built |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
 | `make pnr` has routed each of its ten units clean (the L2 pipeline is laid out once per slice), but `make -C syn pnr-check` has not passed over all ten in one folder: on commit 5ac8045 it gives 9 passed and 1 failed, the walker, which was not laid out there | every unit except the walker was laid out on commit 5ac8045, and each passes. The walker was laid out on commit 135fe48 and passed, and its RTL is unchanged since, but that folder was not kept. Laying out all ten one after another takes about six hours on this machine of 24 GB, because each pipeline needs 18 to 20 GB and the walker 16.5 GB in detailed routing, so none of the three can run beside another. Each pipeline needed 18 to 20 GB in detailed routing, so on a machine of 24 GB it must be laid out with no other layout beside it. The release 1.0 pipeline holds its four set-array macros, so the RAM read data does not enter it as a port. The routed sign-off of slice 0 finds 40 paths from input to output ports, the worst from `check_way_match` back from the sweep filter to `alloc_valid` (+132.6 ps at the slow corner), and six through buffers only (`search_merge_index` to `alloc_link` and `requeue_link`, `s_done_mshr` to `done_index`). Before placement the sweep engine has 172 such paths (worst +309.8 ps, `check_set` to `check_way_match`) and the memory port one (`m_axi_arready` to `s_rd_ready`, +763.2 ps). The walker's 70 run from its inputs to its event outputs. Reset reaches the valid and ready outputs of every unit by design. Each such path is timed in its unit's layout with 30% of the period outside at each end, and across units only before placement by `make synth` |
 | paths run from an input port through logic to an output port in seven laid-out units: 40 in the L2 pipeline (worst +132.6 ps routed, from the sweep filter's `check_way_match` to `alloc_valid`), 70 in the walker (to its event outputs, worst +125.8 ps routed), 172 in the sweep engine (worst +243.8 ps routed, `check_set` to `check_way_match`), 1 in the memory port (`m_axi_arready` to `s_rd_ready`, +688.2 ps routed), 2 in the control block (APB `psel` and `penable` to `pslverr`, +689.6 ps routed), 655 in the MSHR file (worst +310.9 ps routed, `search_vmid` to `search_merge_index`) and 40 in the request network (worst +679.4 ps routed, `s_ret_port` to `m_ret_valid`) | each such path is timed in its unit's layout with 30% of the period outside the unit at each end, and every one has positive slack there, but across units it is timed only before placement, by `make synth` and `make -C syn synth-pnr`, whose worst paths are inside the walker and the pipeline, not across units. Registering them would add a cycle to a lookup's allocation, an MSHR search, a walk's events and a sweep's check, and change units whose layouts this release reports; it is not built |
