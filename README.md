@@ -239,7 +239,7 @@ because wires and buffers are not in that figure.
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +519.1 / +809.0 ps, hold +21.4 / +2.8 ps, 357,369 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 4.5 minutes on commit 1e8b5ee, made by `make gate` | 1e8b5ee | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | 1.0 | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | about half an hour | 1,398 s on eight cores on commit 1e8b5ee, beside `make regress` (three runs at a time) and, for its last ten minutes, `make gate`, every stage passing (coverage 893 s with 303 of 303 tests passing, mutants 585 s with 30 of 30 killed, formal 159 s with every proof and cover passing, lint 152 s, elab 345 s, isa 130 s with 490 of 490 cases). On release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, before release 1.0, which ran fewer tests, with a layout on the other six cores | 1e8b5ee | `bash .ci/run` |
+| `bash .ci/run` on a clean clone with an empty HOME | about half an hour | 1,124 s on eight cores with nothing beside it on commit 69704f8, every stage passing. 1,398 s on commit 1e8b5ee, beside `make regress` (three runs at a time) and, for its last ten minutes, `make gate`, every stage passing (coverage 893 s with 303 of 303 tests passing, mutants 585 s with 30 of 30 killed, formal 159 s with every proof and cover passing, lint 152 s, elab 345 s, isa 130 s with 490 of 490 cases). On release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, before release 1.0, which ran fewer tests, with a layout on the other six cores | 1e8b5ee | `bash .ci/run` |
 | line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,495 of 2,497) on commit 1e8b5ee | 1e8b5ee | `make coverage` |
 | branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (700 of 702) on commit 1e8b5ee | 1e8b5ee | `make coverage` |
 | cover points of the test plan | every bin at its goal | 25 of 25 cover points complete on commit 1e8b5ee, none listed short | 1e8b5ee | `make coverage` |
