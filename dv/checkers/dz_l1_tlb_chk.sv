@@ -613,23 +613,18 @@ module dz_l1_tlb_chk #(
         ((fence_type == `DZ_FENCE_SFENCE) || (fence_type == `DZ_FENCE_HVVMA));
   end
 
-  // Hold the expected valid bits for the cycle after the fence
-  // Evaluate the rule at the clock edge, because an always_comb block does not wake on the entry
-  // fields that entry_rule and entry_offset read outside their arguments, and a refilled entry
-  // would otherwise keep the result of the page it held before.
-  // A fill in the fence cycle takes its victim whatever the fence matched there, and clears every
-  // other entry that one lookup could match with the new page.
-  always @(posedge clk) begin
-    logic meets_fill;
-    for (int i = 0; i < ENTRIES; i++) begin
-      meets_fill = fill_valid && !fill_slot[i] && lookups_meet(
-        entry_virt[i],
-        entry_global[i],
-        entry_asid[i],
-        entry_vmid[i],
-        entry_s1bare[i],
-        entry_vpn[i],
-        entry_size[i],
+  // Find the other entries that one lookup could match with the page being filled
+  logic [ENTRIES-1:0] fill_meets;
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      fill_meets[e] = fill_valid && !fill_slot[e] && lookups_meet(
+        entry_virt[e],
+        entry_global[e],
+        entry_asid[e],
+        entry_vmid[e],
+        entry_s1bare[e],
+        entry_vpn[e],
+        entry_size[e],
         fill_virt,
         fill_global,
         fill_asid,
@@ -638,10 +633,21 @@ module dz_l1_tlb_chk #(
         fill_vpn,
         fill_size
       );
+    end
+  end
+
+  // Hold the expected valid bits for the cycle after the fence
+  // Evaluate the rule at the clock edge, because an always_comb block does not wake on the entry
+  // fields that entry_rule and entry_offset read outside their arguments, and a refilled entry
+  // would otherwise keep the result of the page it held before.
+  // A fill in the fence cycle takes its victim whatever the fence matched there, and clears every
+  // other entry that one lookup could match with the new page.
+  always @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       valid_after_reg[i] <= (entry_valid[i] && !entry_rule(
           i
-      ) && !meets_fill) || (fill_valid && fill_slot[i]);
-      apart_reg[i] <= entry_valid[i] && !meets_fill && ((longint'(fence_vpn) & ~entry_offset(
+      ) && !fill_meets[i]) || (fill_valid && fill_slot[i]);
+      apart_reg[i] <= entry_valid[i] && !fill_meets[i] && ((longint'(fence_vpn) & ~entry_offset(
           i
       )) != (longint'(entry_vpn[i]) & ~entry_offset(
           i
@@ -718,26 +724,8 @@ module dz_l1_tlb_chk #(
   // Check that a fill leaves no other valid entry that one lookup could match with it
   logic [ENTRIES-1:0] fill_duplicates;
   always_comb begin
-    fill_duplicates = '0;
-    if (fill_valid) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        fill_duplicates[e] = entry_valid_next[e] && !fill_slot[e] && lookups_meet(
-          entry_virt[e],
-          entry_global[e],
-          entry_asid[e],
-          entry_vmid[e],
-          entry_s1bare[e],
-          entry_vpn[e],
-          entry_size[e],
-          fill_virt,
-          fill_global,
-          fill_asid,
-          fill_vmid,
-          fill_s1bare,
-          fill_vpn,
-          fill_size
-        );
-      end
+    for (int e = 0; e < ENTRIES; e++) begin
+      fill_duplicates[e] = entry_valid_next[e] && fill_meets[e];
     end
   end
 
