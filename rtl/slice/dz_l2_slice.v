@@ -3,10 +3,7 @@
 `include "dz_defs.vh"
 
 module dz_l2_slice #(
-    // The slice identity is implied by the hash of every VPN routed here
-    /* verilator lint_off UNUSEDPARAM */
     parameter integer SLICE_ID = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter integer NUM_SLICES = 4,
     parameter integer NUM_CORES = 8,
     parameter integer STARVE_LIMIT = 8,

@@ -308,7 +308,7 @@ module dz_walk_lookup #(
   reg ntlb_permitted;
   always @* begin
     if (s_purpose == `DZ_WALK_PURPOSE_PTE) begin
-      ntlb_permitted = ntlb_gperm[`DZ_GPERM_R] || (s_mxr && ntlb_gperm[`DZ_GPERM_X]);
+      ntlb_permitted = ntlb_gperm[`DZ_GPERM_R];
     end else if (s_purpose == `DZ_WALK_PURPOSE_UPDATE) begin
       ntlb_permitted = ntlb_gperm[`DZ_GPERM_W_BIT] && ntlb_gperm[`DZ_GPERM_D];
     end else begin

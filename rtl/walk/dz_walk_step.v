@@ -129,6 +129,9 @@ module dz_walk_step #(
   wire g_event = (s_event == `DZ_WALK_EVENT_PTE) && s_gstage;
   wire s1_event = (s_event == `DZ_WALK_EVENT_PTE) && !s_gstage;
   wire [44:0] gpn = s_g_gpa[`DZ_OFFSET_W+44:`DZ_OFFSET_W];
+
+  // Apply sstatus.MXR to the explicit access only, because a VS-stage PTE read is an implicit load
+  wire g_mxr = mxr && (s_g_purpose == `DZ_WALK_PURPOSE_FINAL);
   reg [`DZ_ACC_W-1:0] g_access;
   always @* begin
     case (s_g_purpose)
@@ -156,7 +159,7 @@ module dz_walk_step #(
       .access     (g_event ? g_access : s_access),
       .user       (g_event || (s_priv == `DZ_PRIV_U)),
       .sum        (!g_event && s1_sum),
-      .mxr        (g_event ? mxr : s1_mxr),
+      .mxr        (g_event ? g_mxr : s1_mxr),
       .pbmte      (g_event ? s_snapshot[`DZ_SNAP_G_PBMTE] : s1_pbmte),
       .malformed  (check_malformed),
       .leaf       (check_leaf),
@@ -233,12 +236,13 @@ module dz_walk_step #(
     input [`DZ_WALK_PURPOSE_W-1:0] target_purpose;
     input sv48;
     input sv57;
+    input fill_allowed;
     begin
       gpa_next = target;
       purpose_next = target_purpose;
       if (gpa_out_of_range(target[`DZ_GPA_W-1:41], sv48, sv57)) begin
         // The fault keeps the fill decision made so far
-        guest_fault(target[`DZ_GPA_W-1:0], target_purpose, fill_next);
+        guest_fault(target[`DZ_GPA_W-1:0], target_purpose, fill_allowed);
       end else begin
         action_next = `DZ_WALK_ACTION_TRANSLATE;
       end
@@ -294,14 +298,14 @@ module dz_walk_step #(
           s1_ppn_next = s_vpn[`DZ_PPN_W-1:0];
           s1_size_next = `DZ_SIZE_4K;
         end else if (!s1_paged) begin
-          translate(bare_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48, g_sv57);
+          translate(bare_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48, g_sv57, fill_next);
         end else begin
           action_next = `DZ_WALK_ACTION_S1_START;
         end
       end
 
       `DZ_WALK_EVENT_TRANSLATE: begin
-        translate(s_g_gpa, s_g_purpose, g_sv48, g_sv57);
+        translate(s_g_gpa, s_g_purpose, g_sv48, g_sv57, fill_next);
       end
 
       default: begin
@@ -317,7 +321,7 @@ module dz_walk_step #(
             s1_addr_next   = s1_next_addr;
             s1_global_next = s_s1_global | s_pte[`DZ_PTE_G];
             if (g_paged) begin
-              translate(s1_next_gpa, `DZ_WALK_PURPOSE_PTE, g_sv48, g_sv57);
+              translate(s1_next_gpa, `DZ_WALK_PURPOSE_PTE, g_sv48, g_sv57, fill_next);
             end else begin
               action_next = `DZ_WALK_ACTION_READ;
               addr_next   = s1_next_addr;
@@ -329,13 +333,13 @@ module dz_walk_step #(
               fill_next  = check_accessed && !g_paged;
             end else if (check_need_update) begin
               if (g_paged) begin
-                translate(s1_leaf_gpa, `DZ_WALK_PURPOSE_UPDATE, g_sv48, g_sv57);
+                translate(s1_leaf_gpa, `DZ_WALK_PURPOSE_UPDATE, g_sv48, g_sv57, fill_next);
               end else begin
                 action_next = `DZ_WALK_ACTION_ATOMIC;
                 addr_next   = s_s1_addr;
               end
             end else if (g_paged) begin
-              translate(final_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48, g_sv57);
+              translate(final_gpa, `DZ_WALK_PURPOSE_FINAL, g_sv48, g_sv57, fill_next);
             end else begin
               fill_next = 1'b1;
             end
