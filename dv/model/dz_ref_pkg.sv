@@ -479,7 +479,10 @@ package dz_ref_pkg;
       trace.g_leaf_pte = pte;
       pa = leaf_address(pte, level, gpa, size);
       pbmt = int'((pte >> `DZ_PTE_PBMT_LO) & 64'h3);
-      if (!g_allows(pte, access, ctx.mxr)) begin
+
+      // Apply sstatus.MXR to the explicit access only. A VS-stage PTE read is checked as an
+      // implicit load, so an execute-only G-stage page stays unreadable to it.
+      if (!g_allows(pte, access, ctx.mxr && !implicit)) begin
         fault_rsp = rsp_fault(FAULT_GUEST, gpa, implicit);
         return 1;
       end
@@ -516,7 +519,7 @@ package dz_ref_pkg;
                                                   output ref_rsp_t fault_rsp);
     longint unsigned pte = trace.table_leaf_pte;
     fault_rsp = rsp_fault(FAULT_NONE, 0, 0);
-    if (!g_allows(pte, ACC_STORE, ctx.mxr)) begin
+    if (!g_allows(pte, ACC_STORE, 1'b0)) begin
       fault_rsp = rsp_fault(FAULT_GUEST, gpa, 1);
       return 1;
     end

@@ -250,6 +250,7 @@ module tb_ref_model;
     longint unsigned table_gpa;
     longint unsigned g_leaf;
     longint unsigned saved;
+    longint unsigned paged_vsatp;
     longint unsigned vs_over_bare;
     $display("tb_ref_model: two-stage cases");
 
@@ -350,6 +351,40 @@ module tb_ref_model;
     expect_ok("G leaf read-only, load", make_req(64'hA0_0123, ACC_LOAD, PRIV_S, 1), ctx, build_full,
               64'hC3_0000, SIZE_4K, 0);
 
+    // Execute-only G leaf under the explicit access
+    void'(pt_map(
+        PT_SV48X4,
+        groot,
+        64'h3000_0000,
+        64'hC_3000_0000,
+        0,
+        PTE_V | PTE_X | PTE_U | PTE_A | PTE_D,
+        0
+    ));
+    expect_fault("G leaf execute-only, load", make_req(64'hA0_0123, ACC_LOAD, PRIV_S, 1), ctx,
+                 build_full, FAULT_GUEST, 64'h3000_0123, 0);
+    ctx.mxr = 1;
+    expect_ok("G leaf execute-only, load with sstatus.MXR", make_req(
+              64'hA0_0123, ACC_LOAD, PRIV_S, 1), ctx, build_full, 64'hC3_0000, SIZE_4K, 0);
+    ctx.mxr  = 0;
+    ctx.vmxr = 1;
+    expect_fault("G leaf execute-only, load with vsstatus.MXR", make_req(
+                 64'hA0_0123, ACC_LOAD, PRIV_S, 1), ctx, build_full, FAULT_GUEST, 64'h3000_0123, 0);
+    ctx.vmxr = 0;
+    expect_ok("G leaf execute-only, fetch", make_req(64'hA0_0123, ACC_FETCH, PRIV_S, 1), ctx,
+              build_full, 64'hC3_0000, SIZE_4K, 0);
+
+    // Execute-only G leaf in a G-stage-only walk
+    paged_vsatp = ctx.vsatp;
+    ctx.vsatp   = 0;
+    expect_fault("G-only walk, execute-only, load", make_req(64'h3000_0123, ACC_LOAD, PRIV_S, 1),
+                 ctx, build_full, FAULT_GUEST, 64'h3000_0123, 0);
+    ctx.mxr = 1;
+    expect_ok("G-only walk, execute-only, load with sstatus.MXR", make_req(
+              64'h3000_0123, ACC_LOAD, PRIV_S, 1), ctx, build_full, 64'hC3_0000, SIZE_4K, 0);
+    ctx.mxr   = 0;
+    ctx.vsatp = paged_vsatp;
+
     // G-stage fault on a VS-stage pointer read
     void'(pt_map_guest(
         PT_SV48, vsroot, PT_SV48X4, groot, 64'h8_0000_0000, 64'h1000_0000, 0, PTE_LEAF_RWX, 0
@@ -365,13 +400,24 @@ module tb_ref_model;
     ));
     expect_fault("VS table page not readable at G", make_req(64'h8_0000_0000, ACC_STORE, PRIV_S, 1),
                  ctx, build_full, FAULT_GUEST, table_gpa + 8 * 32, 1);
+
+    // Check that no MXR bit reaches the implicit load of a VS-stage PTE
     ctx.mxr = 1;
-    expect_fault("sstatus.MXR makes it readable, next level unmapped", make_req(
-                 64'h8_0000_0000, ACC_STORE, PRIV_S, 1), ctx, build_full, FAULT_PAGE, 0, 0);
+    expect_fault("sstatus.MXR does not apply to a VS PTE read", make_req(
+                 64'h8_0000_0000, ACC_STORE, PRIV_S, 1), ctx, build_full, FAULT_GUEST,
+                 table_gpa + 8 * 32, 1);
+    expect_fault("sstatus.MXR does not apply to a VS PTE read, load", make_req(
+                 64'h8_0000_0000, ACC_LOAD, PRIV_S, 1), ctx, build_full, FAULT_GUEST,
+                 table_gpa + 8 * 32, 1);
     ctx.mxr  = 0;
     ctx.vmxr = 1;
     expect_fault("vsstatus.MXR does not apply at G", make_req(64'h8_0000_0000, ACC_STORE, PRIV_S, 1
                  ), ctx, build_full, FAULT_GUEST, table_gpa + 8 * 32, 1);
+    ctx.mxr = 1;
+    expect_fault("neither MXR bit applies to a VS PTE read", make_req(
+                 64'h8_0000_0000, ACC_LOAD, PRIV_S, 1), ctx, build_full, FAULT_GUEST,
+                 table_gpa + 8 * 32, 1);
+    ctx.mxr  = 0;
     ctx.vmxr = 0;
     mem_write(g_leaf, saved, 0);
 
