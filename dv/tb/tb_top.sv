@@ -438,6 +438,7 @@ module tb_top
   `include "dz_tests_ad_fence.svh"
   `include "dz_tests_fence_step.svh"
   `include "dz_tests_probe.svh"
+  `include "dz_tests_mxr.svh"
 
   // Test selection
   string test_name;
@@ -548,6 +549,9 @@ module tb_top
 `endif
 `ifdef DZ_TEST_sum_mxr
   `DZ_TEST(sum_mxr)
+`endif
+`ifdef DZ_TEST_mxr_implicit
+  `DZ_TEST(mxr_implicit)
 `endif
 `ifdef DZ_TEST_perf_l2
   `DZ_TEST(perf_l2)
