@@ -192,7 +192,8 @@ task automatic test_mxr_implicit();
   mxr_expect_guest_fault(id, root_pte_gpa, 1'b1, "same load, sstatus.MXR set");
   mxr_report_reads(g, id, "same load, sstatus.MXR set");
 
-  // Set vsstatus.MXR alone
+  // Set vsstatus.MXR alone, after a fence that clears what a wrong answer may have cached
+  mxr_fence_vmid();
   ctx.mxr  = 1'b0;
   ctx.vmxr = 1'b1;
   mxr_request(ctx, ACC_LOAD, va, id);
@@ -204,6 +205,7 @@ task automatic test_mxr_implicit();
   mxr_expect_guest_fault(id, root_pte_gpa, 1'b1, "load, both MXR bits set");
 
   // Fetch with sstatus.MXR set, whose PTE read is the same implicit load
+  mxr_fence_vmid();
   ctx.vmxr = 1'b0;
   mxr_request(ctx, ACC_FETCH, va, id);
   mxr_expect_guest_fault(id, root_pte_gpa, 1'b1, "fetch, sstatus.MXR set");
