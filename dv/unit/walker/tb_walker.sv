@@ -613,6 +613,7 @@ module tb_walker;
   `include "tb_walker_sv57.svh"
   `include "tb_walker_fence_ad.svh"
   `include "tb_walker_gvma256.svh"
+  `include "tb_walker_mxr.svh"
 
   // Main
   initial begin
@@ -633,6 +634,7 @@ module tb_walker;
     run_tests(test);
     run_fence_ad_tests(test);
     run_gvma256_tests(test);
+    run_mxr_tests(test);
     wait_all();
     repeat (10) @(negedge clk);
     foreach (overhead_count[kind]) begin
