@@ -167,7 +167,8 @@ Unit tests
        ``concurrent``, ``cache_roots``, ``cache_fences``, ``fence_marks``, ``sv57``, ``sv57x4``,
        ``fence_ad_uncovered``, ``fence_ad_covered_4k``, ``fence_ad_covered_super``,
        ``gvma_ntlb_ad``, ``gvma_2m_other_page``, ``fence_ad_mark_before_compare``,
-       ``fence_ad_mark_in_retry``, ``gvma256_lookup_cycle`` and ``gvma256_table_record``.
+       ``fence_ad_mark_in_retry``, ``gvma256_lookup_cycle``, ``gvma256_table_record``,
+       ``mxr_table_walk``, ``mxr_table_ntlb``, ``mxr_final_walk`` and ``mxr_final_ntlb``.
 
        ``sv57`` and ``sv57x4`` take their expected results from the translation rules of the RISC-V
        privileged architecture, applied to the tables that the testbench builds. ``sv57`` walks to a
@@ -229,6 +230,25 @@ Unit tests
        lookup, or of the far page just before the walk starts, must not. Both tests fail when the
        largest G-stage leaf of Sv57x4 is taken as 512 GiB, and ``gvma256_table_record`` also fails
        when only the first table's page is recorded at 512 GiB.
+
+       The four ``mxr`` tests take their expected results from the two-stage translation rules of
+       the RISC-V privileged architecture. sstatus.MXR makes execute-only pages readable by explicit
+       loads at both stages and vsstatus.MXR only at the VS stage. Neither bit applies to the G-stage
+       check of a VS-stage PTE read, which is an implicit load. ``mxr_table_walk`` maps the guest
+       page of one VS-stage table execute-only at the G stage, at each Sv39 level in turn, and walks
+       a load under each pair of MXR bits, a fetch and a store, each after every walk cache is
+       fenced. Each walk must give a guest page fault with the implicit flag and that PTE's
+       guest-physical address, and must not read the table page. With the A bit of the table page's
+       G-stage leaf also clear, the walk must make no AtomicCompare. ``mxr_table_ntlb`` puts the
+       root table's page in the nested TLB by a G-stage-only load under sstatus.MXR, and in a second
+       round by a fetch, and a second such access must read no PTE. A walk under each pair of MXR
+       bits, each after an HFENCE.VVMA that empties the stage-1 walk cache and keeps the nested TLB,
+       must then give the same fault, and the entry must still give a hit afterwards.
+       ``mxr_final_walk`` and ``mxr_final_ntlb`` map the data page execute-only at the G stage. A
+       load must translate when sstatus.MXR is set and give a guest page fault of that page when it
+       is clear, whatever vsstatus.MXR is. In ``mxr_final_walk`` every load walks the G stage, and in
+       ``mxr_final_ntlb`` the page comes from the nested TLB, so a load that translates reads only
+       the VS-stage leaf.
    * - ``dv/unit/mem_port``
      - ``dz_mem_port``
      - ``unit_mem_port_seed1`` to ``seed3``
