@@ -149,9 +149,9 @@ vector.
      - Tag returned with the response.
 
 ``s_?req_ready`` depends only on registered state. It can be low for one cycle while the side answers
-a miss, and it stays low while the side has four misses outstanding and a fifth waiting. You can
-present a request in any cycle and hold it until it is accepted. The payload must stay stable while
-valid is high and ready is low.
+a miss or moves a waiting fifth miss into a freed miss slot, and it stays low while the side has four
+misses outstanding and a fifth waiting. You can present a request in any cycle and hold it until it
+is accepted. The payload must stay stable while valid is high and ready is low.
 
 You must not reuse a tag that is still outstanding on the same side. A tag is free again in the cycle
 its response is valid, so you can present a request with it in that cycle. Responses can return in
