@@ -257,12 +257,13 @@ for satp and vsatp, and Bare, Sv39x4 (8), Sv48x4 (9) and Sv57x4 (10) for hgatp. 
 them all, and a build with ``HYP_EN=0`` translates with satp alone. ``BUILD`` lists the modes.
 
 The MXR and SUM rules follow the RISC-V privileged architecture. At V=1 the VS stage uses vsstatus.SUM
-and the OR of vsstatus.MXR and sstatus.MXR, and the G stage uses sstatus.MXR. At V=0 and for the G
-stage, A/D updates are enabled by menvcfg.ADUE and PBMT by menvcfg.PBMTE. For the VS stage they are
-enabled by henvcfg.ADUE and henvcfg.PBMTE as given. RISC-V makes those two bits read as zero while the
-matching menvcfg bit is clear, so you must not present henvcfg.ADUE or henvcfg.PBMTE set with the
-menvcfg bit clear. On a build without two-stage translation the block ignores vsatp, hgatp, the
-vsstatus bits and henvcfg. On a build without Svadu it ignores both ADUE bits.
+and the OR of vsstatus.MXR and sstatus.MXR. The G stage uses sstatus.MXR for the explicit access
+only, so the G-stage leaf that maps a VS-stage PTE needs R for the read of that PTE. At V=0 and for
+the G stage, A/D updates are enabled by menvcfg.ADUE and PBMT by menvcfg.PBMTE. For the VS stage they
+are enabled by henvcfg.ADUE and henvcfg.PBMTE as given. RISC-V makes those two bits read as zero
+while the matching menvcfg bit is clear, so you must not present henvcfg.ADUE or henvcfg.PBMTE set
+with the menvcfg bit clear. On a build without two-stage translation the block ignores vsatp, hgatp,
+the vsstatus bits and henvcfg. On a build without Svadu it ignores both ADUE bits.
 
 Caching rules that follow from the context
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
