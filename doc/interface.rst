@@ -288,7 +288,8 @@ do not see directly.
   switch is therefore never refilled from the old page tables.
 
 Any other change to satp, vsatp or hgatp (a new root for the same ASID, a new mode of hgatp) needs the
-fence that RISC-V prescribes before later requests are guaranteed to see it.
+fence that RISC-V prescribes before later requests are guaranteed to see it. So does a change of ADUE
+or PBMTE, and until that fence a cached translation can follow the old value.
 
 Answers that need no walk
 -------------------------
