@@ -383,9 +383,12 @@ own permission check failed, so that other requesters can hit it.
 
 Every returned translation equals a walk of the page tables as they stood at some cycle of its
 window. The window ends with the response. It starts at reset, or at the acceptance of the last
-completed fence that covers the translation if that is later. A translation that is cached can
-therefore be older than the request, as RISC-V allows until a fence. A fault is never cached, so it
-always equals a walk of the tables as they stood between the request's acceptance and its response.
+completed fence that covers the translation if that is later. For the non-leaf PTEs of its walk, the
+window starts at reset or at the acceptance of the last completed fence of all addresses that covers
+the translation. A translation that is cached can therefore be older than the request, as RISC-V
+allows until a fence. A fault is never cached, so the PTE read, AtomicCompare or address check that
+faults is always made between the request's acceptance and its response. The entries before it can
+come from the walk caches, within their own windows.
 
 A walk reads its page-table entries one after another, and each read returns the value its word held
 at the cycle of the read. When another agent edits two entries that one walk reads while the walk
@@ -663,7 +666,8 @@ Where requests meet
      - The page is cached once.
    * - A request and a PTE edit by another agent, with no fence after the edit
      - The response equals a walk of the tables before or after the edit. Which one is free, and a
-       cached translation from before the edit can be returned until a fence covers it.
+       cached translation from before the edit can be returned until a fence that orders the edited
+       PTE covers it (section Fences).
    * - An A/D update and a PTE edit by another agent
      - The AtomicCompare loses, the new PTE is checked again, and the result follows the new PTE.
    * - Two walks that update one PTE, in one slice or in two

@@ -1016,6 +1016,11 @@ latest reset or at the acceptance of the latest completed fence that covers the 
 the tables at one cycle. A walk over edited entries can combine the older value of an entry it read
 first with the newer value of one it read later, but never the newer value of the first with the
 older value of the second. A fault must equal a walk whose reads all follow the request's acceptance.
+This window is narrower than that of the interface specification (section Walk results), which
+starts the window of a walk's non-leaf PTEs only at a fence of all addresses and lets the entries
+before a fault come from the walk caches. A result that uses a walk-cache entry whose PTE was edited
+before the start of the scoreboard's window therefore fails the scoreboard, although the
+specification allows it.
 An address HFENCE.GVMA covers a V=1 translation when its range meets the guest-physical page of the
 data or of any VS-stage table that the walk read, each taken at the size of the G-stage leaf that
 mapped it. Every accepted request must get exactly one response, and a request in flight at a reset

@@ -297,7 +297,7 @@ model check runs the 256x128 model alone.
 | --- | --- |
 | after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 88 to 577 cycles counted from presentation and 15 to 329 from acceptance (`make perf-live`, commit a9510e7), and the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,766 to 11,350 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 9 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer. It is not built |
 | `top_perf_fence_serial_c1s1` passes its check that most misses of the stated load hit the L2 by a narrow margin, 710 of 1,400 on commit 1e8b5ee, so a change of timing can make it fail | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice much of the load is measured while the working set refills. The fences meet their targets (20 cycles beyond drain). The L2-hit 99th percentile is 23 cycles from presentation (9 from acceptance) after the single-address fences and 81 (10) after the ASID-wide ones, reported without a target at one core |
-| a translation held in an L1 or the L2 can be older than the request that returns it, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for translations walked for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, because any TLB returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so it always meets the rule as written. The scoreboard checks the window of the specification |
+| a translation held in an L1 or the L2 can be older than the request that returns it, and so can a walk-cache entry that a walk starts from, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for the PTEs read for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, and the window of its walk's non-leaf PTEs at the last such fence of all addresses, because any TLB and walk cache returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so the PTE read, AtomicCompare or address check that faults meets the rule as written, but the entries of its walk before it can come from the walk caches. The scoreboard checks a narrower window than the specification (test plan, section Random regression), so a result that uses a walk-cache entry whose PTE was edited before the start of that window fails it |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the rule of the customer's requirements that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard checks that a fence's done pulse follows the R beat and B response of every AtomicCompare of a walk that the fence covers, but only for fences accepted after the transaction before that AtomicCompare on its AXI ID, because the start of a walk is not seen at the ports. It cannot place an AtomicCompare with no transaction on its ID since its request was accepted (5 of the 652 of `top_perf_fence_serial_ad`), nor judge an HFENCE.VVMA against a G-stage AtomicCompare made before the walk's VS-stage leaf is known, and it counts both in its report. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
 | the live fence runs make A/D updates only with `+live_ad`, and at eight cores only `top_perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit a9510e7, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
