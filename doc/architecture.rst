@@ -544,14 +544,15 @@ never answers, and every answer of a slice is either a lookup or a walk that no 
 address space could mark. This covers a fence that lands between a walk's last PTE read and its fill.
 
 A fence that marks a walk with an AtomicCompare in flight also decides whether it covers the walk,
-and only a covered walk holds the slice's settle report. The walk's leaf is known by then, because
-a compare follows the leaf. For SFENCE.VMA and HFENCE.VVMA a walk is covered when the fence's page
-or range meets the stage-1 leaf (the VS-stage leaf at V=1) at the leaf's size, and a walk with no
-stage-1 walk (vsatp Bare) is covered by address space. For HFENCE.GVMA a walk is covered when the
-fence meets one of its recorded guest-physical pages at the size of that page's G-stage leaf, from
-memory or from the nested TLB, and a walk whose G stage is Bare is covered by VMID. A fence of all
-addresses covers every walk of the address spaces it names. Marking stays as broad as the 16-page
-blocks make it, since a marked walk only restarts.
+and only a covered walk holds the slice's settle report. The walk's leaf is known by then, because a
+compare follows the leaf. For SFENCE.VMA and HFENCE.VVMA a walk is covered when the fence's page or
+range meets the stage-1 leaf (the VS-stage leaf at V=1) at the leaf's size, and an HFENCE.VVMA
+covers a walk with no stage-1 walk (vsatp Bare) by address space, although the interface
+specification does not count that walk's translation as covered. For HFENCE.GVMA a walk is covered
+when the fence meets one of its recorded guest-physical pages at the size of that page's G-stage
+leaf, from memory or from the nested TLB, and a walk whose G stage is Bare is covered by VMID. A
+fence of all addresses covers every walk of the address spaces it names. Marking stays as broad as
+the 16-page blocks make it, since a marked walk only restarts.
 
 The slice sends the fence's pages with each mark, as two 16-bit masks of the pages it names in its
 first and its last aligned 16-page block. The fence queue keeps the offset of the last page for this,

@@ -385,7 +385,8 @@ Every returned translation equals a walk of the page tables as they stood at som
 window. The window ends with the response. It starts at reset, or at the acceptance of the last
 completed fence that covers the translation if that is later. For the non-leaf PTEs of its walk, the
 window starts at reset or at the acceptance of the last completed fence of all addresses that covers
-the translation. A translation that is cached can therefore be older than the request, as RISC-V
+the translation. At V=1 only a fence that orders the PTEs of a stage (section Fences) starts the
+window of those PTEs. A translation that is cached can therefore be older than the request, as RISC-V
 allows until a fence. A fault is never cached, so the PTE read, AtomicCompare or address check that
 faults is always made between the request's acceptance and its response. The entries before it can
 come from the walk caches, within their own windows.
@@ -449,10 +450,15 @@ The fence covers these translations, in every ASID domain.
    * - HFENCE.VVMA
      - V=1 translations of the VMID given in ``s_fence_vmid``, of the ASID (or every ASID), whose
        guest virtual address is in the range (or every address). ``s_fence_vmid_all`` is ignored. An
-       ASID-specific fence does not cover global translations.
+       ASID-specific fence does not cover global translations. A translation made with vsatp Bare is
+       not covered.
    * - HFENCE.GVMA
      - V=1 translations of the VMID (or of every VMID) whose guest-physical address is in the range
        (or at every address). The ASID is ignored.
+
+An HFENCE.VVMA orders only the VS-stage PTEs of the translations it covers, and an HFENCE.GVMA only
+their G-stage PTEs. A V=1 translation that such a fence covers can therefore still use a PTE of the
+other stage that was cached before the fence.
 
 A fence of all addresses also removes the cached non-leaf entries of the address spaces it names:
 the stage-1 non-leaf entries for SFENCE.VMA and HFENCE.VVMA, and for HFENCE.GVMA the G-stage
@@ -478,18 +484,20 @@ visible in memory before it presents the fence.
 
 When ``s_fence_done`` pulses:
 
-- no port returns a translation that the fence covers and that was taken from the page tables before
-  the fence was accepted, including translations from walks that were in flight when it arrived;
+- no port returns a translation that the fence covers and that took a PTE the fence orders from the
+  page tables before the fence was accepted, including translations from walks that were in flight
+  when it arrived;
 - every core has acknowledged a drain request sent after every L1 and slice was clean;
 - every A/D update that a covered walk had issued has completed in memory, which means that both its
   R beat and its B response have returned.
 
 A fence covers a walk in flight when the fence's page or range meets the walk's translation in the
 address space the fence names. For SFENCE.VMA and HFENCE.VVMA that is the stage-1 leaf (the VS-stage
-leaf at V=1) at the leaf's size, and a walk with vsatp Bare is covered by its address space. For
-HFENCE.GVMA it is every guest-physical page whose G-stage translation the walk started or used, read
-from memory or taken from the nested TLB, at the size of that page's G-stage leaf, and a walk with
-hgatp Bare is covered by its VMID. A fence of all addresses covers every walk of its address spaces.
+leaf at V=1) at the leaf's size. An HFENCE.VVMA also covers a walk in flight with vsatp Bare, by its
+address space, although it does not cover the translation that walk makes. For HFENCE.GVMA it is
+every guest-physical page whose G-stage translation the walk started or used, read from memory or
+taken from the nested TLB, at the size of that page's G-stage leaf, and a walk with hgatp Bare is
+covered by its VMID. A fence of all addresses covers every walk of its address spaces.
 A walk that the fence covers through a leaf it read, or for HFENCE.GVMA a translation it started,
 before the fence reached the walk's slice issues no AtomicCompare from then on, neither a first one
 nor a retry after a lost compare. It waits for a compare it has already issued and walks again from
@@ -515,7 +523,9 @@ rely on the rules below to tell which ones stay. They apply to SFENCE.VMA and HF
 HFENCE.GVMA removes all combined V=1 translations of its VMID, as stated above, and a fence of more
 than 16 pages may remove every translation of its address space. The rules hold at every page size,
 from 4 KiB to 256 TiB, and anywhere in the address space, the top page included. A superpage entry
-below is an entry of 64 KiB, 2 MiB, 1 GiB, 512 GiB or 256 TiB.
+below is an entry of 64 KiB, 2 MiB, 1 GiB, 512 GiB or 256 TiB. In these rules an HFENCE.VVMA treats
+a translation made with vsatp Bare as covered, by its VMID and vsatp ASID, so it can remove that
+translation although it does not cover it.
 
 .. list-table::
    :header-rows: 1
@@ -564,25 +574,25 @@ four ways of one set.
 Starvation guard
 ~~~~~~~~~~~~~~~~
 
-A fence covers a miss when its type, ASID and VMID match the miss's V, ASID and VMID, whatever the
-global bit of the translation that answers it, and its range can reach the answer. An SFENCE.VMA or
-HFENCE.VVMA of at most 16 pages reaches an answer only if the aligned 16-page blocks that hold the
-first and last page of its range overlap the page of the answer (at V=1 the page of the VS-stage
-leaf). An HFENCE.GVMA, a fence of all addresses or of more than 16 pages, and any fence against an
-answer that is a fault reach every answer of the address space. Every answer of a slice to
-an L1 carries the number of fences that had entered the slice before the translation was taken. The
-L1 keeps the answer to a miss if that number includes every covering fence that the L1 has applied
-since it sent the miss. Otherwise it discards the answer and sends the miss again, which is a
-restart of the miss. A covering fence that leaves the answer in place, because the slice took it
-after that fence, does not restart the miss and is not counted. If an L1 has restarted one miss
-``STARVE_LIMIT`` times (eight), the block accepts no new fence from the second cycle after that
-restart until the cycle after that miss's response. A fence presented in the cycle right after the
-restart can still be accepted, because the guard reaches the sequencer through the broadcast tree.
-Fences already accepted complete normally. A miss is therefore restarted at most ``STARVE_LIMIT``
-times plus once for each fence held at that point, at most ``NUM_CORES``. This bounds the time any
-request waits, whatever the fence rate. A fence presented while the guard holds fences off waits for
-that response, so its time to completion includes the walk that the restarted miss needs after the
-last fence.
+For restarts, a fence covers a miss when its type, ASID and VMID match the miss's V, ASID and VMID,
+whatever the global bit of the translation that answers it and whether vsatp is Bare, and its range
+can reach the answer. An SFENCE.VMA or HFENCE.VVMA of at most 16 pages reaches an answer only if the
+aligned 16-page blocks that hold the first and last page of its range overlap the page of the answer
+(at V=1 the page of the VS-stage leaf). An HFENCE.GVMA, a fence of all addresses or of more than 16
+pages, and any fence against an answer that is a fault reach every answer of the address space.
+Every answer of a slice to an L1 carries the number of fences that had entered the slice before the
+translation was taken. The L1 keeps the answer to a miss if that number includes every covering
+fence that the L1 has applied since it sent the miss. Otherwise it discards the answer and sends the
+miss again, which is a restart of the miss. A covering fence that leaves the answer in place,
+because the slice took it after that fence, does not restart the miss and is not counted. If an L1
+has restarted one miss ``STARVE_LIMIT`` times (eight), the block accepts no new fence from the
+second cycle after that restart until the cycle after that miss's response. A fence presented in the
+cycle right after the restart can still be accepted, because the guard reaches the sequencer through
+the broadcast tree. Fences already accepted complete normally. A miss is therefore restarted at most
+``STARVE_LIMIT`` times plus once for each fence held at that point, at most ``NUM_CORES``. This
+bounds the time any request waits, whatever the fence rate. A fence presented while the guard holds
+fences off waits for that response, so its time to completion includes the walk that the restarted
+miss needs after the last fence.
 
 A slice also restarts a miss when a fence marks the walk the miss depends on, and answers it from a
 walk that starts after that fence. A fence of all addresses marks the walks of the address spaces it

@@ -1016,8 +1016,9 @@ latest reset or at the acceptance of the latest completed fence that covers the 
 the tables at one cycle. A walk over edited entries can combine the older value of an entry it read
 first with the newer value of one it read later, but never the newer value of the first with the
 older value of the second. A fault must equal a walk whose reads all follow the request's acceptance.
-This window is narrower than that of the interface specification (section Walk results), which
-starts the window of a walk's non-leaf PTEs only at a fence of all addresses and lets the entries
+The scoreboard's windows are narrower than those of the interface specification (section Walk
+results), which starts the window of a walk's non-leaf PTEs only at a fence of all addresses, starts
+the window of a stage's PTEs at V=1 only at a fence that orders that stage, and lets the entries
 before a fault come from the walk caches. A result that uses a walk-cache entry whose PTE was edited
 before the start of the scoreboard's window therefore fails the scoreboard, although the
 specification allows it.
@@ -1068,8 +1069,8 @@ must come after both responses, and it must not be done before the compare is se
 judged by the reference model on the walk that makes the compare: its stage-1 or VS-stage leaf at the
 leaf's size, with ASID and VMID as the fence type requires, and for HFENCE.GVMA every
 guest-physical page whose G-stage translation the walk started or used, at its G-stage leaf's size.
-A walk with vsatp Bare is covered by an HFENCE.VVMA of its VMID and ASID, and a walk with hgatp
-Bare by an HFENCE.GVMA of its VMID.
+For this rule a walk with vsatp Bare is covered by an HFENCE.VVMA of its VMID and ASID, although its
+translation is not, and a walk with hgatp Bare by an HFENCE.GVMA of its VMID.
 A fence accepted before that point is not judged, because the walk may have begun after the fence
 reached the slice. Two cases cannot be placed and are counted in the final report instead: an
 AtomicCompare with no transaction on its ID since its request was accepted, and an HFENCE.VVMA
