@@ -149,9 +149,9 @@ vector.
      - Tag returned with the response.
 
 ``s_?req_ready`` depends only on registered state. It can be low for one cycle while the side answers
-a miss, and it stays low while the side has four misses outstanding and a fifth waiting. You can
-present a request in any cycle and hold it until it is accepted. The payload must stay stable while
-valid is high and ready is low.
+a miss or moves a waiting fifth miss into a freed miss slot, and it stays low while the side has four
+misses outstanding and a fifth waiting. You can present a request in any cycle and hold it until it
+is accepted. The payload must stay stable while valid is high and ready is low.
 
 You must not reuse a tag that is still outstanding on the same side. A tag is free again in the cycle
 its response is valid, so you can present a request with it in that cycle. Responses can return in
@@ -257,12 +257,13 @@ for satp and vsatp, and Bare, Sv39x4 (8), Sv48x4 (9) and Sv57x4 (10) for hgatp. 
 them all, and a build with ``HYP_EN=0`` translates with satp alone. ``BUILD`` lists the modes.
 
 The MXR and SUM rules follow the RISC-V privileged architecture. At V=1 the VS stage uses vsstatus.SUM
-and the OR of vsstatus.MXR and sstatus.MXR, and the G stage uses sstatus.MXR. At V=0 and for the G
-stage, A/D updates are enabled by menvcfg.ADUE and PBMT by menvcfg.PBMTE. For the VS stage they are
-enabled by henvcfg.ADUE and henvcfg.PBMTE as given. RISC-V makes those two bits read as zero while the
-matching menvcfg bit is clear, so you must not present henvcfg.ADUE or henvcfg.PBMTE set with the
-menvcfg bit clear. On a build without two-stage translation the block ignores vsatp, hgatp, the
-vsstatus bits and henvcfg. On a build without Svadu it ignores both ADUE bits.
+and the OR of vsstatus.MXR and sstatus.MXR. The G stage uses sstatus.MXR for the explicit access
+only, so the G-stage leaf that maps a VS-stage PTE needs R for the read of that PTE. At V=0 and for
+the G stage, A/D updates are enabled by menvcfg.ADUE and PBMT by menvcfg.PBMTE. For the VS stage they
+are enabled by henvcfg.ADUE and henvcfg.PBMTE as given. RISC-V makes those two bits read as zero
+while the matching menvcfg bit is clear, so you must not present henvcfg.ADUE or henvcfg.PBMTE set
+with the menvcfg bit clear. On a build without two-stage translation the block ignores vsatp, hgatp,
+the vsstatus bits and henvcfg. On a build without Svadu it ignores both ADUE bits.
 
 Caching rules that follow from the context
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -287,7 +288,8 @@ do not see directly.
   switch is therefore never refilled from the old page tables.
 
 Any other change to satp, vsatp or hgatp (a new root for the same ASID, a new mode of hgatp) needs the
-fence that RISC-V prescribes before later requests are guaranteed to see it.
+fence that RISC-V prescribes before later requests are guaranteed to see it. So does a change of ADUE
+or PBMTE, and until that fence a cached translation can follow the old value.
 
 Answers that need no walk
 -------------------------
@@ -381,9 +383,13 @@ own permission check failed, so that other requesters can hit it.
 
 Every returned translation equals a walk of the page tables as they stood at some cycle of its
 window. The window ends with the response. It starts at reset, or at the acceptance of the last
-completed fence that covers the translation if that is later. A translation that is cached can
-therefore be older than the request, as RISC-V allows until a fence. A fault is never cached, so it
-always equals a walk of the tables as they stood between the request's acceptance and its response.
+completed fence that covers the translation if that is later. For the non-leaf PTEs of its walk, the
+window starts at reset or at the acceptance of the last completed fence of all addresses that covers
+the translation. At V=1 only a fence that orders the PTEs of a stage (section Fences) starts the
+window of those PTEs. A translation that is cached can therefore be older than the request, as RISC-V
+allows until a fence. A fault is never cached, so the PTE read, AtomicCompare or address check that
+faults is always made between the request's acceptance and its response. The entries before it can
+come from the walk caches, within their own windows.
 
 A walk reads its page-table entries one after another, and each read returns the value its word held
 at the cycle of the read. When another agent edits two entries that one walk reads while the walk
@@ -444,10 +450,15 @@ The fence covers these translations, in every ASID domain.
    * - HFENCE.VVMA
      - V=1 translations of the VMID given in ``s_fence_vmid``, of the ASID (or every ASID), whose
        guest virtual address is in the range (or every address). ``s_fence_vmid_all`` is ignored. An
-       ASID-specific fence does not cover global translations.
+       ASID-specific fence does not cover global translations. A translation made with vsatp Bare is
+       not covered.
    * - HFENCE.GVMA
      - V=1 translations of the VMID (or of every VMID) whose guest-physical address is in the range
        (or at every address). The ASID is ignored.
+
+An HFENCE.VVMA orders only the VS-stage PTEs of the translations it covers, and an HFENCE.GVMA only
+their G-stage PTEs. A V=1 translation that such a fence covers can therefore still use a PTE of the
+other stage that was cached before the fence.
 
 A fence of all addresses also removes the cached non-leaf entries of the address spaces it names:
 the stage-1 non-leaf entries for SFENCE.VMA and HFENCE.VVMA, and for HFENCE.GVMA the G-stage
@@ -473,18 +484,20 @@ visible in memory before it presents the fence.
 
 When ``s_fence_done`` pulses:
 
-- no port returns a translation that the fence covers and that was taken from the page tables before
-  the fence was accepted, including translations from walks that were in flight when it arrived;
+- no port returns a translation that the fence covers and that took a PTE the fence orders from the
+  page tables before the fence was accepted, including translations from walks that were in flight
+  when it arrived;
 - every core has acknowledged a drain request sent after every L1 and slice was clean;
 - every A/D update that a covered walk had issued has completed in memory, which means that both its
   R beat and its B response have returned.
 
 A fence covers a walk in flight when the fence's page or range meets the walk's translation in the
 address space the fence names. For SFENCE.VMA and HFENCE.VVMA that is the stage-1 leaf (the VS-stage
-leaf at V=1) at the leaf's size, and a walk with vsatp Bare is covered by its address space. For
-HFENCE.GVMA it is every guest-physical page whose G-stage translation the walk started or used, read
-from memory or taken from the nested TLB, at the size of that page's G-stage leaf, and a walk with
-hgatp Bare is covered by its VMID. A fence of all addresses covers every walk of its address spaces.
+leaf at V=1) at the leaf's size. An HFENCE.VVMA also covers a walk in flight with vsatp Bare, by its
+address space, although it does not cover the translation that walk makes. For HFENCE.GVMA it is
+every guest-physical page whose G-stage translation the walk started or used, read from memory or
+taken from the nested TLB, at the size of that page's G-stage leaf, and a walk with hgatp Bare is
+covered by its VMID. A fence of all addresses covers every walk of its address spaces.
 A walk that the fence covers through a leaf it read, or for HFENCE.GVMA a translation it started,
 before the fence reached the walk's slice issues no AtomicCompare from then on, neither a first one
 nor a retry after a lost compare. It waits for a compare it has already issued and walks again from
@@ -510,7 +523,9 @@ rely on the rules below to tell which ones stay. They apply to SFENCE.VMA and HF
 HFENCE.GVMA removes all combined V=1 translations of its VMID, as stated above, and a fence of more
 than 16 pages may remove every translation of its address space. The rules hold at every page size,
 from 4 KiB to 256 TiB, and anywhere in the address space, the top page included. A superpage entry
-below is an entry of 64 KiB, 2 MiB, 1 GiB, 512 GiB or 256 TiB.
+below is an entry of 64 KiB, 2 MiB, 1 GiB, 512 GiB or 256 TiB. In these rules an HFENCE.VVMA treats
+a translation made with vsatp Bare as covered, by its VMID and vsatp ASID, so it can remove that
+translation although it does not cover it.
 
 .. list-table::
    :header-rows: 1
@@ -559,25 +574,25 @@ four ways of one set.
 Starvation guard
 ~~~~~~~~~~~~~~~~
 
-A fence covers a miss when its type, ASID and VMID match the miss's V, ASID and VMID, whatever the
-global bit of the translation that answers it, and its range can reach the answer. An SFENCE.VMA or
-HFENCE.VVMA of at most 16 pages reaches an answer only if the aligned 16-page blocks that hold the
-first and last page of its range overlap the page of the answer (at V=1 the page of the VS-stage
-leaf). An HFENCE.GVMA, a fence of all addresses or of more than 16 pages, and any fence against an
-answer that is a fault reach every answer of the address space. Every answer of a slice to
-an L1 carries the number of fences that had entered the slice before the translation was taken. The
-L1 keeps the answer to a miss if that number includes every covering fence that the L1 has applied
-since it sent the miss. Otherwise it discards the answer and sends the miss again, which is a
-restart of the miss. A covering fence that leaves the answer in place, because the slice took it
-after that fence, does not restart the miss and is not counted. If an L1 has restarted one miss
-``STARVE_LIMIT`` times (eight), the block accepts no new fence from the second cycle after that
-restart until the cycle after that miss's response. A fence presented in the cycle right after the
-restart can still be accepted, because the guard reaches the sequencer through the broadcast tree.
-Fences already accepted complete normally. A miss is therefore restarted at most ``STARVE_LIMIT``
-times plus once for each fence held at that point, at most ``NUM_CORES``. This bounds the time any
-request waits, whatever the fence rate. A fence presented while the guard holds fences off waits for
-that response, so its time to completion includes the walk that the restarted miss needs after the
-last fence.
+For restarts, a fence covers a miss when its type, ASID and VMID match the miss's V, ASID and VMID,
+whatever the global bit of the translation that answers it and whether vsatp is Bare, and its range
+can reach the answer. An SFENCE.VMA or HFENCE.VVMA of at most 16 pages reaches an answer only if the
+aligned 16-page blocks that hold the first and last page of its range overlap the page of the answer
+(at V=1 the page of the VS-stage leaf). An HFENCE.GVMA, a fence of all addresses or of more than 16
+pages, and any fence against an answer that is a fault reach every answer of the address space.
+Every answer of a slice to an L1 carries the number of fences that had entered the slice before the
+translation was taken. The L1 keeps the answer to a miss if that number includes every covering
+fence that the L1 has applied since it sent the miss. Otherwise it discards the answer and sends the
+miss again, which is a restart of the miss. A covering fence that leaves the answer in place,
+because the slice took it after that fence, does not restart the miss and is not counted. If an L1
+has restarted one miss ``STARVE_LIMIT`` times (eight), the block accepts no new fence from the
+second cycle after that restart until the cycle after that miss's response. A fence presented in the
+cycle right after the restart can still be accepted, because the guard reaches the sequencer through
+the broadcast tree. Fences already accepted complete normally. A miss is therefore restarted at most
+``STARVE_LIMIT`` times plus once for each fence held at that point, at most ``NUM_CORES``. This
+bounds the time any request waits, whatever the fence rate. A fence presented while the guard holds
+fences off waits for that response, so its time to completion includes the walk that the restarted
+miss needs after the last fence.
 
 A slice also restarts a miss when a fence marks the walk the miss depends on, and answers it from a
 walk that starts after that fence. A fence of all addresses marks the walks of the address spaces it
@@ -661,7 +676,8 @@ Where requests meet
      - The page is cached once.
    * - A request and a PTE edit by another agent, with no fence after the edit
      - The response equals a walk of the tables before or after the edit. Which one is free, and a
-       cached translation from before the edit can be returned until a fence covers it.
+       cached translation from before the edit can be returned until a fence that orders the edited
+       PTE covers it (section Fences).
    * - An A/D update and a PTE edit by another agent
      - The AtomicCompare loses, the new PTE is checked again, and the result follows the new PTE.
    * - Two walks that update one PTE, in one slice or in two
