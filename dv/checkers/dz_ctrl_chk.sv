@@ -23,6 +23,7 @@ module dz_ctrl_chk #(
     input wire                 drain_done,
     input wire [NUM_CORES-1:0] m_drain_req,
     input wire [NUM_CORES-1:0] m_drain_ack,
+    input wire [NUM_CORES-1:0] drain_ack_accept,
 
     input wire                      s_apb_psel,
     input wire                      s_apb_penable,
@@ -35,22 +36,24 @@ module dz_ctrl_chk #(
   localparam integer MAX_OUTSTANDING = 16;
 
   // Drain bookkeeping from the ports
+  // Count an acknowledge only when it answers a drain request sent since reset, because the block
+  // ignores the others.
   int started;
   int done;
   int requested[NUM_CORES];
-  int acked[NUM_CORES];
-  logic ack_ok;
+  int answered[NUM_CORES];
+  logic [NUM_CORES-1:0] answering;
   logic done_expected;
   logic outstanding_ok;
 
   always_comb begin
-    ack_ok = 1'b1;
-    done_expected = 1'b1;
+    done_expected  = 1'b1;
     outstanding_ok = (started - done) <= MAX_OUTSTANDING;
     for (int core = 0; core < NUM_CORES; core++) begin
-      if (m_drain_ack[core] && !m_drain_req[core] && acked[core] >= requested[core]) ack_ok = 1'b0;
-      if (acked[core] <= done) done_expected = 1'b0;
-      if (requested[core] - acked[core] > MAX_OUTSTANDING) outstanding_ok = 1'b0;
+      answering[core] = m_drain_ack[core] &&
+          (m_drain_req[core] || answered[core] < requested[core]);
+      if (answered[core] <= done) done_expected = 1'b0;
+      if (requested[core] - answered[core] > MAX_OUTSTANDING) outstanding_ok = 1'b0;
     end
   end
 
@@ -60,14 +63,14 @@ module dz_ctrl_chk #(
       done <= 0;
       for (int core = 0; core < NUM_CORES; core++) begin
         requested[core] <= 0;
-        acked[core] <= 0;
+        answered[core]  <= 0;
       end
     end else begin
       started <= started + int'(drain_start);
       done <= done + int'(drain_done);
       for (int core = 0; core < NUM_CORES; core++) begin
         requested[core] <= requested[core] + int'(m_drain_req[core]);
-        acked[core] <= acked[core] + int'(m_drain_ack[core]);
+        answered[core]  <= answered[core] + int'(answering[core]);
       end
     end
   end
@@ -120,8 +123,9 @@ module dz_ctrl_chk #(
   ) |-> m_drain_req == {NUM_CORES{$past(
       drain_start
   )}});
+  // Compare the drain unit's acceptance with the answering acknowledges
   a_drain_ack_has_request :
-  assert property (@(posedge clk) disable iff (rst) ack_ok);
+  assert property (@(posedge clk) disable iff (rst) drain_ack_accept == answering);
   a_drain_outstanding_bound :
   assert property (@(posedge clk) disable iff (rst) outstanding_ok);
   a_drain_done_when_acked :
@@ -147,4 +151,7 @@ bind dz_ctrl dz_ctrl_chk #(
     .NUM_CORES(NUM_CORES),
     .HYP_EN(HYP_EN),
     .SVADU_EN(SVADU_EN)
-) u_ctrl_chk (.*);
+) u_ctrl_chk (
+    .drain_ack_accept(u_drain.ack_accept),
+    .*
+);
