@@ -75,6 +75,23 @@ module dz_ctrl_chk #(
     end
   end
 
+  // APB transfer that may be in its access phase
+  // Leave it out of reset, because an access phase held through a reset completes in the first
+  // cycle after it.
+  logic apb_access_open;
+  logic [`DZ_APB_ADDR_W-1:0] apb_address;
+  logic apb_write;
+  logic apb_access_held;
+
+  assign apb_access_held = s_apb_psel && s_apb_penable && apb_access_open && !s_apb_pready &&
+      s_apb_paddr == apb_address && s_apb_pwrite == apb_write;
+
+  always @(posedge clk) begin
+    apb_access_open <= s_apb_psel && !s_apb_penable || apb_access_held;
+    apb_address <= s_apb_paddr;
+    apb_write <= s_apb_pwrite;
+  end
+
   // Reset
   a_reset_quiet :
   assert property (@(posedge clk) rst |->
@@ -133,9 +150,8 @@ module dz_ctrl_chk #(
 
   // APB
   a_apb_access_after_setup :
-  assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable |-> $past(
-      s_apb_psel && !s_apb_penable
-  ));
+  assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable |->
+      apb_access_open);
   a_apb_stable_in_access :
   assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable |-> $stable(
       s_apb_paddr
