@@ -42,24 +42,34 @@ module dz_apb_bfm
   longint unsigned setup_cycle = 0;
   longint unsigned access_cycle = 0;
 
+  // Carry a transfer through a reset of the block, as a requester outside that reset would
+  bit hold_in_reset = 1'b0;
+
   task automatic write(input logic [`DZ_APB_ADDR_W-1:0] addr, input logic [`DZ_APB_DATA_W-1:0] data,
                        input logic [3:0] strb, output bit error);
-    req_write = 1'b1;
-    req_addr  = addr;
-    req_data  = data;
-    req_strb  = strb;
-    pending   = 1'b1;
-    wait (!pending);
-    error = result_error;
+    logic [`DZ_APB_DATA_W-1:0] unused_data;
+    start_transfer(1'b1, addr, data, strb);
+    finish_transfer(unused_data, error);
   endtask
 
   task automatic read(input logic [`DZ_APB_ADDR_W-1:0] addr, output logic [`DZ_APB_DATA_W-1:0] data,
                       output bit error);
-    req_write = 1'b0;
+    start_transfer(1'b0, addr, '0, 4'h0);
+    finish_transfer(data, error);
+  endtask
+
+  // Hand over a transfer without waiting for it
+  task automatic start_transfer(input bit write, input logic [`DZ_APB_ADDR_W-1:0] addr,
+                                input logic [`DZ_APB_DATA_W-1:0] data, input logic [3:0] strb);
+    req_write = write;
     req_addr  = addr;
-    req_data  = '0;
-    req_strb  = 4'h0;
+    req_data  = data;
+    req_strb  = strb;
     pending   = 1'b1;
+  endtask
+
+  // Wait for the transfer handed over to complete
+  task automatic finish_transfer(output logic [`DZ_APB_DATA_W-1:0] data, output bit error);
     wait (!pending);
     data  = result_data;
     error = result_error;
@@ -95,7 +105,7 @@ module dz_apb_bfm
   endtask
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst && !hold_in_reset) begin
       psel <= 1'b0;
       penable <= 1'b0;
       pwrite <= 1'b0;

@@ -132,6 +132,9 @@ package dz_bfm_pkg;
   longint unsigned drain_req_log[MAX_CORES][$];
   longint unsigned drain_ack_log[MAX_CORES][$];
 
+  // Cycles in which a core raises its drain acknowledge for no drain request, in order
+  longint unsigned drain_ack_unrequested[MAX_CORES][$];
+
   // Context updates: acceptance cycles, and whether requests queued behind an update are
   // presented in the same cycle as it
   longint unsigned ctx_accept_log[MAX_CORES][$];
@@ -198,6 +201,7 @@ package dz_bfm_pkg;
       fence_q[c].delete();
       drain_req_log[c].delete();
       drain_ack_log[c].delete();
+      drain_ack_unrequested[c].delete();
       ctx_accept_log[c].delete();
       for (int s = 0; s < 2; s++) begin
         tag_next[c][s] = 0;

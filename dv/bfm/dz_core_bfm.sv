@@ -372,6 +372,13 @@ module dz_core_bfm
         void'(drain_due.pop_front());
       end
 
+      // Acknowledge with no drain request at the cycles the test asked for
+      if (drain_ack_unrequested[CORE].size() > 0 &&
+          drain_ack_unrequested[CORE][0] <= cycle + 1) begin
+        drain_ack <= 1'b1;
+        void'(drain_ack_unrequested[CORE].pop_front());
+      end
+
       present_next();
       present_fence();
     end
