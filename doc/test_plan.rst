@@ -358,6 +358,21 @@ every response with the scoreboard and compares the results it expects with the 
        whose count events the read can see, one event per cycle from the cycle after acceptance
        and visible from the read whose setup phase is two cycles after the event.
      - default, c1s1, no_hyp
+   * - ``top_drain_ack_unrequested``
+     - Ten cycles after reset, with no fence ever presented, core 0 raises its drain acknowledge for
+       one cycle while the loads of every core walk. Core 0 then presents an SFENCE.VMA of all
+       addresses and ASIDs while every core loads the remapped pages, and core 0 answers its drain
+       request 40 cycles after it, later than every other core. Each core must get exactly one drain
+       request, the done pulse must come no earlier than every core's answer, a load during the fence
+       must return the old or the new page, and every core must see the new mapping after done.
+     - default, c1s1
+   * - ``top_apb_held_reset``
+     - Reads of ``ID`` and of an unmapped address and writes to ``ID`` and ``DOMAIN`` are each held
+       through a reset of three cycles, once with the setup phase in the cycle before the reset and
+       once in its first cycle. Each must wait in its access phase through the reset and complete in
+       the first cycle after it with ``s_apb_pslverr`` low. A read must return zero, and the write to
+       ``DOMAIN`` must take effect while the other ``DOMAIN`` registers keep their reset values.
+     - default, c1s1, no_hyp
    * - ``top_fences``
      - SFENCE.VMA by address, by ranges of 12 and 40 pages, by ASID and for all, and with two-stage
        translation HFENCE.VVMA and HFENCE.GVMA by address, by ASID or VMID and for all. Each

@@ -438,6 +438,7 @@ module tb_top
   `include "dz_tests_ad_fence.svh"
   `include "dz_tests_fence_step.svh"
   `include "dz_tests_probe.svh"
+  `include "dz_tests_port_edges.svh"
 
   // Test selection
   string test_name;
@@ -764,6 +765,12 @@ module tb_top
 `endif
 `ifdef DZ_TEST_probe_ready_slot_free
   `DZ_TEST(probe_ready_slot_free)
+`endif
+`ifdef DZ_TEST_drain_ack_unrequested
+  `DZ_TEST(drain_ack_unrequested)
+`endif
+`ifdef DZ_TEST_apb_held_reset
+  `DZ_TEST(apb_held_reset)
 `endif
 
   // Watchdog
