@@ -1508,6 +1508,26 @@ run are printed without a target, because the load is not the one the interface 
 states. The run reports the starvation guard's episodes and checks the longest response against the
 response bound, as the measurement runs do.
 
+``fence_storm`` (``top_fence_storm`` and ``top_fence_storm_no_hyp``) runs single-page fences beside
+L2 hits until misses wait in their ingress entries through more fences than a 5-bit epoch distance
+can count. Every core is given ASID domain 0 and one Sv39 address space with ASID 0x7000, in which
+24 pages of one 64-page block, drawn by the seed, have leaves with V, R, W, X, A and D set. Memory
+answers reads in 1 to 4 cycles, and each core acknowledges a drain request 1 or 2 cycles after it.
+In every cycle each core tops up its D side to two outstanding loads of random pages of the 24, adds
+with probability 1/3 an I-side fetch of the page of one of those loads, and, when it has no fence of
+its own outstanding, remaps a random page of the 24 with probability 1/6 and presents a single-page
+SFENCE.VMA of it for ASID 0x7000. The traffic runs for 5,000 cycles (``+storm_cycles=N``). Every
+request must be answered once, and an answer from the done pulse of a fence of its page on must be
+a mapping that the page held at or after that fence's acceptance. The scoreboard runs with
+``+sb_window=fence``. A probe of each slice counts the misses that the slice refuses an MSHR, the
+misses that take the miss handler's write port beside a side step, and those among them whose epoch
+distance reads zero. Such a miss comes from an entry old enough for its distance to wrap.
+``+storm_wrapped_min=N`` requires N such
+misses, and the default line requires one. The test prints the latency from presentation of the
+loads, the fetches and the fences. At two cores and two slices the four L1 sides hold at most 16
+misses, as many as a slice has MSHRs, so no miss is refused an MSHR and the case does not arise on
+``no_hyp``, whose line requires none.
+
 With ``+live_probe=N`` the live fence probes (``dv/tb/dz_l1_probe.sv``, ``dz_mshr_probe.sv``,
 ``dz_walk_probe.sv`` and ``dz_shootdown_probe.sv``) report every L1 miss slot, MSHR and walk that
 stays open longer than ``+live_probe_age`` cycles (4,000 by default), and every N cycles the state

@@ -438,6 +438,7 @@ module tb_top
   `include "dz_tests_ad_fence.svh"
   `include "dz_tests_fence_step.svh"
   `include "dz_tests_probe.svh"
+  `include "dz_tests_fence_storm.svh"
 
   // Test selection
   string test_name;
@@ -764,6 +765,9 @@ module tb_top
 `endif
 `ifdef DZ_TEST_probe_ready_slot_free
   `DZ_TEST(probe_ready_slot_free)
+`endif
+`ifdef DZ_TEST_fence_storm
+  `DZ_TEST(fence_storm)
 `endif
 
   // Watchdog
