@@ -1521,8 +1521,8 @@ request must be answered once, and an answer from the done pulse of a fence of i
 a mapping that the page held at or after that fence's acceptance. The scoreboard runs with
 ``+sb_window=fence``. A probe of each slice counts the misses that the slice refuses an MSHR, the
 misses that take the miss handler's write port beside a side step, and those among them whose epoch
-distance reads zero. Such a miss comes from an entry old enough for its distance to wrap.
-``+storm_wrapped_min=N`` requires N such
+distance reads zero. Such a miss comes from an entry old enough for its distance to wrap, which the
+L2 pipeline checker then requires to be marked stale. ``+storm_wrapped_min=N`` requires N such
 misses, and the default line requires one. The test prints the latency from presentation of the
 loads, the fetches and the fences. At two cores and two slices the four L1 sides hold at most 16
 misses, as many as a slice has MSHRs, so no miss is refused an MSHR and the case does not arise on

@@ -5,6 +5,7 @@
 module dz_l2_pipe_chk #(
     parameter integer SLICE_ID   = 0,
     parameter integer NUM_SLICES = 4,
+    parameter integer NUM_CORES  = 8,
     parameter integer HYP_EN     = 1,
     parameter integer PARITY_EN  = 1,
     parameter integer SET_BITS   = 8,
@@ -71,6 +72,8 @@ module dz_l2_pipe_chk #(
     input logic                         sel_fence_read,
     input logic                         sel_req,
     input logic                         alloc_write,
+    input logic [         `DZ_PORT_W:0] alloc_entry,
+    input logic                         alloc_stale,
     input logic [      `DZ_EPOCH_W-1:0] miss_distance,
     input logic                         history_enter,
     input logic [         SET_BITS-1:0] p2_set,
@@ -158,9 +161,31 @@ module dz_l2_pipe_chk #(
   assert property (@(posedge clk) disable iff (rst) m_ret_valid |->
       m_ret_epoch == `DZ_EPOCH_W'(fences_acked));
 
+  // Count fences per ingress entry since its release
+  // A miss enters an entry only after the entry's release, and it is sent at most NUM_CORES
+  // fences behind the slice count. A 5-bit distance that wraps to zero therefore needs at least
+  // INGRESS_LIMIT fences since the release.
+  localparam integer EPOCHS = 1 << `DZ_EPOCH_W;
+  localparam integer INGRESS_LIMIT = EPOCHS - NUM_CORES;
+  localparam integer ENTRY_IDS = 2 << `DZ_PORT_W;
+  int entry_fences[ENTRY_IDS];
+  int side_misses_wrapped;
+  always @(posedge clk) begin
+    for (int e = 0; e < ENTRY_IDS; e++) begin
+      if (rst || (s_release_valid && int'(s_release_entry) == e)) begin
+        entry_fences[e] <= rst ? 0 : int'(m_mark_valid);
+      end else begin
+        entry_fences[e] <= entry_fences[e] + int'(m_mark_valid);
+      end
+    end
+    if (!rst && is_fence && alloc_write && miss_distance == '0) side_misses_wrapped++;
+  end
+
   // Request beside a side step is ordered before it
   // Its answer leaves with the acknowledgement and its epoch does not count the fence, and a
-  // miss it leaves counts the fence among those after its request epoch.
+  // miss it leaves counts the fence among those after its request epoch. Only a miss whose entry
+  // has waited long enough for its distance to wrap may read distance 0, and it must then be
+  // marked stale, so that its walk fills nothing.
   a_side_answer_excludes_fence :
   assert property (@(posedge clk) disable iff (rst) is_fence && lookup_hit |=>
       m_ret_valid && s_fence_ack && (m_ret_epoch + 1'b1 == $past(
@@ -168,7 +193,7 @@ module dz_l2_pipe_chk #(
   )));
   a_side_miss_counts_fence :
   assert property (@(posedge clk) disable iff (rst) is_fence && alloc_write |->
-      miss_distance != '0);
+      miss_distance != '0 || (entry_fences[alloc_entry] >= INGRESS_LIMIT && alloc_stale));
 
   // Fences acknowledged in order, never ahead
   a_ack_after_fence :
@@ -407,8 +432,8 @@ module dz_l2_pipe_chk #(
 
   final begin
     $display(
-        "dz_l2_pipe_chk: %m %0d single-page fence reads, %0d range steps, %0d ways kept, %0d side steps beside a request",
-        fence_reads, fence_ranges, fence_ways_kept, fence_shared);
+        "dz_l2_pipe_chk: %m %0d single-page fence reads, %0d range steps, %0d ways kept, %0d side steps beside a request, %0d misses beside a side step at distance 0",
+        fence_reads, fence_ranges, fence_ways_kept, fence_shared, side_misses_wrapped);
   end
 
   // Tag halves of the set-array words, shadowed from the macro write port
@@ -493,6 +518,7 @@ endmodule
 bind dz_l2_pipe dz_l2_pipe_chk #(
     .SLICE_ID  (SLICE_ID),
     .NUM_SLICES(NUM_SLICES),
+    .NUM_CORES (NUM_CORES),
     .HYP_EN    (HYP_EN),
     .PARITY_EN (PARITY_EN),
     .SET_BITS  (SET_BITS),
