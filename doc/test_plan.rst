@@ -1523,10 +1523,10 @@ a mapping that the page held at or after that fence's acceptance. The scoreboard
 misses that take the miss handler's write port beside a side step, and those among them whose epoch
 distance reads zero. Such a miss comes from an entry old enough for its distance to wrap, which the
 L2 pipeline checker then requires to be marked stale. ``+storm_wrapped_min=N`` requires N such
-misses, and the default line requires one. The test prints the latency from presentation of the
-loads, the fetches and the fences. At two cores and two slices the four L1 sides hold at most 16
-misses, as many as a slice has MSHRs, so no miss is refused an MSHR and the case does not arise on
-``no_hyp``, whose line requires none.
+misses, and the default line requires one. The test prints the latency of the loads and fetches
+from presentation and that of the fences from acceptance to done. At two cores and two slices the
+four L1 sides hold at most 16 misses, as many as a slice has MSHRs. No slice refused a miss an MSHR
+in the run of the ``no_hyp`` line, so the case did not arise there, and that line requires none.
 
 With ``+live_probe=N`` the live fence probes (``dv/tb/dz_l1_probe.sv``, ``dz_mshr_probe.sv``,
 ``dz_walk_probe.sv`` and ``dz_shootdown_probe.sv``) report every L1 miss slot, MSHR and walk that
