@@ -440,6 +440,7 @@ module tb_top
   `include "dz_tests_probe.svh"
   `include "dz_tests_mxr.svh"
   `include "dz_tests_port_edges.svh"
+  `include "dz_tests_fence_storm.svh"
 
   // Test selection
   string test_name;
@@ -775,6 +776,9 @@ module tb_top
 `endif
 `ifdef DZ_TEST_apb_held_reset
   `DZ_TEST(apb_held_reset)
+`endif
+`ifdef DZ_TEST_fence_storm
+  `DZ_TEST(fence_storm)
 `endif
 
   // Watchdog
