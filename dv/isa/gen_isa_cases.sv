@@ -1182,6 +1182,117 @@ module gen_isa_cases;
     end
   endfunction
 
+  // MXR at both stages
+
+  // Formats of the MXR cases
+  localparam int FORMAT_SV39X4 = 0;
+  localparam int FORMAT_SV48X4 = 1;
+  localparam int FORMAT_SV57X4 = 2;
+
+  // Leaf bits of an execute-only G-stage page
+  localparam longint unsigned G_EXECUTE_ONLY = PTE_V | PTE_X | PTE_U | PTE_A | PTE_D;
+
+  function automatic ref_ctx_t mxr_ctx(int format, bit mxr, bit vmxr);
+    ref_ctx_t ctx = format == FORMAT_SV57X4 ? ctx57(0) : guest_ctx(format == FORMAT_SV39X4, 0);
+    ctx.mxr  = mxr;
+    ctx.vmxr = vmxr;
+    return ctx;
+  endfunction
+
+  // GPA of the VS-stage PTE for va at a level, in tables that map va already
+  function automatic longint unsigned mxr_vs_entry(int format, longint unsigned va, int level);
+    bit sv39 = format == FORMAT_SV39X4;
+    pt_mode_e vs_format = vs_mode(sv39);
+    longint unsigned table_base = sv39 ? vsroot39 : vsroot48;
+    if (format == FORMAT_SV57X4) return vs_walk57(vsroot57, va, level);
+    for (int i = pt_levels(vs_format) - 1; i > level; i--)
+    table_base = pt_pte_pa(
+        pt_guest_read(
+            g_mode(sv39), sv39 ? groot39 : groot48, table_base + 8 * pt_index(vs_format, va, i))
+    );
+    return table_base + 8 * pt_index(vs_format, va, level);
+  endfunction
+
+  // Map va through a fresh guest page and a fresh host page with the given leaf bits
+  function automatic void mxr_map(int format, longint unsigned va, longint unsigned vs_bits,
+                                  longint unsigned g_bits);
+    longint unsigned gpa = guest_page(64'h1000);
+    bit sv39 = format == FORMAT_SV39X4;
+    if (format == FORMAT_SV57X4) begin
+      void'(vs_map57(vsroot57, va & ~64'hfff, gpa, 0, vs_bits));
+      void'(map57(1, groot57, gpa, data_page(64'h1000), 0, g_bits));
+    end else begin
+      void'(vs_map(sv39, va & ~64'hfff, gpa, 0, vs_bits));
+      void'(g_map(sv39, gpa, data_page(64'h1000), 0, g_bits));
+    end
+  endfunction
+
+  // Make the G-stage leaf of a guest page execute-only
+  function automatic void mxr_g_execute_only(int format, longint unsigned gpa);
+    longint unsigned g_leaf;
+    if (format == FORMAT_SV57X4) g_leaf = walk57(1, groot57, gpa, 0);
+    else g_leaf = g_leaf_of(format == FORMAT_SV39X4, gpa);
+    if (g_leaf == 0) $fatal(1, "gen_isa_cases: no G-stage leaf for GPA %h", gpa);
+    mem_write(g_leaf, (mem_read(g_leaf) & PTE_PPN_MASK) | G_EXECUTE_ONLY, 0);
+  endfunction
+
+  // Loads under each pair of sstatus.MXR and vsstatus.MXR, each in a region whose VS-stage
+  // tables below the root are its own, so that no other case walks the table made execute-only
+  function automatic void mxr_cases(int format);
+    string tag = format == FORMAT_SV39X4 ? "Sv39 over Sv39x4" :
+        format == FORMAT_SV48X4 ? "Sv48 over Sv48x4" : "Sv57 over Sv57x4";
+    longint unsigned region_step = format == FORMAT_SV57X4 ? 64'h1_0000_0000_0000 : 64'h4000_0000;
+    longint unsigned region = format == FORMAT_SV39X4 ? 64'h20_0000_0000 :
+        format == FORMAT_SV48X4 ? 64'h60_0000_0000 : 64'h00A0_0000_0000_0000;
+    longint unsigned va;
+    string status;
+
+    for (int pair = 0; pair < 4; pair++) begin
+      bit mxr = pair[1];
+      bit vmxr = pair[0];
+      ref_ctx_t ctx = mxr_ctx(format, mxr, vmxr);
+      status = $sformatf("sstatus.MXR=%0d vsstatus.MXR=%0d", mxr, vmxr);
+
+      // Implicit load of the VS leaf from a table page that the G stage maps execute-only
+      va = region + 64'h12_3008;
+      mxr_map(format, va, LEAF_SRW, PTE_GSTAGE);
+      mxr_g_execute_only(format, mxr_vs_entry(format, va, 0) & ~64'hfff);
+      add_guest_test(ctx, {tag, " load, VS leaf table G X-only, ", status}, va, ACC_LOAD, PRIV_S);
+      region += region_step;
+
+      // Implicit load of a VS pointer from a level-1 table page mapped execute-only
+      va = region + 64'h45_6010;
+      mxr_map(format, va, LEAF_SRW, PTE_GSTAGE);
+      mxr_g_execute_only(format, mxr_vs_entry(format, va, 1) & ~64'hfff);
+      add_guest_test(ctx, {tag, " load, VS level-1 table G X-only, ", status}, va, ACC_LOAD,
+                     PRIV_S);
+      region += region_step;
+
+      // Explicit loads of pages execute-only at the G stage, the VS stage or both
+      va = region + 64'h78_9018;
+      mxr_map(format, va, LEAF_SRW, G_EXECUTE_ONLY);
+      add_guest_test(ctx, {tag, " load of G X-only page, ", status}, va, ACC_LOAD, PRIV_S);
+      region += region_step;
+      va = region + 64'h9A_B020;
+      mxr_map(format, va, PTE_V | PTE_X | PTE_A | PTE_D, PTE_GSTAGE);
+      add_guest_test(ctx, {tag, " load of VS X-only page, ", status}, va, ACC_LOAD, PRIV_S);
+      region += region_step;
+      va = region + 64'hBC_D028;
+      mxr_map(format, va, PTE_V | PTE_X | PTE_A | PTE_D, G_EXECUTE_ONLY);
+      add_guest_test(ctx, {tag, " load of page X-only at both stages, ", status}, va, ACC_LOAD,
+                     PRIV_S);
+      region += region_step;
+    end
+
+    // Check a store through an execute-only table page, which reads the PTE as an implicit load
+    va = region + 64'hDE_F030;
+    mxr_map(format, va, LEAF_SRW, PTE_GSTAGE);
+    mxr_g_execute_only(format, mxr_vs_entry(format, va, 0) & ~64'hfff);
+    add_guest_test(mxr_ctx(format, 1, 1), {
+                   tag, " store, VS leaf table G X-only, sstatus.MXR=1 vsstatus.MXR=1"}, va,
+                   ACC_STORE, PRIV_S);
+  endfunction
+
   // Cause a trap reports for a fault kind and access
   function automatic int unsigned cause_of(int unsigned fault, int unsigned access);
     if (fault == FAULT_PAGE) return access == ACC_FETCH ? 12 : access == ACC_LOAD ? 13 : 15;
@@ -1268,6 +1379,9 @@ module gen_isa_cases;
     sv57x4_cases();
     random57_cases(40);
     random57x4_cases(40);
+    mxr_cases(FORMAT_SV39X4);
+    mxr_cases(FORMAT_SV48X4);
+    mxr_cases(FORMAT_SV57X4);
     write_files(image_name, expect_name);
     $finish;
   end
