@@ -46,7 +46,8 @@ module dz_shootdown_chk #(
     input wire event_fence
 );
 
-  localparam integer COUNT_W = 16;
+  // Count the stream in 32 bits, because the ordered compares below would fail once a count wraps
+  localparam integer COUNT_W = 32;
   localparam integer DESC_W = `DZ_FENCE_TYPE_W + `DZ_VPN_W + 1 + `DZ_FENCE_RANGE_W +
       `DZ_ASID_W + 1 + `DZ_VMID_W + 1;
 
