@@ -349,6 +349,13 @@ every response with the scoreboard and compares the results it expects with the 
    * - ``top_sum_mxr``
      - SUM and MXR changes apply to entries already cached, without a fence.
      - default, c1s1
+   * - ``top_mxr_implicit``
+     - A V=1 load whose VS-stage table pages are execute-only at the G stage takes a guest page
+       fault on the root PTE read under every pair of sstatus.MXR and vsstatus.MXR, also when the
+       G-stage translation of the table page was first cached in the nested TLB by a fetch or an
+       explicit load. An explicit load of an execute-only G-stage page translates only with
+       sstatus.MXR set. Each answer is checked against the specification's fault and the model.
+     - default, c1s1
    * - ``top_ctx_switch``
      - Context switches with requests in flight.
      - default, c1s1
@@ -1262,7 +1269,7 @@ Instruction-set cross-check
 ---------------------------
 
 ``make isa`` checks the reference model against Spike on the same page-table images. The generator
-``dv/isa/gen_isa_cases.sv`` builds 490 single-stage and two-stage cases with the reference model and
+``dv/isa/gen_isa_cases.sv`` builds 553 single-stage and two-stage cases with the reference model and
 writes their images and the model's answers, which must equal the committed copies in
 ``dv/tests/cases/`` (``dv/isa/run.sh --update`` rewrites them). A bare-metal program built with
 gcc-riscv64-unknown-elf runs every case on Spike (``--isa=rv64gch_svadu_svnapot_svpbmt``) and prints
@@ -1276,7 +1283,11 @@ Sv57x4 they walk to a leaf of every size (4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, 512
 both stages, place a misaligned leaf at each superpage level of both stages, make a PTE invalid at
 each level of both stages, and take a G-stage fault on each of the five VS-stage PTE reads. They
 also cover the Sv57 canonical rule, the last entry of the 16 KiB Sv57x4 root, and guest-physical
-addresses above the range of each G-stage mode, which Spike reports whole in htval. Each format
+addresses above the range of each G-stage mode, which Spike reports whole in htval. For Sv39x4,
+Sv48x4 and Sv57x4, 21 cases each check MXR under every pair of sstatus.MXR and vsstatus.MXR: loads
+and a store whose VS-stage table page is execute-only at the G stage, which must take a guest page
+fault on the PTE read whatever MXR is, and explicit loads of pages that are execute-only at the G
+stage, at the VS stage or at both. Each format
 also gets random leaves and accesses from a fixed sequence, at every leaf level of each stage. The program
 runs each access in S or U mode from stubs that the case's own tables map, except for a G-stage
 fault on the VS-stage root read. Those stubs need the root page, so that access runs in M mode with
@@ -2285,9 +2296,7 @@ when only that signal changes, in an event-driven simulator and in a call that V
 while synthesis builds the logic from everything the body reads. Simulation and the netlist would
 then disagree.
 
-No lint rule in ``make lint`` checks the rule, so it holds by reading. One body breaks it: the walk
-step's ``translate`` task reads ``fill_next``, which its calling block assigns at its top before
-every call, so the simulator and synthesis read the same value there.
+No lint rule in ``make lint`` checks the rule, so it holds by reading.
 
 The bound checkers in ``dv/checkers/`` follow the same rule. An ``always_comb`` block there calls
 only functions that take what they read as arguments, the checker's own fence log and reference
