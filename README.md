@@ -31,7 +31,9 @@ The last release is 1.0, whose RTL is that of commit 98e8c0d. Since then the RTL
 and Sv57x4, the fence precision under A/D updates described in the architecture document, a lookup
 of the L1 holding register's miss as a probe, a side step that lets requests pass single-page fence
 steps in the slices the page does not hash to, L1 answers in the cycle of a fence that cannot
-restart them, and a fix to the order in which the two stages' Svpbmt types apply. These changes are
+restart them, a fix to the order in which the two stages' Svpbmt types apply, and a fix that
+applies sstatus.MXR at the G stage to the explicit access only, never to the G-stage check of a
+VS-stage PTE read. These changes are
 not yet a release, so the VERSION register (offset 0x004) still reads 0x00010000, major version 1
 and minor version 0, as rtl/include/dz_defs.vh and the register header sw/dz_tlb_regs.h give. The
 measured results below say which figures come from the release 1.0 RTL and which from the current
@@ -91,7 +93,7 @@ and `make gate` also needs Icarus Verilog.
 | `make test` | every unit test and every top-level test of dv/tb/tests.txt, ending with `test: N passed, M failed` | no, CI runs `make coverage` instead |
 | `make coverage` | the same tests on coverage builds, then line, branch and cover-point coverage of rtl/ against dv/cover/goals.txt | yes |
 | `make elab` | Yosys elaboration of the default build and of the reduced layout build, which must find no latch, combinational loop, undriven or multiply driven net | yes |
-| `make isa` | the reference model against Spike on 490 single-stage and two-stage cases, Sv57 and Sv57x4 included | yes |
+| `make isa` | the reference model against Spike on 553 single-stage and two-stage cases, Sv57, Sv57x4 and MXR at both stages included | yes |
 | `make formal` | the bounded SymbiYosys proofs of the L1 TLB and one L2 slice with their reachability covers | yes |
 | `make mutants` | the 30 rows of dv/mutants/mutants.tsv, for every unit whose unit tests passed in the last test run | yes |
 | `make rule-faults` | the deliberate one-line faults of dv/mutants/rule_faults.tsv, each removing one fence rule, applied alone to a copy of rtl/ and run against the top-level test that must fail on it (`ID=R001` runs one row) | no |
@@ -116,8 +118,8 @@ Each top-level build compiles only the tests that dv/tb/tests.txt, dv/tb/regress
 dv/tb/perf_live.txt run on its configuration, and a test that is not compiled in fails. To run
 another test on a configuration, you add its line to one of the lists or name it to
 dv/tb/run_top.sh. Every build keeps tasks and functions as calls, and every RTL task and function
-but one, which the known issues list, takes what it reads as its arguments, for the reason the test
-plan gives (section Simulation builds).
+takes what it reads as its arguments, for the reason the test plan gives (section Simulation
+builds). No lint rule checks this, so it holds by reading.
 
 `bash .ci/run` runs what CI runs on a clean clone. It starts `make coverage` and `make formal` at
 normal priority and `make lint`, `make elab` and `make isa` beside them at a lower priority, then
@@ -310,9 +312,12 @@ model check runs the 256x128 model alone.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails are checked only by the simulation twin and the scoreboard |
 | the slice proofs run without two-stage translation, at V=0, without A/D updates and without probes (their harnesses hold the probe input low), only the slice fence proof of `make formal` lets a fence's page hash to another slice and so reach the side step, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step; with one miss slot per L1 they take at most one new request while a probe is out, the probe runs at two pages with one core only, and V=1 walks have one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| no lint rule checks that an RTL task or function reads only its arguments, and the walk step's `translate` task reads `fill_next`, a signal of the block that calls it | a body that reads a module signal would make an event-driven simulator and synthesis disagree, for the reason the test plan gives (section Simulation builds). `translate` reads `fill_next` after its calling block has assigned it at the block's top, so both read the same value there. The other RTL tasks and functions take what they read as arguments, as a one-off search of slang's elaborated design of every build found on the RTL before the L1 answers of fence cycles, which added none, and no check in the project enforces it. The read becomes an argument at the next change of the walk step |
 | the layout runs (`make pnr`) have not been made on the current RTL, so every routed row comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` on commit a9510e7 and the reduced build on commit 1e8b5ee, and its reduced build's netlist passes `make gate` (commit 1e8b5ee). The layout of the changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
 | two HFENCE.GVMA records of a walk cannot change whether a fence's done pulse waits for an AtomicCompare, so their coverage part has no test: a G-stage translation compared in the cycle of the fence, and the page of the VS-stage table that a walk starts from. A fence in the cycle in which a walk takes that table from the stage-1 walk cache or the root is not compared with it, and no test sends one there | no walk has a compare in flight in the cycle of its own translate step, and the start record is replaced by the walk's next step before any compare. The marking part of both records has the walker unit tests `gvma256_lookup_cycle` and `gvma256_table_record`, which fail when the 256 TiB span of either is cut to 512 GiB on a copy of the RTL. The uncompared cycle is safe by the reasoning of the architecture document (section Shootdown sequencer), which no test checks |
+| the slice property checker takes a request's epoch when the slice first accepts it, so for a miss whose ingress entry waited through `INGRESS_LIMIT` fences it can date the request after a later fence than its true one | this can only drop fences from its stale-fill checks for such misses, never fail a correct run. The slice marks such a miss stale so that it fills nothing, and the L2 pipeline checker asserts that mark for every miss beside a side step whose distance has wrapped. That rule in turn relies on a miss being sent at most `NUM_CORES` fences behind its slice's count, which the L1 checker's answer-epoch assertions check only at the L1 |
+| the control block checker checks that `s_apb_paddr` and `s_apb_pwrite` stay stable in an access phase, but not `s_apb_pwdata`, `s_apb_pstrb` or `s_apb_pprot` | the block samples them only in the cycle that completes the transfer, and the APB BFM holds them for the whole transfer |
+| the unit test of the control block counts every drain acknowledge as answering a request, and its stimulus sends none without a request, and no check sees a core acknowledge after a reset a drain request sent before it | the ignored acknowledge is tested at the top level by `top_drain_ack_unrequested`, where the control block checker compares the drain unit's acceptance with the acknowledges that answer a request. An acknowledge of a request from before a reset cannot be told from the ports, and the interface specification forbids it |
+| a simulation run with `+verilator+error+limit` raised continues after a failed assertion and can exit 0 with a clean closing line | the test scripts and CI leave the limit at one, so the first failed assertion stops the run and fails it. A raised limit is for finding more failures in one debugging run |
 | the reference model does not force bits 1:0 of the hgatp root PPN to zero for the x4 modes, as RISC-V specifies | no test sets those bits, so no result depends on it |
