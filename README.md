@@ -129,7 +129,7 @@ A test listed with its reason in dv/known_failing.txt is reported as known faili
 fail its stage.
 
 `make pnr` lays out the reduced two-core, two-slice build of rtl/builds/pnr.f unit by unit, because
-that build is 357,369 cells before placement (commit 1e8b5ee). That build also reduces each L1 TLB to 8 entries and,
+that build is 356,537 cells before placement (commit 7cf6408). That build also reduces each L1 TLB to 8 entries and,
 per slice, the superpage array to 4 entries, the MSHRs to 4, the two non-leaf walk caches to 4
 entries each, the nested TLB to 8 and the filter to 2. The units are the L2 pipeline with its eight
 set-array macros (four on the release 1.0 RTL), the walker with its walk caches, the request network, the L1 TLB, the MSHR file,
@@ -236,9 +236,9 @@ because wires and buffers are not in that figure.
 | longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,172 cycles (a cold page of the host during VMID-wide fences from eight cores at once), 963 with single-address fences and 1,025 with single-address fences and A/D updates. No request was open at the end of any run, and none passed the scoreboard's time-out | a9510e7 | `make perf-live` |
 | seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 2,797 s with the builds (1,869 s of tests) at three tests at a time beside `make synth`, `make perf-live` and `bash .ci/run`, on commit ff7dbc2 | ff7dbc2 | `make regress` |
 | Rumur protocol models | 22 configurations pass and each of 23 deliberate counterexamples is found | 45 passed, 0 failed (`model: 45 passed, 0 failed`), 1,094 s with the builds and two checker threads, beside two other flow runs, on commit 37b70b8, whose model/ is that of the current commit | 37b70b8 | `make model` |
-| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +416.0 / +813.0 ps, hold +25.5 / +4.2 ps, 2,331,240 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +786.1 ps), 30 minutes of flow steps (41 minutes in all) on commit a9510e7 | a9510e7 | `make synth` |
+| full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +405.3 / +813.0 ps, hold +25.5 / +4.2 ps, 2,331,660 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +786.1 ps), 40 minutes of flow steps on commit 7cf6408 | 7cf6408 | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
-| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +519.1 / +809.0 ps, hold +21.4 / +2.8 ps, 357,369 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 4.5 minutes on commit 1e8b5ee, made by `make gate` | 1e8b5ee | `make -C syn synth-pnr` |
+| reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +497.2 / +809.0 ps, hold +21.4 / +2.8 ps, 356,537 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes of flow steps on commit 7cf6408, made by `make gate` | 7cf6408 | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | 1.0 | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
 | `bash .ci/run` on a clean clone with an empty HOME | about half an hour | 1,124 s on eight cores with nothing beside it on commit 69704f8, every stage passing. 1,398 s on commit 1e8b5ee, beside `make regress` (three runs at a time) and, for its last ten minutes, `make gate`, every stage passing (coverage 893 s with 303 of 303 tests passing, mutants 585 s with 30 of 30 killed, formal 159 s with every proof and cover passing, lint 152 s, elab 345 s, isa 130 s with 490 of 490 cases). On release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, before release 1.0, which ran fewer tests, with a layout on the other six cores | 1e8b5ee | `bash .ci/run` |
@@ -254,7 +254,7 @@ because wires and buffers are not in that figure.
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mshr`) |
 | control block of the reduced build, routed | no negative slack, no DRC violation | setup +465.0 / +669.0 ps, hold +8.8 / +10.1 ps, 6,433 cells, 0 DRC, 0 unrouted nets, 2 port-to-port paths (APB `psel` and `penable` to `pslverr`, worst +689.6 ps) and 39 from reset, 26 minutes, 3.1 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_ctrl`) |
 | fence tree and sequencer of the reduced build, routed | no negative slack, no DRC violation | setup +504.6 / +689.1 ps, hold +32.4 / +20.9 ps, 2,667 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 12 from reset, 9 minutes, 1.4 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_fence_tree`) |
-| reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit 1e8b5ee. `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 457 passed, each with 0 failed. Reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must. 68 cell types proven equal to their models, and the model of the 256x128 SRAM macro 531 passed, 0 failed. The planted netlist fault was caught by the reset run (15 failed) and by `basic` (199,968 failed checks). Icarus build 22 s, netlist conversion 34 s, Verilator build 314 s, `random` 27 s, 1,272 s in all | 1e8b5ee | `make gate` |
+| reduced build's synthesized netlist, gate level | every run passes | `gate: 15 passed, 0 failed` on commit 7cf6408. `basic` 61 passed, 0 failed (60 requests, each checked by the scoreboard), `two_stage` 37, `faults` 39, `ad` 13, `fences` 160, `fence_race` 119, `apb` 22, `reset` 10 and `random` 457 passed, each with 0 failed. Reset from unknown state 80 passed, 0 failed with data inputs unknown and at zero, and 65 failed without reset, as it must. 68 cell types proven equal to their models, and the model of the 256x128 SRAM macro 531 passed, 0 failed. The planted netlist fault was caught by the reset run (15 failed) and by `basic` (199,968 failed checks). Icarus build 27 s, netlist conversion 61 s, Verilator build 455 s, `random` 24 s, about 34 minutes in all with the synthesis | 7cf6408 | `make gate` |
 
 The walker was laid out on commit 135fe48 with three OpenROAD threads up to global routing (41
 minutes of steps). Its first detailed routing was stopped after 27 minutes to free memory, and the
@@ -272,24 +272,23 @@ requests go to cold pages and walk. With single-address fences from eight cores 
 all pass. The L2-hit figures count latency from presentation, as the interface specification does,
 and the figure from acceptance is given beside them.
 
-The full-block row comes from `make synth` on commit a9510e7, whose RTL is the current one, three
-ABC processes at a time beside `make perf-live` and `make regress`. Its worst path runs inside each
-slice's walker, from the walk step's registered G-stage tag to the held walk result's page size
-(+416.0 ps). The walker's RTL is unchanged since commit 000881a, where the same path had +441.1 ps,
-so the difference comes from synthesis alone. The L1 TLBs have +472.2 ps, from the fence
-descriptor of their hub to the page size of the array entry that a fill in a fence cycle writes,
-and the L2 pipeline, which carries the probe and the side step, +591.9 ps. On commit b0e0a9e,
+The full-block row comes from `make synth` on commit 7cf6408, whose RTL is the current one, three
+ABC processes at a time beside `make gate` and a layout. Its worst path runs from the fence
+descriptor of an L1 hub to the ASID of the array entry that a fill in a fence cycle writes
+(+405.3 ps). The L1's RTL is the same as on commit a9510e7, where that path had +472.2 ps, so the
+difference comes from synthesis alone. Each slice's walker has +417.8 ps, from the walk step's
+registered G-stage tag to the held walk result's page size (+416.0 ps on commit a9510e7), and the L2
+pipeline, which carries the probe and the side step, +591.9 ps. On commit b0e0a9e,
 before the probe, the side step and the L1 answers of fence cycles, the walker path had +449.2 ps
 with 2,278,846 cells, and on release 1.0 (commit 5f3071e) +458.1 ps with 2,070,350 cells and 16
-macros. The reduced-build row comes from the `make -C syn synth-pnr` that `make gate` ran on commit 1e8b5ee. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+519.1 ps), and the L2 pipeline has +673.7 ps. On commit 3680ad5 the same walker path had +494.1 ps. The
+macros. The reduced-build row comes from the `make -C syn synth-pnr` that `make gate` ran on commit 7cf6408. Its worst path runs inside the walker, from a walk context's phase register to the next guest-physical address of the walk step (+497.2 ps), and the L2 pipeline has +673.7 ps. On commits 1e8b5ee and 3680ad5 the same walker path had +519.1 and +494.1 ps. The
 DTLB pre-placement row comes from the release before 1.0, before the L1's exact-page fence match (commit 7af86aa), so it is not a figure of the release 1.0 L1 RTL, and the DTLB layout row and the slice row come from earlier
 releases, whose L1 and slice RTL release 1.0 has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
 The coverage rows come from the same run of `bash .ci/run` on commit 1e8b5ee. The sweep filter's
 cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
-turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of `make gate` on commit 1e8b5ee with `GATE_JOBS=2`, beside
-`bash .ci/run` and `make regress`. It made its netlist with `make -C syn synth-pnr`, so the netlist
+turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of `make gate` on commit 7cf6408, beside `make synth`. It made its netlist with `make -C syn synth-pnr`, so the netlist
 holds both macros of each way, and the 256x34 macro's model runs inside the netlist runs. The SRAM
 model check runs the 256x128 model alone.
 
@@ -312,7 +311,7 @@ model check runs the 256x128 model alone.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails are checked only by the simulation twin and the scoreboard |
 | the slice proofs run without two-stage translation, at V=0, without A/D updates and without probes (their harnesses hold the probe input low), only the slice fence proof of `make formal` lets a fence's page hash to another slice and so reach the side step, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step; with one miss slot per L1 they take at most one new request while a probe is out, the probe runs at two pages with one core only, and V=1 walks have one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| the layout runs (`make pnr`) have not been made on the current RTL, so every routed row comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` on commit a9510e7 and the reduced build on commit 1e8b5ee, and its reduced build's netlist passes `make gate` (commit 1e8b5ee). The layout of the changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
+| the layout runs (`make pnr`) have not been made on the current RTL, so every routed row comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, the walk step and the walk lookup changed for MXR, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` and the reduced build by `make gate` on commit 7cf6408, and the reduced build's netlist passes `make gate` there. The layout of the changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
 | two HFENCE.GVMA records of a walk cannot change whether a fence's done pulse waits for an AtomicCompare, so their coverage part has no test: a G-stage translation compared in the cycle of the fence, and the page of the VS-stage table that a walk starts from. A fence in the cycle in which a walk takes that table from the stage-1 walk cache or the root is not compared with it, and no test sends one there | no walk has a compare in flight in the cycle of its own translate step, and the start record is replaced by the walk's next step before any compare. The marking part of both records has the walker unit tests `gvma256_lookup_cycle` and `gvma256_table_record`, which fail when the 256 TiB span of either is cut to 512 GiB on a copy of the RTL. The uncompared cycle is safe by the reasoning of the architecture document (section Shootdown sequencer), which no test checks |
