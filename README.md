@@ -249,6 +249,7 @@ because wires and buffers are not in that figure.
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mem_port`) |
 | L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 7 from reset, 32 minutes with three OpenROAD threads, 8.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_l1_tlb`) |
 | walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +42.3 / +498.5 ps, hold +28.5 / +12.6 ps, 44,790 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +125.8 ps) and 7 from reset, 140 minutes, 16.5 GB | 1.0 | `make pnr` (unit `dz_walker`) on commit 135fe48, resumed once from global routing (below) |
+| walker with its walk caches of the reduced build, routed | no negative slack, no DRC violation | setup +11.2 / +508.3 ps, hold +43.8 / +22.9 ps, 51,864 cells, 0 DRC, 0 unrouted nets, 70 port-to-port paths (all to the event outputs, worst +159.2 ps, `s_amorsp_id` to `event_ad_retry`) and 7 from reset, 91 minutes with three OpenROAD threads, 18.5 GB, on commit 7cf6408. The worst path runs from the fence mark input `s_mark_last` to a held walk result's page number | 7cf6408 | `make -C syn pnr-unit-dz_walker INCLUDE_UNITS=1 OPENROAD_THREADS=3` after the unit list of `make pnr` |
 | L2 pipeline of each slice of the reduced build with its four set-array macros, routed | no negative slack, no DRC violation | slice 0: setup +48.7 / +509.8 ps, hold +2.0 / +2.6 ps, 42,131 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +132.6 ps, `check_way_match` to `alloc_valid`) and 13 from reset, 60 minutes, 19.8 GB. Slice 1: setup +102.5 / +530.0 ps, hold +3.2 / +3.0 ps, 41,522 cells and 4 macros, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +177.5 ps, `check_way_match` to `requeue_valid`) and 13 from reset, 61 minutes, 18.3 GB. Both on commit 5ac8045, one after the other, with four OpenROAD threads and no other layout beside them | 1.0 | `make pnr` (units `dz_l2_pipe_0` and `dz_l2_pipe_1`) |
 | request network of the reduced build, routed | no negative slack, no DRC violation | setup +575.8 / +741.4 ps, hold +53.9 / +26.6 ps, 13,321 cells, 0 DRC, 0 unrouted nets, 40 port-to-port paths (worst +679.4 ps, `s_ret_port` to `m_ret_valid`) and 18 from reset, 56 minutes, 5.4 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_req_net`) |
 | MSHR file of the reduced build, routed | no negative slack, no DRC violation | setup +310.9 / +548.1 ps, hold +41.7 / +22.9 ps, 9,175 cells, 0 DRC, 0 unrouted nets, 655 port-to-port paths (worst +310.9 ps, `search_vmid` to `search_merge_index`) and 4 from reset, 38 minutes, 3.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mshr`) |
@@ -311,7 +312,7 @@ model check runs the 256x128 model alone.
 | the formal proofs are bounded: 12 cycles for the L1 fence and response properties, 24 for the L1 bound, 16 for the slice fence and response properties and 24 for the slice bound (`make formal`), 23 for the deep slice proof and 27 and 36 for the exact clear proof (`make formal-deep`) | abc pdr closed none of them (ten minutes for each L1 proof, 15 for the slice fence proof); at 16 cycles the slice fence proof reaches walks in flight but not a fill, a fence and a later lookup (about 22 cycles). The deep proof reaches that lookup for superpages only and the exact clear proof for 4 KiB pages of one set, with Sv39 loads, one fence and no parity; a 64 KiB page, HFENCE.VVMA's clear of splintered ways and the clear of a way whose parity fails are checked only by the simulation twin and the scoreboard |
 | the slice proofs run without two-stage translation, at V=0, without A/D updates and without probes (their harnesses hold the probe input low), only the slice fence proof of `make formal` lets a fence's page hash to another slice and so reach the side step, the slice bound covers one-read walks with no merged miss, and no response bound is proven at the top level | deeper or nested traces do not fit the run time of `make formal` |
 | the protocol models do not contain the broadcast tree's hubs, the one-cycle delay of the starvation flag, the L1's answer-epoch compare, the slices' restart counts, the RTL's fence history depth or the fence history of a lookup that shares stage 1 with a single-page fence step; with one miss slot per L1 they take at most one new request while a probe is out, the probe runs at two pages with one core only, and V=1 walks have one VS-stage and one G-stage level | the protocol models document (section What the models leave out) says what each configuration leaves out and why; the answer epoch's check in the L1 is asserted in every simulation instead |
-| the layout runs (`make pnr`) have not been made on the current RTL, so every routed row comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, the walk step and the walk lookup changed for MXR, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` and the reduced build by `make gate` on commit 7cf6408, and the reduced build's netlist passes `make gate` there. The layout of the changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
+| the layout runs (`make pnr`) have not been made on the current RTL, so every routed row but the walker's comes from the release 1.0 RTL | Sv57 widens every unit, the L2 set-array word now takes a 256x128 and a 256x34 macro in each way (eight macros a slice), the walker, the walk context and the slice pipeline changed for fence precision, the walk step and the walk lookup changed for MXR, and the L1, the request network and the slice pipeline changed for the probe and the side step. The current RTL has been synthesized and timed before placement, the full block by `make synth` and the reduced build by `make gate` on commit 7cf6408, and the reduced build's netlist passes `make gate` there. The walker was laid out alone on commit 7cf6408 and routed clean, with +11.2 ps of setup slack at the slow corner on a path from its fence mark input, against +42.3 ps on release 1.0. The layout of the other changed units belongs to the next release's sign-off, and each L2 pipeline needs about 20 GB alone in detailed routing |
 | the live fence runs load only Sv48 and Sv48x4 address spaces, so no Sv57x4 walk of up to 35 PTE reads is measured under the stated load | the directed test `top_sv57x4_full_walk` measures the walker's overhead per read on an unloaded block, and the random test draws Sv57 and Sv57x4 spaces, but the L2-hit and fence figures under load do not include five-level walks that hold miss slots longer |
 | a fence covers some walks by their address space alone when it decides whether the done pulse waits for their AtomicCompare: V=1 walks with vsatp Bare under HFENCE.VVMA, walks with hgatp Bare under HFENCE.GVMA, and G-stage translations that start in the fence's own cycle | this can only make a done pulse wait longer than the fence needs, never shorter. No run has measured how often it happens |
 | two HFENCE.GVMA records of a walk cannot change whether a fence's done pulse waits for an AtomicCompare, so their coverage part has no test: a G-stage translation compared in the cycle of the fence, and the page of the VS-stage table that a walk starts from. A fence in the cycle in which a walk takes that table from the stage-1 walk cache or the root is not compared with it, and no test sends one there | no walk has a compare in flight in the cycle of its own translate step, and the start record is replaced by the walk's next step before any compare. The marking part of both records has the walker unit tests `gvma256_lookup_cycle` and `gvma256_table_record`, which fail when the 256 TiB span of either is cut to 512 GiB on a copy of the RTL. The uncompared cycle is safe by the reasoning of the architecture document (section Shootdown sequencer), which no test checks |
