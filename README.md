@@ -201,50 +201,49 @@ Each row names the make target that measured it, and its RTL column says whether
 the release 1.0 RTL or on the current RTL, by the commit. The release 1.0 rows were measured on
 commit 98e8c0d or on a later commit with the same RTL (321ab00, 5ac8045, d7b1021, efdc543, d9a9509,
 c0cbb15, 7fdc633), or on the earlier commits that the text below the table names. The current RTL
-is that of commit a774370, and the later commits named in the table (ff7dbc2, a9510e7 and 1e8b5ee) change
-only the tests, the documents and this file, so their figures are figures of the current RTL. The
-`make test`, `make coverage` and `bash .ci/run` rows of the current RTL come from one run of `bash
-.ci/run` on commit 1e8b5ee, whose coverage stage ran every test of dv/tb/tests.txt on coverage
-builds. A
+is that of commit 7cf6408, and the later commits named in the table change only the tests, the
+documents and this file, so their figures are figures of the current RTL. The `make test`, `make
+coverage` and `bash .ci/run` rows of the current RTL come from one run of `bash .ci/run` on commit
+53fb4d4, whose coverage stage ran every test of dv/tb/tests.txt on coverage builds. A
 pre-placement path with less than 300 ps of setup slack at the slow corner is counted as failing,
 because wires and buffers are not in that figure.
 
 | figure | target | measured | RTL | make target |
 | --- | --- | --- | --- | --- |
-| L1 hit latency | the cycle after the request | 1 cycle | 1e8b5ee | `make test FILTER=top_perf_l1` |
-| 32 back-to-back L1 hits, I and D | 32 cycles | 32 cycles | 1e8b5ee | `make test FILTER=top_perf_l1` |
-| L1 hit with four misses outstanding | 1 cycle | 1 cycle | 1e8b5ee | `make test FILTER=top_perf_hit_under_miss` |
-| L2 hit, unloaded | at most 8 cycles | 7 cycles | 1e8b5ee | `make test FILTER=top_perf_l2` |
-| L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | 1e8b5ee | `make test FILTER=top_perf_l2_load` |
-| walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles, also over the five reads of an Sv57 walk and the 35 reads of a nested Sv57x4 walk | 1e8b5ee | `make test FILTER=top_perf_walk`, `make test FILTER=top_sv57x4_full_walk` |
-| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | 1e8b5ee | `make test FILTER=top_perf_fence` |
-| a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 22 cycles at eight cores and four slices, 20 at two cores and two slices | 1e8b5ee | `make test FILTER=top_perf_fence_crossing` |
-| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 26 / 26 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_single` |
-| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_gpa` |
-| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 19 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_single` |
-| single-address fences of live pages, one at a time, same load with A/D updates (`+live_ad=25`), over 100 | at most 32 cycles | 20 / 20 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_ad` |
-| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_gpa` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide, 27 / 26 for VMID-wide and 27 / 27 for all-VMID HFENCE.GVMA | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
-| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for ASID-wide, 20 / 20 for VMID-wide and 20 / 20 for all-VMID HFENCE.GVMA | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
-| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 27 / 27 cycles | a9510e7 | `make perf-live FILTER=top_perf_fence_b2b` |
-| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | 1e8b5ee | `make test FILTER=top_perf_fence_b2b_c1s1` |
-| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_single` |
-| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 13 cycles from presentation (10 from acceptance) | a9510e7 | `make perf-live FILTER=top_perf_fence_burst_single` |
-| L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 and 9 cycles from presentation, 9 and 9 from acceptance | a9510e7 | `make perf-live FILTER=top_perf_fence_serial_ad` |
-| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it, and the refill time in parentheses. Single-page HFENCE.GVMA one at a time 577 / 300 cycles (9), eight at once 304 / 217 (53). One at a time, ASID-wide 88 / 15 (2,766), VMID-wide 182 / 48 (8,755) and all-VMID HFENCE.GVMA 555 / 329 (10,884). Eight at once, ASID-wide 271 / 151 (4,711), VMID-wide 230 / 105 (11,350) and all-VMID HFENCE.GVMA 283 / 121 (10,305). Back-to-back ASID-wide 189 / 115 (4,596) | a9510e7 | `make perf-live` |
-| starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | a9510e7 | `make perf-live` |
-| longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,172 cycles (a cold page of the host during VMID-wide fences from eight cores at once), 963 with single-address fences and 1,025 with single-address fences and A/D updates. No request was open at the end of any run, and none passed the scoreboard's time-out | a9510e7 | `make perf-live` |
-| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 2,797 s with the builds (1,869 s of tests) at three tests at a time beside `make synth`, `make perf-live` and `bash .ci/run`, on commit ff7dbc2 | ff7dbc2 | `make regress` |
+| L1 hit latency | the cycle after the request | 1 cycle | 53fb4d4 | `make test FILTER=top_perf_l1` |
+| 32 back-to-back L1 hits, I and D | 32 cycles | 32 cycles | 53fb4d4 | `make test FILTER=top_perf_l1` |
+| L1 hit with four misses outstanding | 1 cycle | 1 cycle | 53fb4d4 | `make test FILTER=top_perf_hit_under_miss` |
+| L2 hit, unloaded | at most 8 cycles | 7 cycles | 53fb4d4 | `make test FILTER=top_perf_l2` |
+| L2 hit, 16 ports missing once per 20 cycles, no fences, 99th percentile | at most 14 cycles | 8 cycles | 53fb4d4 | `make test FILTER=top_perf_l2_load` |
+| walker overhead per PTE read, single-stage and nested | at most 4 cycles | 4 cycles, also over the five reads of an Sv57 walk and the 35 reads of a nested Sv57x4 walk | 53fb4d4 | `make test FILTER=top_perf_walk`, `make test FILTER=top_sv57x4_full_walk` |
+| fences matching no live state, eight cores at once, beyond drain | 32 and 300 cycles | 27 cycles | 53fb4d4 | `make test FILTER=top_perf_fence` |
+| a single-page fence presented with 2-page ranges across 16-page block boundaries, 16 rounds under load, beyond drain, maximum | at most 32 cycles | 22 cycles at eight cores and four slices, 20 at two cores and two slices | 53fb4d4 | `make test FILTER=top_perf_fence_crossing` |
+| single-address fences of live pages, eight cores at once under the stated L2-hit load, beyond drain with the acceptance wait, maximum and 99th percentile over 104 | at most 32 cycles | 26 / 26 cycles | 3fcc571 | `make perf-live FILTER=top_perf_fence_burst_single` |
+| single-page HFENCE.GVMA of the guest's pages, eight cores at once, same load, over 104 | at most 32 cycles | 27 / 27 cycles | 3fcc571 | `make perf-live FILTER=top_perf_fence_burst_gpa` |
+| single-address fences of live pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 19 cycles | 3fcc571 | `make perf-live FILTER=top_perf_fence_serial_single` |
+| single-address fences of live pages, one at a time, same load with A/D updates (`+live_ad=25`), over 100 | at most 32 cycles | 20 / 20 cycles | 3fcc571 | `make perf-live FILTER=top_perf_fence_serial_ad` |
+| single-page HFENCE.GVMA of the guest's pages, one at a time, same load, over 100 | at most 32 cycles | 20 / 20 cycles | 3fcc571 | `make perf-live FILTER=top_perf_fence_serial_gpa` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, eight cores at once, same load, over 104 of each | at most 300 cycles | 27 / 27 cycles for ASID-wide, 27 / 26 for VMID-wide and 27 / 27 for all-VMID HFENCE.GVMA | 3fcc571 | `make perf-live FILTER=top_perf_fence_burst_asid`, `..._vmid`, `..._gvma` |
+| ASID-wide, VMID-wide and all-VMID HFENCE.GVMA fences of the live address spaces, one at a time, same load, over 100 of each | at most 300 cycles | 20 / 20 cycles for ASID-wide, 20 / 20 for VMID-wide and 20 / 20 for all-VMID HFENCE.GVMA | 3fcc571 | `make perf-live FILTER=top_perf_fence_serial_asid`, `..._vmid`, `..._gvma` |
+| back-to-back ASID-wide fences from every core, same load, over 128 | at most 300 cycles | 27 / 27 cycles | 3fcc571 | `make perf-live FILTER=top_perf_fence_b2b` |
+| back-to-back ASID-wide fences at one core and one slice, maximum | at most 300 cycles | 20 cycles | 53fb4d4 | `make test FILTER=top_perf_fence_b2b_c1s1` |
+| L2 hit under the stated load after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 cycles from presentation (9 from acceptance) | 3fcc571 | `make perf-live FILTER=top_perf_fence_serial_single` |
+| L2 hit under the stated load after single-address fences from eight cores at once, 99th percentile | at most 14 cycles | 13 cycles from presentation (10 from acceptance) | 3fcc571 | `make perf-live FILTER=top_perf_fence_burst_single` |
+| L2 hit under the stated load with A/D updates (`+live_ad=25`), before the first fence and after single-address fences one at a time, 99th percentile | at most 14 cycles | 9 and 9 cycles from presentation, 9 and 9 from acceptance | 3fcc571 | `make perf-live FILTER=top_perf_fence_serial_ad` |
+| L2 hit after HFENCE.GVMA and wide fences, 99th percentile, and the working set's refill time (median) | reported, no target | from presentation, with the figure from acceptance after it, and the refill time in parentheses. Single-page HFENCE.GVMA one at a time 577 / 300 cycles (9), eight at once 304 / 217 (53). One at a time, ASID-wide 88 / 15 (2,766), VMID-wide 182 / 48 (8,755) and all-VMID HFENCE.GVMA 555 / 329 (10,884). Eight at once, ASID-wide 271 / 151 (4,711), VMID-wide 230 / 105 (11,350) and all-VMID HFENCE.GVMA 283 / 121 (10,305). Back-to-back ASID-wide 189 / 115 (4,596) | 3fcc571 | `make perf-live` |
+| starvation guard engagements in the live runs | none under the stated load | none in all 13 runs | 3fcc571 | `make perf-live` |
+| longest response in the live runs | within the bound of the interface specification (7,506,486 cycles at eight cores) and the scoreboard's time-out of 20,000 cycles | 11,172 cycles (a cold page of the host during VMID-wide fences from eight cores at once), 963 with single-address fences and 1,025 with single-address fences and A/D updates. No request was open at the end of any run, and none passed the scoreboard's time-out | 3fcc571 | `make perf-live` |
+| seeds of dv/tb/regress.txt | every seed passes | 100 passed, 0 failed: 50 at the default build and ten each at c1s1, no_hyp, no_svadu, no_napot and no_parity, in 2,916 s with the builds (1,955 s of tests) at three tests at a time beside `make perf-live` and `bash .ci/run`, on commit 53fb4d4 | 53fb4d4 | `make regress` |
 | Rumur protocol models | 22 configurations pass and each of 23 deliberate counterexamples is found | 45 passed, 0 failed (`model: 45 passed, 0 failed`), 1,094 s with the builds and two checker threads, beside two other flow runs, on commit 37b70b8, whose model/ is that of the current commit | 37b70b8 | `make model` |
 | full block (eight cores, four slices), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +405.3 / +813.0 ps, hold +25.5 / +4.2 ps, 2,331,660 cells and 32 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +786.1 ps), 40 minutes of flow steps on commit 7cf6408 | 7cf6408 | `make synth` |
 | one full-size slice, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +422.8 / +778.8 ps, hold +33.5 / +10.2 ps, 204,074 cells, 36 minutes | 1.0 | `make -C syn synth-slice` |
 | reduced build (rtl/builds/pnr.f), pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +497.2 / +809.0 ps, hold +21.4 / +2.8 ps, 356,537 cells and 16 macros, 2 paths from input to output ports (APB `psel` and `penable` to `pslverr`, worst +776.4 ps), 2.4 minutes of flow steps on commit 7cf6408, made by `make gate` | 7cf6408 | `make -C syn synth-pnr` |
 | 48-entry DTLB, pre-placement, slow / fast corner | at least 300 ps setup margin, no negative hold | setup +430.1 / +982.1 ps, hold +30.1 / +10.6 ps, 61,428 cells, 28 minutes | 1.0 | `make -C syn synth-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` |
 | 48-entry DTLB after the clock tree and global routing | no negative slack | setup +140.9 ps (slow), hold +22.0 ps (fast), no hold repair needed after the clock tree; detailed routing not run to its end | 1.0 | `make -C syn pnr-unit UNIT=dz_l1_tlb PARAMS="ENTRIES 48 TAG_W 6 NUM_SLICES 4 HYP_EN 1 SVNAPOT_EN 1"` on an earlier release |
-| `bash .ci/run` on a clean clone with an empty HOME | about half an hour | 1,124 s on eight cores with nothing beside it on commit 69704f8, every stage passing. 1,398 s on commit 1e8b5ee, beside `make regress` (three runs at a time) and, for its last ten minutes, `make gate`, every stage passing (coverage 893 s with 303 of 303 tests passing, mutants 585 s with 30 of 30 killed, formal 159 s with every proof and cover passing, lint 152 s, elab 345 s, isa 130 s with 490 of 490 cases). On release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, before release 1.0, which ran fewer tests, with a layout on the other six cores | 1e8b5ee | `bash .ci/run` |
-| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,495 of 2,497) on commit 1e8b5ee | 1e8b5ee | `make coverage` |
-| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (700 of 702) on commit 1e8b5ee | 1e8b5ee | `make coverage` |
-| cover points of the test plan | every bin at its goal | 25 of 25 cover points complete on commit 1e8b5ee, none listed short | 1e8b5ee | `make coverage` |
+| `bash .ci/run` on a clean clone with an empty HOME | about half an hour | 1,124 s on eight cores with nothing beside it on commit 69704f8, every stage passing. 1,677 s on commit 53fb4d4, beside `make regress` (three runs at a time), every stage passing (coverage 1,099 s with 316 of 316 tests passing, mutants 667 s with 30 of 30 killed, formal 191 s with every proof and cover passing, lint 194 s, elab 374 s, isa 189 s with 553 of 553 cases). On release 1.0, 1,045 s on commit c0cbb15 beside two single-thread layout runs, and on two cores 2,427 s under `taskset -c 0,1` on commit ab73ed6, before release 1.0, which ran fewer tests, with a layout on the other six cores | 53fb4d4 | `bash .ci/run` |
+| line coverage of rtl/ over the CI tests | at least 90% | 99.9% (2,495 of 2,497) on commit 53fb4d4 | 53fb4d4 | `make coverage` |
+| branch coverage of rtl/ over the CI tests | at least 90% | 99.7% (700 of 702) on commit 53fb4d4 | 53fb4d4 | `make coverage` |
+| cover points of the test plan | every bin at its goal | 25 of 25 cover points complete on commit 53fb4d4, none listed short | 53fb4d4 | `make coverage` |
 | sweep engine of the reduced build, routed | no negative slack, no DRC violation | setup +243.8 / +567.0 ps, hold +52.6 / +26.6 ps, 1,182 cells, 0 DRC, 0 unrouted nets, 172 port-to-port paths (worst +243.8 ps, `check_set` to `check_way_match`) and 1 from reset, 5 minutes, 1.1 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_sweep`) |
 | memory port of the reduced build, routed | no negative slack, no DRC violation | setup +541.4 / +706.5 ps, hold +32.8 / +20.2 ps, 3,133 cells, 0 DRC, 0 unrouted nets, 1 port-to-port path (`m_axi_arready` to `s_rd_ready`, +688.2 ps) and 9 from reset, 11 minutes, 1.5 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_mem_port`) |
 | L1 TLB of the reduced build (eight entries), routed | no negative slack, no DRC violation | setup +176.6 / +635.8 ps, hold +32.6 / +16.6 ps, 22,311 cells, 0 DRC, 0 unrouted nets, no port-to-port path and 7 from reset, 32 minutes with three OpenROAD threads, 8.2 GB, on commit 5ac8045 | 1.0 | `make pnr` (unit `dz_l1_tlb`) |
@@ -266,8 +265,9 @@ stopped route (8.4 GB) and simulation builds, and the kernel ended it at 14.9 GB
 so a pipeline must be routed with no other layout beside it.
 
 The live fence rows were measured with `make perf-live` at eight cores and four slices, seed 1, on
-commit a9510e7, whose RTL is the current one, three runs at a time beside `make synth` and `make
-regress`, in 1,418 s with the build (470 s). Memory answers in 50 to 70 cycles, and 5% of the
+commit 3fcc571, whose RTL is the current one, three runs at a time beside `make regress` and `bash
+.ci/run`, in 1,604 s with the build (619 s). Every figure equals the one measured on commit a9510e7,
+before the MXR fix, because no live run sets sstatus.MXR. Memory answers in 50 to 70 cycles, and 5% of the
 requests go to cold pages and walk. With single-address fences from eight cores at once, 313 of the
 5,584 requests walked or waited on a walk, and with A/D updates 672 of 10,501. All 13 runs ended and
 all pass. The L2-hit figures count latency from presentation, as the interface specification does,
@@ -287,7 +287,7 @@ DTLB pre-placement row comes from the release before 1.0, before the L1's exact-
 releases, whose L1 and slice RTL release 1.0 has changed, the layout row with an earlier copy of syn/constraints.sdc whose minimum output delay was
 -20 ps instead of -25 ps.
 
-The coverage rows come from the same run of `bash .ci/run` on commit 1e8b5ee. The sweep filter's
+The coverage rows come from the same run of `bash .ci/run` on commit 53fb4d4. The sweep filter's
 cover point `cg_sweep_filter.sweep_meets_full` counts a sweep fence that meets a full filter and is
 turned into a flush; the slice never installs an entry into a full filter, so no bin counts that. The gate-level row comes from one run of `make gate` on commit 7cf6408, beside `make synth`. It made its netlist with `make -C syn synth-pnr`, so the netlist
 holds both macros of each way, and the 256x34 macro's model runs inside the netlist runs. The SRAM
@@ -297,12 +297,12 @@ model check runs the 256x128 model alone.
 
 | issue | reason |
 | --- | --- |
-| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 88 to 577 cycles counted from presentation and 15 to 329 from acceptance (`make perf-live`, commit a9510e7), and the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,766 to 11,350 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 9 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer. It is not built |
-| `top_perf_fence_serial_c1s1` passes its check that most misses of the stated load hit the L2 by a narrow margin, 710 of 1,400 on commit 1e8b5ee, so a change of timing can make it fail | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice much of the load is measured while the working set refills. The fences meet their targets (20 cycles beyond drain). The L2-hit 99th percentile is 23 cycles from presentation (9 from acceptance) after the single-address fences and 81 (10) after the ASID-wide ones, reported without a target at one core |
+| after HFENCE.GVMA and wide fences the L2-hit 99th percentile of the stated load is 88 to 577 cycles counted from presentation and 15 to 329 from acceptance (`make perf-live`, commit 3fcc571), and the specification sets no target there | every HFENCE.GVMA removes all combined translations of its VMID from the L1s and the L2, and a wide fence all translations of its address space, so the working set refills by walks, which take 2,766 to 11,350 cycles (median) after wide fences. Requests to pages still held probably wait behind those walks for miss slots and ingress entries, which has not been confirmed. The refill time is measured against the hit rate just before each fence, which the previous single-page HFENCE.GVMA has already lowered, so its figure of 9 cycles does not show a full refill. Tagging the L2's combined entries with their guest-physical page would let a single-page HFENCE.GVMA clear fewer. It is not built |
+| `top_perf_fence_serial_c1s1` passes its check that most misses of the stated load hit the L2 by a narrow margin, 710 of 1,400 on commit 53fb4d4, so a change of timing can make it fail | each single-address fence follows an ASID-wide one as soon as 90% of the working set is back, so at one core and one slice much of the load is measured while the working set refills. The fences meet their targets (20 cycles beyond drain). The L2-hit 99th percentile is 23 cycles from presentation (9 from acceptance) after the single-address fences and 81 (10) after the ASID-wide ones, reported without a target at one core |
 | a translation held in an L1 or the L2 can be older than the request that returns it, and so can a walk-cache entry that a walk starts from, so the rule that every returned translation equals a walk of the tables as they stood between request and response holds only for the PTEs read for that request | the interface specification (section Walk results) starts a translation's window at reset or at the acceptance of the last completed fence that covers it, and the window of its walk's non-leaf PTEs at the last such fence of all addresses, because any TLB and walk cache returns what it cached until a fence removes it, as RISC-V allows. A fault is never cached, so the PTE read, AtomicCompare or address check that faults meets the rule as written, but the entries of its walk before it can come from the walk caches. The scoreboard checks a narrower window than the specification (test plan, section Random regression), so a result that uses a walk-cache entry whose PTE was edited before the start of that window fails it |
 | a walk over PTEs that another agent edits while it runs, with no fence between, can combine older and newer values that the tables never held at one cycle, so the rule of the customer's requirements that every translation equals a walk of the tables at one point does not hold there (`top_random_3` meets it: an old VS-stage leaf and a G-stage leaf that had since lost W give a guest page fault) | each PTE read returns its word's value at the cycle of the read, and RISC-V orders implicit reads of different entries only through fences, so no walker can meet the rule there. The interface specification (section Walk results) states what holds instead, and the scoreboard checks that: each read sees its word at its own cycle, and the cycles never decrease in walk order |
 | the scoreboard accepts an AtomicCompare that the walk of any outstanding request can make, not only the walk that sent it | so an update that is legal only for another outstanding request to the same page, such as D set by a load's walk while a store to that page waits for its own walk, passes the scoreboard. An AtomicCompare whose compare value the PTE held earlier in the window but no longer holds, such as a repeated update, passes too, although it loses and writes nothing. In the runs with `+sb_window=fence` that window starts at the last covering fence. The scoreboard checks that a fence's done pulse follows the R beat and B response of every AtomicCompare of a walk that the fence covers, but only for fences accepted after the transaction before that AtomicCompare on its AXI ID, because the start of a walk is not seen at the ports. It cannot place an AtomicCompare with no transaction on its ID since its request was accepted (5 of the 652 of `top_perf_fence_serial_ad`), nor judge an HFENCE.VVMA against a G-stage AtomicCompare made before the walk's VS-stage leaf is known, and it counts both in its report. The directed tests that read the AXI log and memory back after updates (`top_ad`, `top_corner_ad_race`) check each update of their single requests |
-| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only `top_perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit a9510e7, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
+| the live fence runs make A/D updates only with `+live_ad`, and at eight cores only `top_perf_fence_serial_ad` of `make perf-live` uses it | without the option every leaf is built with A and D set, so the other measured rows of `make perf-live` make no AtomicCompare. `top_live_serial_ad_c2s2` builds 25% of the leaves with A or D clear, makes a quarter of the D-side requests stores and has the second agent clear A or D around each fence and race a quarter of the AtomicCompares. At eight cores and seed 1 on commit 3fcc571, `top_perf_fence_serial_ad` made 432 AtomicCompares under the measured load, 100 of them lost (652 in the run, 149 lost, each checked by the scoreboard, and the block's counter reports the same 149), and meets its targets: 20 cycles beyond drain at most and an L2-hit 99th percentile of 9 cycles from presentation before the first fence and after the fences. On release 1.0 these figures were 53, 17 and 19 cycles, and the hit probe breakdown of that RTL put most slow hits behind a full holding register whose miss slots held walks, the cause that the holding register's probe was built against |
 | an APB transfer whose setup phase was cut by a reset of the block completes, in the first cycle after the reset, with OKAY and read data of zero, and a held write to a read-only or unmapped address is not flagged | `pready` is low in every reset cycle, so no transfer completes in reset, as the requirements ask. Reset clears the read data and error registers, so the held access phase completes with them. The interface specification (section Clock and reset) states this outcome. Registering that a setup phase was seen since reset, and flagging an access phase without one with `pslverr`, would report such a transfer as an error without adding a path from `paddr` to `prdata`; it is not built, because the APB requester normally shares the block's reset |
 | in a fence cycle an L1 answers no returned miss when the fence restarts the slot that its picker chose, even if another returned slot could be answered | the picker chooses from registered state only, so the fence compare reaches only the answer's valid bit and the fill enable and stays off the answer and fill data paths. A restart in a single-page burst is rare, and `make perf-live` meets the L2-hit target after such bursts at 13 cycles, so choosing among the slots that the fence leaves is not built |
 | an L1 keeps an answer only if its answer epoch is at or after the index of every covering fence applied since the miss was sent, compared modulo 32 | the compare is correct only while the sequencer holds at most eight fences and an answer reaches its slot within a few fences of leaving its slice; assertions in the L1 checker check both in every simulation, and no proof covers the top-level case |
