@@ -1202,15 +1202,10 @@ module gen_isa_cases;
   // GPA of the VS-stage PTE for va at a level, in tables that map va already
   function automatic longint unsigned mxr_vs_entry(int format, longint unsigned va, int level);
     bit sv39 = format == FORMAT_SV39X4;
-    pt_mode_e vs_format = vs_mode(sv39);
-    longint unsigned table_base = sv39 ? vsroot39 : vsroot48;
     if (format == FORMAT_SV57X4) return vs_walk57(vsroot57, va, level);
-    for (int i = pt_levels(vs_format) - 1; i > level; i--)
-    table_base = pt_pte_pa(
-        pt_guest_read(
-            g_mode(sv39), sv39 ? groot39 : groot48, table_base + 8 * pt_index(vs_format, va, i))
+    return pt_find_guest(
+        vs_mode(sv39), sv39 ? vsroot39 : vsroot48, g_mode(sv39), sv39 ? groot39 : groot48, va, level
     );
-    return table_base + 8 * pt_index(vs_format, va, level);
   endfunction
 
   // Map va through a fresh guest page and a fresh host page with the given leaf bits

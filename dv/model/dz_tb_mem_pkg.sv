@@ -456,6 +456,19 @@ package dz_tb_mem_pkg;
     return mem_read(pa);
   endfunction
 
+  // Find the GPA of the VS-stage PTE for va at a level without changing anything (0 when absent)
+  function automatic longint unsigned pt_find_guest(pt_mode_e vsmode, longint unsigned vsroot,
+                                                    pt_mode_e gmode, longint unsigned groot,
+                                                    longint unsigned va, int level);
+    longint unsigned table_base = vsroot;
+    for (int i = pt_levels(vsmode) - 1; i > level; i--) begin
+      longint unsigned pte = pt_guest_read(gmode, groot, table_base + 8 * pt_index(vsmode, va, i));
+      if ((pte & PTE_V) == 0 || (pte & PTE_RWX) != 0) return 0;
+      table_base = pt_pte_pa(pte);
+    end
+    return table_base + 8 * pt_index(vsmode, va, level);
+  endfunction
+
   // Map va to gpa in VS-stage tables held in guest memory; return the leaf PTE's GPA
   function automatic longint unsigned pt_map_guest(
       pt_mode_e vsmode, longint unsigned vsroot, pt_mode_e gmode, longint unsigned groot,

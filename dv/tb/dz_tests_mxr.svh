@@ -60,7 +60,6 @@ endfunction
 // Build the guest: VS-stage tables on execute-only G-stage pages, and a second address space
 function automatic mxr_guest_t mxr_guest_new();
   mxr_guest_t g;
-  longint unsigned table_base;
 
   // Map the data page at both stages
   g.groot  = pt_new_root(PT_SV39X4);
@@ -88,13 +87,9 @@ function automatic mxr_guest_t mxr_guest_new();
   ));
 
   // Collect the table pages of the walk of MXR_VA
-  table_base = g.vsroot;
   for (int level = 2; level >= 0; level--) begin
-    g.table_gpa.push_back(table_base);
-    if (level > 0)
-      table_base = pt_pte_pa(
-          pt_guest_read(PT_SV39X4, g.groot, table_base + 8 * pt_index(PT_SV39, MXR_VA, level))
-      );
+    longint unsigned entry = pt_find_guest(PT_SV39, g.vsroot, PT_SV39X4, g.groot, MXR_VA, level);
+    g.table_gpa.push_back(entry & ~64'hfff);
   end
 
   // Make every table page execute-only at the G stage

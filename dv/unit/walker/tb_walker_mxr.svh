@@ -35,7 +35,6 @@ end
 function automatic mxr_space_t mxr_new_space(int vmid, longint unsigned data_gpa,
                                              longint unsigned data_pa);
   mxr_space_t s;
-  longint unsigned table_gpa;
   s.vmid = vmid;
   s.data_gpa = data_gpa;
   s.data_pa = data_pa;
@@ -46,11 +45,9 @@ function automatic mxr_space_t mxr_new_space(int vmid, longint unsigned data_gpa
   void'(pt_map(PT_SV39X4, s.groot, data_gpa, data_pa, 0, PTE_GSTAGE, cycle));
 
   // Find the PTE of each VS-stage level
-  s.pte_gpa[2] = s.vsroot + 8 * pt_index(PT_SV39, MXR_VA, 2);
-  table_gpa = pt_pte_pa(pt_guest_read(PT_SV39X4, s.groot, s.pte_gpa[2]));
-  s.pte_gpa[1] = table_gpa + 8 * pt_index(PT_SV39, MXR_VA, 1);
-  table_gpa = pt_pte_pa(pt_guest_read(PT_SV39X4, s.groot, s.pte_gpa[1]));
-  check(table_gpa + 8 * pt_index(PT_SV39, MXR_VA, 0) == s.pte_gpa[0],
+  s.pte_gpa[2] = pt_find_guest(PT_SV39, s.vsroot, PT_SV39X4, s.groot, MXR_VA, 2);
+  s.pte_gpa[1] = pt_find_guest(PT_SV39, s.vsroot, PT_SV39X4, s.groot, MXR_VA, 1);
+  check(pt_find_guest(PT_SV39, s.vsroot, PT_SV39X4, s.groot, MXR_VA, 0) == s.pte_gpa[0],
         "MXR space: the VS-stage leaf sits in the level-0 table");
 
   s.ctx = make_ctx(0, pt_atp(PT_SV39, s.vsroot, MXR_ASID), pt_atp(PT_SV39X4, s.groot, vmid));
